@@ -264,7 +264,8 @@ package fbp_pkg;
   typedef struct packed {
     logic [FLIT_W-MAX_WINDOW*(PROFILE_W+PHASE_W)-64-1:0] reserved;
     logic [MAX_WINDOW-1:0][PROFILE_W+PHASE_W-1:0] profile_phase;
-    logic [20:0] reserved_status;
+    logic [4:0] reserved_status;
+    stamp_t     deadline;
     engine_t    engine;
     logic       revoked;
     logic       converged;
@@ -357,17 +358,18 @@ package fbp_pkg;
   localparam int unsigned MASK_WORDS = (MECHS_PER_ROUND + MASKS_PER_WORD - 1) / MASKS_PER_WORD;
 
   typedef struct packed {
-    logic [ITER_W-1:0]  iterations;
+    logic [3:0]         reserved_high;
     logic [GAMMA_W-1:0] gamma;
+    logic [1:0]         reserved_low;
+    logic [ITER_W-1:0]  iterations;
   } fbp_leg_t;
 
   typedef struct packed {
-    logic [AXI_DATA_W-8-RESTART_LEGS*(ITER_W+GAMMA_W)-ALPHA_W-1:0] reserved;
     fbp_leg_t [RESTART_LEGS-1:1] legs;
-    logic [ITER_W+GAMMA_W-1:0] reserved_leg0;
+    logic [3:0]         reserved_alpha;
     logic [ALPHA_W-1:0] alpha;
-    logic [4:0] reserved_phases;
-    logic [PHASE_W-1:0] phases;
+    logic [3:0]         reserved_phases;
+    logic [3:0]         phases;
   } fbp_slot_header_t;
 
   // scheduler and engine sideband
