@@ -376,6 +376,7 @@ package fbp_pkg;
   typedef struct packed {
     logic  start;
     iter_t guaranteed;
+    iter_t extra;
     logic  grant_extra;
     logic  revoke;
   } fbp_sched_to_engine_t;
