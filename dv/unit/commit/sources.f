@@ -1,0 +1,4 @@
+rtl/fbp_pkg.sv
+rtl/fbp_ram_1r1w.sv
+rtl/fbp_commit.sv
+dv/unit/commit/tb_commit.sv

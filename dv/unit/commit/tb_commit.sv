@@ -1,0 +1,359 @@
+`timescale 1ns / 100ps
+module tb_commit;
+  import fbp_pkg::*;
+
+  localparam fbp_cfg_t CFG = FBP_DEFAULT_CFG;
+  localparam int unsigned P = CFG.patches;
+  localparam int unsigned WATCHDOG = 400_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  logic result_valid;
+  logic result_ready;
+  fbp_result_flit_t result_flit;
+  logic table_valid;
+  logic table_ready;
+  fbp_table_flit_t table_flit;
+  logic fence_ack;
+  stamp_t stamp;
+  epoch_t [P-1:0] epoch;
+  logic [P-1:0] halt;
+  logic [P-1:0] flush;
+  fbp_fault_event_t fault;
+  round_t [P-1:0] expected_round;
+  fbp_frm_req_t frm_req;
+  fbp_frm_rsp_t frm_rsp;
+  logic wm_valid;
+  logic wm_ready;
+  fbp_result_flit_t wm_flit;
+  logic [P-1:0] holding;
+  logic [P-1:0] count_commit;
+  logic [P-1:0] count_failure;
+  logic [P-1:0] count_late;
+  logic count_stale;
+  logic latency_valid;
+  patch_t latency_patch;
+  logic [15:0] latency;
+
+  fbp_commit #(
+      .CFG(CFG)
+  ) dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .result_valid_i  (result_valid),
+      .result_ready_o  (result_ready),
+      .result_flit_i   (result_flit),
+      .table_valid_i   (table_valid),
+      .table_ready_o   (table_ready),
+      .table_flit_i    (table_flit),
+      .fence_ack_o     (fence_ack),
+      .stamp_i         (stamp),
+      .epoch_i         (epoch),
+      .patch_halt_i    (halt),
+      .flush_i         (flush),
+      .fault_i         (fault),
+      .expected_round_i(expected_round),
+      .frm_req_o       (frm_req),
+      .frm_rsp_i       (frm_rsp),
+      .wm_valid_o      (wm_valid),
+      .wm_ready_i      (wm_ready),
+      .wm_flit_o       (wm_flit),
+      .holding_o       (holding),
+      .count_commit_o  (count_commit),
+      .count_failure_o (count_failure),
+      .count_late_o    (count_late),
+      .count_stale_o   (count_stale),
+      .latency_valid_o (latency_valid),
+      .latency_patch_o (latency_patch),
+      .latency_o       (latency)
+  );
+
+  // reference state
+  logic [AXI_DATA_W-1:0] masks[PROFILES][PHASES][MASK_WORDS];
+  fbp_frame_record_t expected_records[$];
+  logic [FLIT_W-1:0] expected_wm[$];
+  logic expected_wm_last[$];
+  int unsigned cycle;
+  int unsigned ready_percent;
+  int unsigned records_seen;
+  int unsigned faults_seen;
+  int unsigned stale_seen;
+  int unsigned stale_expected;
+  int unsigned seed;
+  round_t next_round[P];
+
+  always_ff @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) $fatal(1, "watchdog: no progress after %0d cycles", cycle);
+  end
+
+  function automatic logic [OBSERVABLES-1:0] project(fbp_result_header_t header,
+                                                     logic [MAX_RESULT_FLITS-2:0][FLIT_W-1:0] data);
+    logic [OBSERVABLES-1:0] flips = '0;
+    logic [(MAX_RESULT_FLITS-1)*FLIT_W-1:0] bits = data;
+    for (int s = 0; s < int'(header.commit_rounds); s++) begin
+      int profile = int'(header.profile_phase[s][PROFILE_W+PHASE_W-1:PHASE_W]);
+      int phase = int'(header.profile_phase[s][PHASE_W-1:0]);
+      for (int m = 0; m < MECHS_PER_ROUND; m++) begin
+        for (int j = 0; j < OBSERVABLES; j++) begin
+          if (bits[MECHS_PER_ROUND*s+m] && masks[profile][phase][m/32][2*(m%32)+j]) begin
+            flips[j] = !flips[j];
+          end
+        end
+      end
+    end
+    return flips;
+  endfunction
+
+  task automatic step();
+    @(posedge clk);
+    #0.1;
+  endtask
+
+  // record and decision monitors
+  fbp_frame_record_t record_seen;
+  logic record_offered_q;
+  stamp_t stamp_at_offer;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (frm_req.tvalid && !record_offered_q) begin
+        stamp_at_offer = stamp;
+      end
+      if (frm_req.tvalid && frm_rsp.tready) begin
+        record_seen = fbp_frame_record_t'(frm_req.tdata);
+        if (!frm_req.tlast) $fatal(1, "record without tlast");
+        if (record_seen.fault) begin
+          faults_seen++;
+        end else begin
+          fbp_frame_record_t expected;
+          logic [15:0] expected_latency;
+          if (expected_records.size() == 0) $fatal(1, "unexpected record %p", record_seen);
+          expected = expected_records.pop_front();
+          expected_latency = 16'(stamp_at_offer - (stamp_t'(expected.latency) -
+                                                   stamp_t'(DEADLINE_CYCLES)));
+          expected.latency = expected_latency;
+          expected.late = expected_latency > 16'(DEADLINE_CYCLES);
+          if (record_seen !== expected) begin
+            $fatal(1, "record mismatch\n  expected %p\n  observed %p", expected, record_seen);
+          end
+          records_seen++;
+        end
+      end
+      if (wm_valid && wm_ready) begin
+        if (expected_wm.size() == 0) $fatal(1, "unexpected decision flit");
+        if (wm_flit.data !== expected_wm.pop_front()) $fatal(1, "decision flit mismatch");
+        if (wm_flit.last !== expected_wm_last.pop_front()) $fatal(1, "decision last mismatch");
+      end
+      if (count_stale) stale_seen++;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) record_offered_q <= 1'b0;
+    else record_offered_q <= frm_req.tvalid && !frm_rsp.tready;
+  end
+
+  always_ff @(posedge clk) begin
+    stamp <= stamp + 1'b1;
+    frm_rsp.tready <= ($urandom_range(99) < ready_percent);
+    wm_ready <= ($urandom_range(99) < ready_percent);
+  end
+
+  // a transfer happens at the edge where valid and ready are both high
+  task automatic wait_accept_table();
+    logic taken;
+    do begin
+      taken = table_ready;
+      step();
+    end while (!taken);
+  endtask
+
+  task automatic wait_accept_result();
+    logic taken;
+    do begin
+      taken = result_ready;
+      step();
+    end while (!taken);
+  endtask
+
+  task automatic load_masks();
+    for (int profile = 0; profile < PROFILES; profile++) begin
+      for (int phase = 0; phase < PHASES; phase++) begin
+        for (int word = 0; word < MASK_WORDS; word++) begin
+          masks[profile][phase][word] = {$urandom, $urandom};
+          table_valid = 1'b1;
+          table_flit = '0;
+          table_flit.kind = TABLE_OBSERVABLES;
+          table_flit.profile = profile_t'(profile);
+          table_flit.phase = phase_t'(phase);
+          table_flit.index = TABLE_INDEX_W'(word);
+          table_flit.data = masks[profile][phase][word];
+          wait_accept_table();
+          table_valid = 1'b0;
+          if ($urandom_range(3) == 0) step();
+        end
+      end
+    end
+    table_valid = 1'b1;
+    table_flit = '0;
+    table_flit.kind = TABLE_FENCE;
+    wait_accept_table();
+    table_valid = 1'b0;
+    if (!fence_ack) $fatal(1, "fence not acknowledged");
+  endtask
+
+  task automatic send_result(int patch, bit stale, bit halted);
+    fbp_result_header_t header = '0;
+    logic [MAX_RESULT_FLITS-2:0][FLIT_W-1:0] data;
+    int flits;
+    fbp_frame_record_t expected = '0;
+    header.patch = patch_t'(patch);
+    header.epoch = stale ? epoch[patch] + 1'b1 : epoch[patch];
+    header.window_start = next_round[patch];
+    header.commit_rounds = window_t'($urandom_range(8, 1));
+    header.final_job = $urandom_range(3) == 0;
+    if (!stale && !halted) begin
+      next_round[patch] = header.final_job ? round_t'($urandom) :
+          header.window_start + round_t'(header.commit_rounds);
+    end
+    header.iterations = iter_t'($urandom_range(32, 1));
+    header.converged = $urandom_range(3) != 0;
+    header.engine = engine_t'($urandom);
+    header.deadline = stamp + stamp_t'($urandom_range(DEADLINE_CYCLES + 40, DEADLINE_CYCLES - 400));
+    for (int s = 0; s < MAX_WINDOW; s++) begin
+      header.profile_phase[s] = {profile_t'($urandom), phase_t'($urandom_range(PHASES - 1))};
+    end
+    for (int f = 0; f < MAX_RESULT_FLITS - 1; f++)
+      data[f] = {$urandom, $urandom, $urandom, $urandom};
+    flits = result_flits(int'(header.commit_rounds));
+    if (!stale && !halted) begin
+      expected.patch = header.patch;
+      expected.first_round = header.window_start;
+      expected.rounds = header.commit_rounds;
+      expected.observables = project(header, data);
+      expected.failed = !header.converged;
+      expected.final_job = header.final_job;
+      expected.iterations = header.iterations;
+      // latency field carries the deadline until the monitor resolves it
+      expected.latency = header.deadline;
+      expected_records.push_back(expected);
+      expected_wm.push_back(FLIT_W'(header));
+      expected_wm_last.push_back(1'b0);
+      for (int f = 0; f < flits - 1; f++) begin
+        expected_wm.push_back(data[f]);
+        expected_wm_last.push_back(f == flits - 2);
+      end
+    end else begin
+      stale_expected++;
+    end
+    halt[patch] = halted;
+    for (int f = 0; f < flits; f++) begin
+      result_valid = 1'b1;
+      result_flit.source = header.engine;
+      result_flit.last = (f == flits - 1);
+      result_flit.data = (f == 0) ? FLIT_W'(header) : data[f-1];
+      wait_accept_result();
+      result_valid = 1'b0;
+      halt[patch]  = 1'b0;
+      if ($urandom_range(4) == 0) step();
+    end
+  endtask
+
+  task automatic drain();
+    int unsigned guard = 0;
+    while ((expected_records.size() != 0 || expected_wm.size() != 0) && guard < 20_000) begin
+      step();
+      guard++;
+    end
+    if (guard >= 20_000) $fatal(1, "records or decisions not delivered");
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    process::self().srandom(seed);
+    cycle = 0;
+    stamp = '0;
+    ready_percent = 100;
+    result_valid = 1'b0;
+    result_flit = '0;
+    table_valid = 1'b0;
+    table_flit = '0;
+    epoch = '0;
+    foreach (next_round[patch]) next_round[patch] = round_t'($urandom);
+    halt = '0;
+    flush = '0;
+    fault = '0;
+    expected_round = '0;
+    records_seen = 0;
+    faults_seen = 0;
+    stale_seen = 0;
+    stale_expected = 0;
+    repeat (3) step();
+    rst_n = 1'b1;
+
+    // first cycle after reset: a table word and a result header are offered at once
+    load_masks();
+
+    // directed: every commit depth, consumer always ready
+    for (int n = 1; n <= 8; n++) begin
+      send_result(n % P, 1'b0, 1'b0);
+    end
+    drain();
+
+    // random results with backpressure, stale epochs and halted patches
+    for (int i = 0; i < 300; i++) begin
+      ready_percent = (i < 100) ? 100 : ((i < 200) ? 50 : 10);
+      send_result($urandom_range(P - 1), $urandom_range(9) == 0, $urandom_range(19) == 0);
+    end
+    drain();
+    if (stale_seen != stale_expected)
+      $fatal(1, "stale count %0d, expected %0d", stale_seen, stale_expected);
+
+    // fault records: one per fault, after the result in progress
+    ready_percent = 30;
+    for (int patch = 0; patch < P; patch++) begin
+      expected_round[patch] = round_t'(100 + patch);
+    end
+    fault.valid = 1'b1;
+    fault.patch = patch_t'(3);
+    fault.cause = FAULT_MISSING;
+    step();
+    fault.valid = 1'b1;
+    step();
+    fault = '0;
+    send_result(5, 1'b0, 1'b0);
+    drain();
+    repeat (50) step();
+    if (faults_seen != 1) $fatal(1, "fault records %0d, expected 1", faults_seen);
+
+    // reset in mid-result: what was in flight is gone, the next result is clean
+    ready_percent = 100;
+    fork
+      send_result(1, 1'b0, 1'b0);
+      begin
+        repeat (4) step();
+        rst_n = 1'b0;
+      end
+    join_any
+    disable fork;
+    result_valid = 1'b0;
+    expected_records.delete();
+    expected_wm.delete();
+    expected_wm_last.delete();
+    foreach (next_round[patch]) next_round[patch] = round_t'($urandom);
+    repeat (2) step();
+    rst_n = 1'b1;
+    load_masks();
+    send_result(2, 1'b0, 1'b0);
+    drain();
+
+    $display("commit: %0d records, %0d fault records, %0d stale", records_seen, faults_seen,
+             stale_seen);
+    $display("PASS tb_commit");
+    $finish;
+  end
+
+endmodule
