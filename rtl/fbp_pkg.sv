@@ -394,8 +394,15 @@ package fbp_pkg;
     logic    valid;
     stamp_t  deadline;
     logic    final_job;
+    window_t window;
     logic [JOB_LEN_W-1:0] flits;
   } fbp_job_request_t;
+
+  // timetable charge terms of the scheduling chapter
+  localparam int unsigned CHARGE_LOAD = 35;
+  localparam int unsigned CHARGE_UNLOAD = 37;
+  localparam int unsigned WIND_DOWN = 67;
+  localparam int unsigned MAX_EXTRA = 32;
 
   typedef struct packed {
     logic    valid;
