@@ -1,0 +1,1 @@
+rtl/fbp_pkg.sv

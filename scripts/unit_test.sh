@@ -1,0 +1,104 @@
+#!/usr/bin/env bash
+# builds one dv/unit test with Verilator and runs its seeds
+#   exit 0 every run passed, 1 a run failed, 2 the build failed, 3 a run hit the wall-clock limit
+set -uo pipefail
+
+name=${1:?usage: unit_test.sh NAME}
+test_dir=dv/unit/$name
+out=${TEST_BUILD:-build/test}/$name
+top=tb_$name
+verilator=${VERILATOR:-verilator}
+timeout_s=${TEST_TIMEOUT:-600}
+
+rm -rf "$out"
+mkdir -p "$out"
+result=$out/result.txt
+: >"$result"
+
+record() {
+  # seed status detail
+  printf '%s %s %s %s\n' "$name" "$1" "$2" "$3" >>"$result"
+  printf '  %-5s %s seed %s %s\n' "$(echo "$2" | tr a-z A-Z)" "$name" "$1" "$3"
+}
+
+if [ ! -f "$test_dir/sources.f" ]; then
+  record - fail "($test_dir/sources.f is missing)"
+  exit 2
+fi
+
+seeds=1\ 2\ 3
+if [ -f "$test_dir/seeds" ]; then
+  seeds=$(sed 's/#.*//' "$test_dir/seeds" | tr -s '[:space:]' ' ')
+fi
+for seed in $seeds; do
+  if ! [[ $seed =~ ^[1-9][0-9]*$ ]]; then
+    record "$seed" fail "(seeds must be positive integers: $test_dir/seeds)"
+    exit 2
+  fi
+done
+if [ -z "${seeds// /}" ]; then
+  record - fail "($test_dir/seeds lists no seed)"
+  exit 2
+fi
+
+plusargs=()
+if [ -f "$test_dir/plusargs" ]; then
+  read -r -a plusargs < <(sed 's/#.*//' "$test_dir/plusargs" | tr -s '[:space:]' ' ')
+fi
+
+# build
+coverage_flags=()
+if [ "${COVERAGE:-0}" = 1 ]; then
+  coverage_flags=(--coverage-line --coverage-user)
+  rm -f "$out"/coverage_*.dat
+fi
+read -r -a extra_flags <<<"${UNIT_VFLAGS:-}"
+waivers=(rtl/lint/*.vlt)
+[ -e "${waivers[0]}" ] || waivers=()
+
+build_log=$out/build.log
+if ! "$verilator" --binary --timing --assert -Wall \
+  --x-assign unique --x-initial unique --timescale 1ns/1ps \
+  -j 2 --build-jobs 2 \
+  "${coverage_flags[@]}" "${extra_flags[@]}" \
+  -Irtl -I"$test_dir" \
+  --top-module "$top" -Mdir "$out/obj" \
+  "${waivers[@]}" -f "$test_dir/sources.f" >"$build_log" 2>&1; then
+  record - fail "(build failed, see $build_log)"
+  grep -m 10 -E '^%(Error|Warning)' "$build_log" | sed 's/^/        /'
+  exit 2
+fi
+
+# run
+binary=$out/obj/V$top
+status=0
+for seed in $seeds; do
+  log=$out/seed$seed.log
+  coverage_run=()
+  [ "${COVERAGE:-0}" = 1 ] && coverage_run=("+verilator+coverage+file+$out/coverage_$seed.dat")
+  start=$(date +%s.%N)
+  timeout --kill-after=10 "$timeout_s" "$binary" \
+    +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" \
+    "${coverage_run[@]}" \
+    "${plusargs[@]}" </dev/null >"$log" 2>&1
+  rc=$?
+  took=$(echo "$start $(date +%s.%N)" | awk '{printf "%.1f s", $2 - $1}')
+  passes=$(grep -cx "PASS $top" "$log")
+  if [ $rc -eq 124 ] || [ $rc -eq 137 ]; then
+    record "$seed" fail "(wall-clock limit of $timeout_s s, see $log)"
+    [ $status -eq 0 ] && status=3
+  elif [ $rc -ne 0 ]; then
+    record "$seed" fail "(exit $rc, see $log)"
+    grep -m 3 -E '%(Error|Fatal)|[Ff]atal|[Ee]rror' "$log" | sed 's/^/        /'
+    status=1
+  elif [ "$passes" -ne 1 ]; then
+    record "$seed" fail "(exit 0 but $passes lines 'PASS $top', see $log)"
+    status=1
+  else
+    record "$seed" pass "($took)"
+  fi
+  if [ $status -eq 1 ] && [ "${STOP_AT_FIRST_FAIL:-0}" = 1 ]; then
+    break
+  fi
+done
+exit $status
