@@ -1,0 +1,4 @@
+rtl/fbp_eb_buffer.sv
+rtl/fbp_eb_channel.sv
+dv/formal/fbp_eb_channel_check.sv
+dv/unit/eb_channel/tb_eb_channel.sv

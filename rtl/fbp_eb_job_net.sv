@@ -1,0 +1,85 @@
+module fbp_eb_job_net
+  import fbp_pkg::*;
+#(
+    parameter fbp_cfg_t CFG = FBP_DEFAULT_CFG
+) (
+    input  logic                            clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // the assertions sample rst_ni in disable iff, while the flops use it as an asynchronous reset
+    input  logic                            rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  logic                            job_valid_i,
+    output logic                            job_ready_o,
+    input  fbp_job_flit_t                   job_flit_i,
+    output logic          [MAX_ENGINES-1:0] engine_valid_o,
+    input  logic          [MAX_ENGINES-1:0] engine_ready_i,
+    output fbp_job_flit_t [MAX_ENGINES-1:0] engine_flit_o,
+    output logic          [MAX_ENGINES-1:0] drain_o
+);
+
+  localparam int unsigned ENGINES = CFG.engines;
+
+  if (ENGINES < 1 || ENGINES > MAX_ENGINES) begin : g_engines_check
+    $error("fbp_eb_job_net supports 1 to MAX_ENGINES engines");
+  end
+
+  logic          [ENGINES-1:0] route_valid;
+  logic          [ENGINES-1:0] route_ready;
+  fbp_job_flit_t [ENGINES-1:0] route_flit;
+
+  fbp_eb_router #(
+      .flit_t (fbp_job_flit_t),
+      .OUTPUTS(ENGINES),
+      .DEST_W (ENGINE_W)
+  ) u_router (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (job_valid_i),
+      .in_ready_o (job_ready_o),
+      .in_flit_i  (job_flit_i),
+      .in_dest_i  (job_flit_i.dest),
+      .in_last_i  (job_flit_i.last),
+      .out_valid_o(route_valid),
+      .out_ready_i(route_ready),
+      .out_flit_o (route_flit)
+  );
+
+  for (genvar e = 0; e < MAX_ENGINES; e++) begin : g_engine
+    if (e < ENGINES) begin : g_live
+      fbp_eb_channel #(
+          .flit_t(fbp_job_flit_t),
+          .STAGES(CFG.job_stages)
+      ) u_channel (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .in_valid_i (route_valid[e]),
+          .in_ready_o (route_ready[e]),
+          .in_flit_i  (route_flit[e]),
+          .out_valid_o(engine_valid_o[e]),
+          .out_ready_i(engine_ready_i[e]),
+          .out_flit_o (engine_flit_o[e]),
+          .drain_o    (drain_o[e])
+      );
+    end else begin : g_absent
+      assign engine_valid_o[e] = 1'b0;
+      assign engine_flit_o[e]  = '0;
+      assign drain_o[e]        = 1'b0;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // handshake stability at the engine ports
+  for (genvar e = 0; e < MAX_ENGINES; e++) begin : g_check
+    engine_held_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        engine_valid_o[e] && !engine_ready_i[e] |=> engine_valid_o[e] && $stable(
+        engine_flit_o[e]
+    ));
+
+    drain_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        drain_o[e] == (engine_valid_o[e] && engine_ready_i[e]));
+  end
+`endif
+
+endmodule
