@@ -1,0 +1,104 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it,
+working concrete cases through it. A second set of cases was raised later
+against the plan and the requirements. Each finding that held is listed with
+the failing case, its severity, the change made and the test or run that
+covers it. A test marked "not built" is in the test plan and does not exist
+yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - A measurement error in round 3 of window 0 to 7 (W = 8, C = 4) flips detectors of rounds 3 to 9. Fold-back limited to the overlap rounds left the flips in rounds 8 and 9, and the next window committed a spurious correction.
+     - high
+     - The committed decisions of the six rounds before a window travel with the job, and every check folds its edges to them into its syndrome bit in every pass.
+     - ``window_mgr`` test ``r1_history_fold_data``, ``engine`` test ``r1_history_fold``
+   * - R2
+     - With W = 2, C = 1, a slow job let two more rounds arrive, leaving three rounds for a final job with two slots.
+     - high
+     - Normal windows are issued while more than W uncommitted rounds remain, and only the last job, of at most W rounds, commits everything.
+     - ``window_mgr`` test ``r2_final_flush``
+   * - R3
+     - A result of a faulted patch landed after a flush re-armed it, and a flush in mid-packet left an engine waiting for flits.
+     - high
+     - Per-patch epoch in job and result, stale results discarded, a faulted patch's job revoked, and a flush waits for the end of the patch's job packet.
+     - ``window_mgr`` test ``r3_flush_epoch``, ``commit`` unit test (stale epochs)
+   * - R4
+     - With eight aligned patches, the one engine that was eligible took four jobs while three engines went idle, and the last commit came about 4,500 cycles after its round.
+     - high
+     - An engine is eligible only when no job is pending for it, and a job that finds no eligible engine waits in the scheduler.
+     - not built (scheduler test ``r4_eligibility``)
+   * - R5
+     - Deadlines counted from a stamp taken up to 265 cycles after arrival, and admission left out the result wait and the commit, so a record was 29 cycles late.
+     - high
+     - Rounds are stamped at the ingress, and admission counts the iteration, the leg switch, the unload, the result wait and the commit as one constant.
+     - ``syn_ingress`` test ``r5_ingress_stamp``, scheduler admission not built
+   * - R6
+     - A noisy patch's extras made another patch's output differ, and an unpredicted final job waited for a whole pass.
+     - high
+     - Engines running a lower-credit patch's extras count as free, revocation ends a job at its last completed iteration, and the final pass is gone.
+     - not built (top-level isolation test)
+   * - R7
+     - Occupancy updates chained a four-way minimum and an add in one cycle, and the count was decremented from the far end of a long channel.
+     - high
+     - One assignment per cycle from registered counts, and drain events return through a pipe as deep as the channel.
+     - ``eb_nets`` occupancy test, scheduler assertion not built
+   * - R8
+     - With bank ``(m + 16 s) mod 128`` a round slice needed nine beats, past the message memory and the budget.
+     - high
+     - Linear index ``g = 288 s + m``, bank ``g mod 128``, entry ``g div 128``.
+     - ``engine`` test ``r8_bank_map``, ``sched_store`` bank-collision checks
+   * - R9
+     - Restart-leg switches appeared in no cycle count.
+     - medium
+     - A switch costs at most 32 cycles and is counted by the budget and the admission test. The guaranteed iterations contain no switch.
+     - not built (engine restart tests)
+   * - R10
+     - A swap formed detectors from new definitions over old outcomes, so about half of them fired without noise. Reading rounds before the start as zero had the same flaw.
+     - high
+     - Each term carries boundary rules, and edges to mechanisms before the boundary are masked.
+     - ``det_former`` test ``r10_start_boundary``
+   * - R11
+     - The claimed engine load of three busy engines did not hold at the first plan's cycles per job.
+     - low
+     - Budget recomputed, 770 to 856 cycles a job.
+     - scheduling chapter, budget table
+   * - S1
+     - Patch A converging early let a waiting job start sooner, so patch B was granted an extra iteration in one run and refused in the other, and the waiting job's latency changed by half.
+     - high
+     - Dispatch and extras follow a timetable that charges each job its worst-case guaranteed time and its reserved extras, whatever it uses.
+     - not built (top-level test ``early_finish_isolation``)
+   * - S2
+     - A swap to the same code with new priors dropped or disabled a detector that compares a plaquette across the swap, so errors went unseen or the detector fired at random.
+     - high
+     - Terms and edges carry a separate swap rule that can keep pre-swap outcomes and mechanisms. The start rule applies only at the experiment start.
+     - ``det_former`` swap tests
+   * - S3
+     - A new experiment starting before the old one's final commit was mixed into the final job or dropped.
+     - high
+     - A start round is accepted after an end round, the final job stops at the end round, and the next experiment's windows wait for the final record.
+     - ``syn_ingress`` start-after-end test, ``window_mgr`` test ``new_experiment_before_final_commit``
+   * - S4
+     - A flush overtook a result that had passed its epoch check, which then freed slots of the new experiment.
+     - high
+     - A flush also waits until the commit unit holds no checked result of the patch, including the transfer to the window manager.
+     - ``commit`` unit test (``holding_o``), top-level flush test not built
+   * - S5
+     - All patches ending one round after an aligned window needed two regular and two final jobs per engine, and the last commit came about 235 cycles late.
+     - high
+     - No restart leg inside the guaranteed iterations, job loading overlapped with unloading, and the final jobs counted in the budget.
+     - not built (top-level test ``aligned_final_flush``), budget in the scheduling chapter
+   * - S6
+     - A final job of eight rounds needs 18 decision rows and 19 result flits, but the plan allowed 9 and 10, and the wind-down assumed 10-flit packets.
+     - high
+     - Unload, result packet and buffers sized for eight rounds, and the wind-down recomputed for 19-flit packets.
+     - ``commit`` unit test (eight-round results), engine test not built

@@ -1,0 +1,3 @@
+rtl/fbp_pkg.sv
+rtl/fbp_fair_sched.sv
+dv/unit/fair_sched/tb_fair_sched.sv
