@@ -1,0 +1,118 @@
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from .bp import HISTORY_ROUNDS, MECHS_PER_ROUND, SlotTag, decode, window_layout
+from .detectors import DETS_PER_ROUND
+
+DEADLINE_CYCLES = 2400
+
+
+@dataclass
+class Job:
+    patch: int
+    epoch: int
+    start: int
+    window: int
+    commit: int
+    final: bool
+    deadline: int
+    tags: list
+    syndrome: np.ndarray
+    enable: np.ndarray
+    history: np.ndarray
+
+
+@dataclass
+class JobResult:
+    job: Job
+    iterations: int
+    converged: bool
+    decision: np.ndarray
+
+
+@dataclass
+class Record:
+    patch: int
+    first_round: int
+    rounds: int
+    observables: int
+    failed: bool
+    iterations: int
+    final: bool
+
+
+@dataclass
+class Decoder:
+    profiles: dict
+    msg_width: int = 6
+    guaranteed: int = 12
+    total: int = None
+    fixed: bool = True
+    priors: dict = None
+    cache: dict = field(default_factory=dict)
+
+    def layout(self, tags):
+        key = tuple((t.profile, t.phase, t.since_start, t.since_swap) for t in tags)
+        if key not in self.cache:
+            self.cache[key] = window_layout(self.profiles, tags)
+        return self.cache[key]
+
+    def run(self, jobs):
+        """Decode jobs that share one layout as one batch."""
+        layout = self.layout(jobs[0].tags)
+        syndrome = np.stack([j.syndrome for j in jobs])
+        enable = np.stack([j.enable for j in jobs])
+        history = np.stack([j.history for j in jobs])
+        priors = None
+        if self.priors is not None:
+            priors = np.concatenate([np.pad(self.priors[(t.profile, t.phase)], (0, MECHS_PER_ROUND - len(self.priors[(t.profile, t.phase)])))
+                                     for t in layout.tags])
+        result = decode(self.profiles, layout, syndrome, enable, history, self.msg_width, self.guaranteed, self.total,
+                        self.fixed, priors)
+        return [JobResult(job, int(result.iterations[b]), bool(result.converged[b]), result.decision[b, :job.commit])
+                for b, job in enumerate(jobs)]
+
+
+def make_job(patch, rounds, start, commit, final, history, epoch=0):
+    window = len(rounds)
+    tags = [SlotTag(r.profile, r.phase, r.since_start, r.since_swap) for r in rounds]
+    syndrome = np.stack([r.detectors for r in rounds])
+    enable = np.stack([r.enables for r in rounds])
+    deadline = (rounds[-1].stamp + DEADLINE_CYCLES) % (1 << 16)
+    return Job(patch, epoch, start % (1 << 16), window, commit, final, deadline, tags, syndrome, enable, history.copy())
+
+
+def observables(profiles, tags, decision):
+    value = 0
+    for s in range(decision.shape[0]):
+        phase = profiles[tags[s].profile].phases[tags[s].phase]
+        bits = decision[s, :phase.mechanisms].astype(np.int64)
+        value ^= int(np.bitwise_xor.reduce(bits * phase.masks)) if phase.mechanisms else 0
+    return value
+
+
+def run_experiment(decoder, rounds, window, commit, patch=0, epoch=0):
+    """Windowed decoding of one experiment, rounds in order with the last one the end round.
+
+    Normal windows of W rounds commit C while more than W rounds are uncommitted, then one final
+    job decodes and commits the rest.
+    """
+    history = np.zeros((HISTORY_ROUNDS, MECHS_PER_ROUND), np.uint8)
+    position = 0
+    jobs, results, records = [], [], []
+    while position < len(rounds):
+        remaining = len(rounds) - position
+        final = remaining <= window
+        size = remaining if final else window
+        count = remaining if final else commit
+        job = make_job(patch, rounds[position:position + size], rounds[position].round, count, final, history, epoch)
+        result = decoder.run([job])[0]
+        jobs.append(job)
+        results.append(result)
+        records.append(Record(patch, rounds[position].round % (1 << 16), count,
+                              observables(decoder.profiles, job.tags, result.decision),
+                              not result.converged, result.iterations, final))
+        history = np.concatenate([history, result.decision.astype(np.uint8)])[-HISTORY_ROUNDS:]
+        position += count
+    return jobs, results, records
