@@ -1,0 +1,4 @@
+rtl/fbp_pkg.sv
+rtl/fbp_ram_1r1w.sv
+rtl/fbp_window_mgr.sv
+dv/unit/window_mgr/tb_window_mgr.sv
