@@ -2,3 +2,9 @@
 
 // the package's constants serve every unit, and a unit linted alone reads only some of them
 lint_off -rule UNUSEDPARAM -file "*rtl/fbp_pkg.sv"
+
+// the reset term of an assertion's disable iff counts as a synchronous use of rst_ni here,
+// so every module with an asynchronous reset and assertions would warn
+lint_off -rule SYNCASYNCNET -file "*rtl/*.sv" -match "*'rst_ni'*"
+// a testbench reports the same warning on its own reset net, which drives rst_ni
+lint_off -rule SYNCASYNCNET -file "*dv/*.sv" -match "*rst_n*"

@@ -1,0 +1,364 @@
+#!/usr/bin/env python3
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+from pathlib import Path
+
+FIELDS = ["id", "file", "line", "old", "new", "test", "status"]
+KEPT_STATUSES = ("waived", "equivalent")
+MAX_WAIVED = 2
+
+# fault operators, in the order in which a row picks them
+OPERATORS = [
+    ("eq to ne", re.compile(r"(?<![=!<>])==(?![=?])"), lambda m: "!="),
+    ("ne to eq", re.compile(r"!=(?![=?])"), lambda m: "=="),
+    ("and to or", re.compile(r"&&"), lambda m: "||"),
+    ("or to and", re.compile(r"\|\|"), lambda m: "&&"),
+    ("bit and to or", re.compile(r"(?<![&])&(?![&=])"), lambda m: "|"),
+    ("bit or to and", re.compile(r"(?<![|])\|(?![|=\-])"), lambda m: "&"),
+    ("plus to minus", re.compile(r"(?<![+])\+(?![+:=])"), lambda m: "-"),
+    ("minus to plus", re.compile(r"(?<![\-])-(?![\-:>=])"), lambda m: "+"),
+    ("lt to le", re.compile(r"(?<![<])<(?![<=\-])"), lambda m: "<="),
+    ("gt to ge", re.compile(r"(?<![>\-=])>(?![>=])"), lambda m: ">="),
+    ("ge to gt", re.compile(r"(?<![>])>="), lambda m: ">"),
+    ("constant plus one", re.compile(r"(\d+'[dD])(\d+)|(?<![\w'$.])(\d+)(?![\w'.])"),
+     lambda m: m.group(1) + str(int(m.group(2)) + 1) if m.group(1) else str(int(m.group(3)) + 1)),
+    ("invert condition", re.compile(r"\bif\s*\("), None),
+    ("swap 0 and 1", re.compile(r"(?<![\w])(1'b|')([01])(?![\w])"),
+     lambda m: m.group(1) + ("1" if m.group(2) == "0" else "0")),
+]
+
+CONTROL = re.compile(r"\b(if|else|case|casez|unique|priority)\b|state|valid|ready|enable"
+                     r"|\b\w*_en\b|\ben_\w*", re.IGNORECASE)
+SKIP_START = re.compile(r"^(input|output|inout|parameter|localparam|typedef|import|module|endmodule"
+                        r"|package|endpackage|function|endfunction|logic|wire|reg|bit|int|integer"
+                        r"|genvar|assert|assume|cover|property|endproperty|`)\b")
+SKIP_ANY = re.compile(r"\$(display|error|fatal|warning|info)|\bassert\b|\brst_ni\b")
+
+
+def read_table(path):
+    if not path.exists():
+        return []
+    with path.open(newline="") as handle:
+        reader = csv.DictReader(handle)
+        if reader.fieldnames != FIELDS:
+            sys.exit(f"{path}: columns must be {','.join(FIELDS)}, found {reader.fieldnames}")
+        return list(reader)
+
+
+def write_table(path, rows):
+    path.parent.mkdir(parents=True, exist_ok=True)
+    with path.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def read_list(path):
+    names = []
+    if path.exists():
+        for raw in path.read_text().splitlines():
+            line = raw.split("#", 1)[0].split("//", 1)[0].strip()
+            if line and not line.startswith(("-", "+")):
+                names.append(line.split()[0])
+    return names
+
+
+def code_part(line):
+    return line.split("//", 1)[0]
+
+
+def candidate_lines(path):
+    lines = path.read_text().splitlines()
+    in_comment = False
+    conditionals = []
+    for number, line in enumerate(lines, 1):
+        text = line
+        if in_comment:
+            if "*/" not in text:
+                continue
+            text = text.split("*/", 1)[1]
+            in_comment = False
+        if "/*" in text:
+            before, after = text.split("/*", 1)
+            in_comment = "*/" not in after
+            text = before
+        stripped = code_part(text).strip()
+        directive = re.match(r"`(ifdef|ifndef|elsif|else|endif)\b\s*(\w*)", stripped)
+        if directive:
+            kind, name = directive.groups()
+            if kind in ("ifdef", "ifndef"):
+                conditionals.append((kind, name))
+            elif kind == "else" and conditionals:
+                kind_open, name_open = conditionals.pop()
+                conditionals.append(("ifdef" if kind_open == "ifndef" else "ifndef", name_open))
+            elif kind == "endif" and conditionals:
+                conditionals.pop()
+            continue
+        if ("ifndef", "SYNTHESIS") in conditionals:
+            continue
+        if not stripped or SKIP_START.match(stripped) or SKIP_ANY.search(stripped):
+            continue
+        if any(pattern.search(stripped) for _, pattern, _ in OPERATORS):
+            yield number, line
+
+
+def invert_condition(line, start):
+    open_at = line.index("(", start)
+    depth = 0
+    for index in range(open_at, len(line)):
+        if line[index] == "(":
+            depth += 1
+        elif line[index] == ")":
+            depth -= 1
+            if depth == 0:
+                inner = line[open_at + 1:index]
+                return line[:open_at] + "(!(" + inner + "))" + line[index + 1:]
+    return None
+
+
+def mutate(line, row_number):
+    # the first operator that applies, counting from the row's own place in the list
+    code = code_part(line)
+    for step in range(len(OPERATORS)):
+        _, pattern, replace = OPERATORS[(row_number + step) % len(OPERATORS)]
+        match = pattern.search(code)
+        if not match:
+            continue
+        if replace is None:
+            new = invert_condition(line, match.start())
+            if new is None:
+                continue
+            return new
+        return line[:match.start()] + replace(match) + line[match.end():]
+    return None
+
+
+def shuffle(items, count, seed, work):
+    if count <= 0 or not items:
+        return []
+    listing = Path(work) / "pool.txt"
+    listing.write_text("".join(f"{item}\n" for item in items))
+    result = subprocess.run(
+        ["bash", "-c", 'shuf -n "$1" --random-source=<(yes "$2") "$3"', "shuf",
+         str(count), str(seed), str(listing)],
+        check=True, stdout=subprocess.PIPE, text=True)
+    return result.stdout.split()
+
+
+def catching_test(path):
+    stem = Path(path).stem
+    tests = []
+    for sources in sorted(Path("dv/unit").glob("*/sources.f")):
+        listed = read_list(sources)
+        if path in listed:
+            tests.append((len(listed), sources.parent.name))
+    for _, name in tests:
+        if f"fbp_{name}" == stem:
+            return name
+    return min(tests)[1] if tests else ""
+
+
+def draw(args):
+    table_path = Path(args.table)
+    rows = read_table(table_path)
+    taken = {(row["file"], int(row["line"])) for row in rows}
+    files = [path for path in read_list(Path(args.list))
+             if path.endswith((".sv", ".v")) and not path.endswith("_pkg.sv")]
+    if not files:
+        sys.exit(f"mutants: {args.list} lists no RTL unit")
+
+    control, other = [], []
+    texts = {}
+    for path in files:
+        for number, line in candidate_lines(Path(path)):
+            if (path, number) in taken:
+                continue
+            key = f"{path}:{number}"
+            texts[key] = line
+            (control if CONTROL.search(code_part(line)) else other).append(key)
+
+    want_control = args.count // 2
+    want_other = args.count - want_control
+    if len(control) < want_control:
+        want_other += want_control - len(control)
+    if len(other) < want_other:
+        want_control += want_other - len(other)
+    with tempfile.TemporaryDirectory() as work:
+        picked = shuffle(control, want_control, args.seed, work) + \
+            shuffle(other, want_other, args.seed, work)
+
+    next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
+    added = 0
+    for key in picked:
+        path, number = key.rsplit(":", 1)
+        old = texts[key]
+        new = mutate(old, next_id + added)
+        if new is None or new == old:
+            continue
+        test = catching_test(path)
+        rows.append({"id": f"M{next_id + added:02d}", "file": path, "line": number, "old": old,
+                     "new": new, "test": test, "status": "open" if test else "no-test"})
+        added += 1
+    write_table(table_path, rows)
+    print(f"mutants: drew {added} rows with seed {args.seed} "
+          f"({len(control)} control and {len(other)} other lines to draw from)")
+    return 0
+
+
+def locate(row):
+    path = Path(row["file"])
+    if not path.exists():
+        return None
+    lines = path.read_text().splitlines()
+    number = int(row["line"])
+    if 0 < number <= len(lines) and lines[number - 1] == row["old"]:
+        return number
+    matches = [index + 1 for index, line in enumerate(lines) if line == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
+def copy_tree(destination):
+    if destination.exists():
+        shutil.rmtree(destination)
+    destination.mkdir(parents=True)
+    subprocess.run(
+        f"tar -C . --exclude=./build --exclude=./.git -cf - . | tar -C '{destination}' -xf -",
+        shell=True, check=True)
+
+
+def run_test(tree, test, log, timeout):
+    environment = dict(os.environ, TEST_BUILD="build/test", UNIT_VFLAGS="-Wno-fatal",
+                       STOP_AT_FIRST_FAIL="1")
+    try:
+        result = subprocess.run(["scripts/unit_test.sh", test], cwd=tree, env=environment,
+                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                                stdin=subprocess.DEVNULL, timeout=timeout)
+        log.write_text(result.stdout)
+        return result.returncode
+    except subprocess.TimeoutExpired as expired:
+        output = expired.stdout or ""
+        log.write_text(output if isinstance(output, str) else output.decode(errors="replace"))
+        return 3
+
+
+def run(args):
+    table_path = Path(args.table)
+    rows = read_table(table_path)
+    build = Path(args.build)
+    build.mkdir(parents=True, exist_ok=True)
+    joined = set(read_list(Path(args.joined))) if args.joined else None
+    if joined is not None and not joined:
+        print(f"mutants: {args.joined} lists no unit, so no mutant ran")
+        print("mutants: 0 passed, 0 failed")
+        return 0
+
+    selected = [row for row in rows
+                if joined is None or row["file"] in joined or Path(row["file"]).stem in joined]
+    if args.ids:
+        selected = [row for row in selected if row["id"] in args.ids.split(",")]
+    if not selected:
+        print("mutants: no row of the table belongs to a joined unit")
+        print("mutants: 0 passed, 0 failed")
+        return 0
+
+    counts = {}
+    baseline = {}
+    timeout = args.timeout
+    for row in selected:
+        status = row["status"]
+        if status.startswith(KEPT_STATUSES):
+            print(f"  {row['id']}  {status}")
+            counts[status.split(":")[0]] = counts.get(status.split(":")[0], 0) + 1
+            continue
+        test = row["test"]
+        number = locate(row)
+        if not test:
+            status = "no-test"
+        elif number is None:
+            status = "line-gone"
+        else:
+            if test not in baseline:
+                log = build / f"baseline_{test}.log"
+                tree = build / "baseline"
+                copy_tree(tree)
+                code = run_test(tree, test, log, timeout)
+                shutil.rmtree(tree, ignore_errors=True)
+                baseline[test] = code == 0
+                if not baseline[test]:
+                    print(f"  test {test} fails without a mutant (see {log})")
+            if not baseline[test]:
+                status = "baseline-fail"
+            else:
+                row["line"] = str(number)
+                tree = build / row["id"]
+                copy_tree(tree)
+                target = tree / row["file"]
+                lines = target.read_text().splitlines(keepends=True)
+                ending = "\n" if lines[number - 1].endswith("\n") else ""
+                lines[number - 1] = row["new"] + ending
+                target.write_text("".join(lines))
+                log = build / f"{row['id']}.log"
+                code = run_test(tree, test, log, timeout)
+                status = {0: "survived", 1: "killed", 2: "build-error", 3: "timeout"}.get(code, "killed")
+                if not args.keep:
+                    shutil.rmtree(tree, ignore_errors=True)
+        if status in ("killed", "survived", "build-error", "timeout", "line-gone", "no-test"):
+            row["status"] = status
+        counts[status] = counts.get(status, 0) + 1
+        print(f"  {row['id']}  {status:13} {row['file']}:{row['line']}  {row['test']}")
+    write_table(table_path, rows)
+
+    waived = sum(1 for row in rows if row["status"].startswith("waived"))
+    passed = sum(counts.get(name, 0) for name in ("killed",) + KEPT_STATUSES)
+    failed = sum(counts.get(name, 0) for name in ("survived", "timeout", "no-test", "baseline-fail"))
+    leaving = counts.get("build-error", 0) + counts.get("line-gone", 0)
+    print("mutants: " + ", ".join(f"{count} {name}" for name, count in sorted(counts.items())))
+    if leaving:
+        print(f"mutants: {leaving} rows do not build or lost their line; make mutants-prune removes them")
+    if waived > MAX_WAIVED:
+        print(f"mutants: {waived} rows are waived, at most {MAX_WAIVED} may be")
+        failed += 1
+    print(f"mutants: {passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+def prune(args):
+    table_path = Path(args.table)
+    rows = read_table(table_path)
+    kept = [row for row in rows if row["status"] not in ("build-error", "line-gone")]
+    for row in rows:
+        if row not in kept:
+            print(f"  removed {row['id']} ({row['status']})")
+    write_table(table_path, kept)
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    commands = parser.add_subparsers(dest="command", required=True)
+    drawing = commands.add_parser("draw")
+    drawing.add_argument("--table", required=True)
+    drawing.add_argument("--list", required=True)
+    drawing.add_argument("--seed", type=int, required=True)
+    drawing.add_argument("--count", type=int, default=30)
+    running = commands.add_parser("run")
+    running.add_argument("--table", required=True)
+    running.add_argument("--build", required=True)
+    running.add_argument("--joined")
+    running.add_argument("--ids")
+    running.add_argument("--timeout", type=int, default=int(os.environ.get("MUTANT_TIMEOUT", "1200")))
+    running.add_argument("--keep", action="store_true")
+    pruning = commands.add_parser("prune")
+    pruning.add_argument("--table", required=True)
+    args = parser.parse_args()
+    return {"draw": draw, "run": run, "prune": prune}[args.command](args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
