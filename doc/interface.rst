@@ -83,7 +83,7 @@ Ports
    * - ``irq_o``
      - out
      - 1
-     - level interrupt, the OR of the enabled causes
+     - level interrupt, high one cycle after an enabled cause is pending in ``IRQ_STATUS``
 
 Reset
 -----
@@ -508,10 +508,18 @@ are 32 bits, saturate, and are cleared by reset and by the patch's flush.
      - ``STALE``
      - RO
      - results discarded by the commit unit
-   * - 0x020 to 0x0FC
+   * - 0x020
+     - ``IRQ_STATUS``
+     - W1C
+     - ``fault`` 0 (a patch faulted), ``late`` 1 (a late record), ``store`` 2 (an activation failed)
+   * - 0x024
+     - ``IRQ_ENABLE``
+     - RW
+     - enables of the three causes, default 0
+   * - 0x028 to 0x0FC
      - reserved
      - 
-     - interrupts, deficit weights and statistics
+     - statistics
    * - ``0x100 + 0x40 p``
      - ``P_CTRL``
      - RW
@@ -568,6 +576,10 @@ are 32 bits, saturate, and are cleared by reset and by the patch's flush.
      - ``FAULTS``
      - RO
      - faults of the patch
+   * - ``+0x38``
+     - ``P_WEIGHT``
+     - RW
+     - extra-iteration credit added per job 5:0 (default 0)
 
 ``W`` and ``C`` may be written only while the patch is ``DISABLED`` or
 ``ARMED``. A write that sets ``C`` at or above ``W``, ``W`` below 2 or above
