@@ -46,9 +46,13 @@ module tb_window_mgr;
   } job_log_t;
 
   // clock, reset and the unit
-  logic clk_i = 1'b0;
-  logic rst_ni = 1'b0;
-  always #5 clk_i = ~clk_i;
+  logic clk_i;
+  logic rst_ni;
+
+  initial begin
+    clk_i = 1'b0;
+    forever #5 clk_i = ~clk_i;
+  end
 
   logic                            det_valid_i;
   logic                            det_ready_o;
@@ -100,6 +104,9 @@ module tb_window_mgr;
       .count_job_o   (count_job_o)
   );
 
+  // the model helpers pass whole records and read only some of their fields
+  /* verilator lint_off UNUSEDSIGNAL */
+
   // random source
   int unsigned rand_state;
 
@@ -140,7 +147,6 @@ module tb_window_mgr;
   bit result_active;
   result_t result_now;
   int result_flit;
-  bit grant_driven;
 
   bit expect_final_done[Patches];
   bit expect_count_job[Patches];
@@ -460,6 +466,10 @@ module tb_window_mgr;
     end
   endtask
 
+  // the drivers set inputs with blocking assignments just after the falling edge, half a cycle
+  // before the edge that samples them
+  /* verilator lint_off BLKSEQ */
+
   // drivers act just after the falling edge, behind the test sequences
   always @(negedge clk_i) begin
     #1;
@@ -540,6 +550,8 @@ module tb_window_mgr;
       end
     end
   end
+
+  /* verilator lint_on BLKSEQ */
 
   // stimulus helpers
   function automatic round_rec_t make_round(int p, bit start, bit last_round);
@@ -934,6 +946,7 @@ module tb_window_mgr;
     rand_state = 32'h9e37_79b9 ^ unsigned'(seed * 7919);
     if (!$value$plusargs("test=%s", name)) name = "all";
     cycle = 0;
+    rst_ni = 1'b0;
     checks_on = 1'b0;
     first_cycle_round = 1'b0;
     det_valid_i = 1'b0;
@@ -954,5 +967,7 @@ module tb_window_mgr;
     $display("PASS tb_window_mgr");
     $finish;
   end
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
