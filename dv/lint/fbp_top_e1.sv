@@ -1,17 +1,49 @@
 module fbp_top_e1
   import fbp_pkg::*;
 (
-    input  logic           clk_i,
-    input  logic           rst_ni,
-    input  fbp_syn_req_t   syn_req_i,
-    output fbp_syn_rsp_t   syn_rsp_o,
-    output fbp_frm_req_t   frm_req_o,
-    input  fbp_frm_rsp_t   frm_rsp_i,
-    input  fbp_axi_w_req_t prof_req_i,
-    output fbp_axi_w_rsp_t prof_rsp_o,
-    input  fbp_apb_req_t   apb_req_i,
-    output fbp_apb_rsp_t   apb_rsp_o,
-    output logic           irq_o
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic                   s_axis_syn_tvalid,
+    output logic                   s_axis_syn_tready,
+    input  logic [AXIS_DATA_W-1:0] s_axis_syn_tdata,
+    input  logic [ SYN_USER_W-1:0] s_axis_syn_tuser,
+    input  logic                   s_axis_syn_tlast,
+
+    output logic                   m_axis_frm_tvalid,
+    input  logic                   m_axis_frm_tready,
+    output logic [AXIS_DATA_W-1:0] m_axis_frm_tdata,
+    output logic                   m_axis_frm_tlast,
+
+    input  logic                    s_axi_prof_awvalid,
+    output logic                    s_axi_prof_awready,
+    input  logic [    AXI_ID_W-1:0] s_axi_prof_awid,
+    input  logic [  AXI_ADDR_W-1:0] s_axi_prof_awaddr,
+    input  logic [             7:0] s_axi_prof_awlen,
+    input  logic [             2:0] s_axi_prof_awsize,
+    input  logic [             1:0] s_axi_prof_awburst,
+    input  logic                    s_axi_prof_wvalid,
+    output logic                    s_axi_prof_wready,
+    input  logic [  AXI_DATA_W-1:0] s_axi_prof_wdata,
+    input  logic [AXI_DATA_W/8-1:0] s_axi_prof_wstrb,
+    input  logic                    s_axi_prof_wlast,
+    output logic                    s_axi_prof_bvalid,
+    input  logic                    s_axi_prof_bready,
+    output logic [    AXI_ID_W-1:0] s_axi_prof_bid,
+    output logic [             1:0] s_axi_prof_bresp,
+
+    input  logic                    s_apb_psel,
+    input  logic                    s_apb_penable,
+    input  logic                    s_apb_pwrite,
+    input  logic [  APB_ADDR_W-1:0] s_apb_paddr,
+    input  logic [  APB_DATA_W-1:0] s_apb_pwdata,
+    input  logic [APB_DATA_W/8-1:0] s_apb_pstrb,
+    input  logic [             2:0] s_apb_pprot,
+    output logic                    s_apb_pready,
+    output logic [  APB_DATA_W-1:0] s_apb_prdata,
+    output logic                    s_apb_pslverr,
+
+    output logic irq_o
 );
 
   function automatic fbp_cfg_t one_engine();
@@ -26,17 +58,44 @@ module fbp_top_e1
   fbp_top #(
       .CFG(OneEngineCfg)
   ) top (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .syn_req_i (syn_req_i),
-      .syn_rsp_o (syn_rsp_o),
-      .frm_req_o (frm_req_o),
-      .frm_rsp_i (frm_rsp_i),
-      .prof_req_i(prof_req_i),
-      .prof_rsp_o(prof_rsp_o),
-      .apb_req_i (apb_req_i),
-      .apb_rsp_o (apb_rsp_o),
-      .irq_o     (irq_o)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .s_axis_syn_tvalid (s_axis_syn_tvalid),
+      .s_axis_syn_tready (s_axis_syn_tready),
+      .s_axis_syn_tdata  (s_axis_syn_tdata),
+      .s_axis_syn_tuser  (s_axis_syn_tuser),
+      .s_axis_syn_tlast  (s_axis_syn_tlast),
+      .m_axis_frm_tvalid (m_axis_frm_tvalid),
+      .m_axis_frm_tready (m_axis_frm_tready),
+      .m_axis_frm_tdata  (m_axis_frm_tdata),
+      .m_axis_frm_tlast  (m_axis_frm_tlast),
+      .s_axi_prof_awvalid(s_axi_prof_awvalid),
+      .s_axi_prof_awready(s_axi_prof_awready),
+      .s_axi_prof_awid   (s_axi_prof_awid),
+      .s_axi_prof_awaddr (s_axi_prof_awaddr),
+      .s_axi_prof_awlen  (s_axi_prof_awlen),
+      .s_axi_prof_awsize (s_axi_prof_awsize),
+      .s_axi_prof_awburst(s_axi_prof_awburst),
+      .s_axi_prof_wvalid (s_axi_prof_wvalid),
+      .s_axi_prof_wready (s_axi_prof_wready),
+      .s_axi_prof_wdata  (s_axi_prof_wdata),
+      .s_axi_prof_wstrb  (s_axi_prof_wstrb),
+      .s_axi_prof_wlast  (s_axi_prof_wlast),
+      .s_axi_prof_bvalid (s_axi_prof_bvalid),
+      .s_axi_prof_bready (s_axi_prof_bready),
+      .s_axi_prof_bid    (s_axi_prof_bid),
+      .s_axi_prof_bresp  (s_axi_prof_bresp),
+      .s_apb_psel        (s_apb_psel),
+      .s_apb_penable     (s_apb_penable),
+      .s_apb_pwrite      (s_apb_pwrite),
+      .s_apb_paddr       (s_apb_paddr),
+      .s_apb_pwdata      (s_apb_pwdata),
+      .s_apb_pstrb       (s_apb_pstrb),
+      .s_apb_pprot       (s_apb_pprot),
+      .s_apb_pready      (s_apb_pready),
+      .s_apb_prdata      (s_apb_prdata),
+      .s_apb_pslverr     (s_apb_pslverr),
+      .irq_o             (irq_o)
   );
 
 endmodule
