@@ -4,10 +4,7 @@ module fbp_eb_arbiter #(
     parameter int unsigned INDEX_W = (INPUTS > 1) ? $clog2(INPUTS) : 1
 ) (
     input  logic                clk_i,
-    // verilator lint_off SYNCASYNCNET
-    // the assertions sample rst_ni in disable iff, while the flops use it as an asynchronous reset
     input  logic                rst_ni,
-    // verilator lint_on SYNCASYNCNET
     input  logic  [ INPUTS-1:0] in_valid_i,
     output logic  [ INPUTS-1:0] in_ready_o,
     input  flit_t [ INPUTS-1:0] in_flit_i,

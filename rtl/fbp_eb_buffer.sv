@@ -2,10 +2,7 @@ module fbp_eb_buffer #(
     parameter type flit_t = logic
 ) (
     input  logic  clk_i,
-    // verilator lint_off SYNCASYNCNET
-    // the assertions sample rst_ni in disable iff, while the flops use it as an asynchronous reset
     input  logic  rst_ni,
-    // verilator lint_on SYNCASYNCNET
     input  logic  in_valid_i,
     output logic  in_ready_o,
     input  flit_t in_flit_i,

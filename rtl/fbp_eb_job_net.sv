@@ -4,10 +4,7 @@ module fbp_eb_job_net
     parameter fbp_cfg_t CFG = FBP_DEFAULT_CFG
 ) (
     input  logic                            clk_i,
-    // verilator lint_off SYNCASYNCNET
-    // the assertions sample rst_ni in disable iff, while the flops use it as an asynchronous reset
     input  logic                            rst_ni,
-    // verilator lint_on SYNCASYNCNET
     input  logic                            job_valid_i,
     output logic                            job_ready_o,
     input  fbp_job_flit_t                   job_flit_i,
@@ -64,6 +61,12 @@ module fbp_eb_job_net
       assign engine_valid_o[e] = 1'b0;
       assign engine_flit_o[e]  = '0;
       assign drain_o[e]        = 1'b0;
+
+      // verilator lint_off UNUSEDSIGNAL
+      // an absent engine's ready is ignored
+      logic unused_ready;
+      // verilator lint_on UNUSEDSIGNAL
+      assign unused_ready = engine_ready_i[e];
     end
   end
 

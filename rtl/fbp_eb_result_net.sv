@@ -4,10 +4,7 @@ module fbp_eb_result_net
     parameter fbp_cfg_t CFG = FBP_DEFAULT_CFG
 ) (
     input  logic                               clk_i,
-    // verilator lint_off SYNCASYNCNET
-    // the assertions sample rst_ni in disable iff, while the flops use it as an asynchronous reset
     input  logic                               rst_ni,
-    // verilator lint_on SYNCASYNCNET
     input  logic             [MAX_ENGINES-1:0] engine_valid_i,
     output logic             [MAX_ENGINES-1:0] engine_ready_o,
     input  fbp_result_flit_t [MAX_ENGINES-1:0] engine_flit_i,
@@ -50,6 +47,12 @@ module fbp_eb_result_net
       assign merge_last[e] = merge_flit[e].last;
     end else begin : g_absent
       assign engine_ready_o[e] = 1'b0;
+
+      // verilator lint_off UNUSEDSIGNAL
+      // an absent engine's inputs are ignored
+      logic unused_input;
+      // verilator lint_on UNUSEDSIGNAL
+      assign unused_input = engine_valid_i[e] ^ (^engine_flit_i[e]);
     end
   end
 

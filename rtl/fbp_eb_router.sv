@@ -4,10 +4,7 @@ module fbp_eb_router #(
     parameter int unsigned DEST_W = (OUTPUTS > 1) ? $clog2(OUTPUTS) : 1
 ) (
     input  logic                clk_i,
-    // verilator lint_off SYNCASYNCNET
-    // the assertions sample rst_ni in disable iff, while the flops use it as an asynchronous reset
     input  logic                rst_ni,
-    // verilator lint_on SYNCASYNCNET
     input  logic                in_valid_i,
     output logic                in_ready_o,
     input  flit_t               in_flit_i,
@@ -18,6 +15,7 @@ module fbp_eb_router #(
     output flit_t [OUTPUTS-1:0] out_flit_o
 );
 
+  logic              live_q;
   logic              busy_q;
   logic [DEST_W-1:0] route_q;
   logic [DEST_W-1:0] dest;
@@ -27,9 +25,9 @@ module fbp_eb_router #(
   assign dest    = busy_q ? route_q : in_dest_i;
   assign in_fire = in_valid_i && in_ready_o;
 
-  // a destination past the last output is accepted and discarded
+  // a destination past the last output is accepted and discarded, once out of reset
   always_comb begin
-    in_ready_o = 1'b1;
+    in_ready_o = live_q;
     for (int o = 0; o < OUTPUTS; o++) begin
       out_valid_o[o] = in_valid_i && (DEST_W'(o) == dest);
       out_flit_o[o]  = in_flit_i;
@@ -41,11 +39,15 @@ module fbp_eb_router #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      live_q  <= 1'b0;
       busy_q  <= 1'b0;
       route_q <= '0;
-    end else if (in_fire) begin
-      busy_q  <= !in_last_i;
-      route_q <= dest;
+    end else begin
+      live_q <= 1'b1;
+      if (in_fire) begin
+        busy_q  <= !in_last_i;
+        route_q <= dest;
+      end
     end
   end
 

@@ -4,10 +4,7 @@ module fbp_eb_table_net
     parameter fbp_cfg_t CFG = FBP_DEFAULT_CFG
 ) (
     input  logic                              clk_i,
-    // verilator lint_off SYNCASYNCNET
-    // the assertions sample rst_ni in disable iff, while the flops use it as an asynchronous reset
     input  logic                              rst_ni,
-    // verilator lint_on SYNCASYNCNET
     input  logic                              store_valid_i,
     output logic                              store_ready_o,
     input  fbp_table_flit_t                   store_flit_i,
@@ -81,6 +78,12 @@ module fbp_eb_table_net
     end else begin : g_absent
       assign walker_valid_o[e] = 1'b0;
       assign walker_flit_o[e]  = '0;
+
+      // verilator lint_off UNUSEDSIGNAL
+      // an absent walker's ready is ignored
+      logic unused_ready;
+      // verilator lint_on UNUSEDSIGNAL
+      assign unused_ready = walker_ready_i[e];
     end
   end
 

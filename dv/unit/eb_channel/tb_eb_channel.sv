@@ -7,8 +7,17 @@ module tb_eb_channel;
 
   typedef logic [15:0] flit_t;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic clk;
+  logic rst_n;
+
+  // reset falls after time zero, so flops that start from random values see its edge
+  initial begin
+    clk   = 1'b0;
+    rst_n = 1'b1;
+    cycle = 0;
+    #1 rst_n = 1'b0;
+  end
+
   always #5 clk = ~clk;
 
   // stimulus knobs, set by the sequence below
@@ -16,7 +25,7 @@ module tb_eb_channel;
   int unsigned ready_percent = 0;
   logic offer_in_reset = 1'b0;
   logic measure_rate = 1'b0;
-  int unsigned cycle = 0;
+  int unsigned cycle;
 
   wire [LANES-1:0] lane_empty;
   wire [31:0] lane_delivered[LANES];

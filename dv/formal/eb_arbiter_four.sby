@@ -1,0 +1,14 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D FORMAL -D SYNTHESIS -G INPUTS=4 fbp_eb_arbiter.sv fbp_eb_arbiter_check.sv fbp_eb_arbiter_proof.sv --top fbp_eb_arbiter_proof
+prep -top fbp_eb_arbiter_proof
+
+[files]
+rtl/fbp_eb_arbiter.sv
+dv/formal/fbp_eb_arbiter_check.sv
+dv/formal/fbp_eb_arbiter_proof.sv
