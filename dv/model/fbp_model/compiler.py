@@ -70,7 +70,6 @@ def _allocate(phase_edges, counts, beats, rng, steps):
     period = len(phase_edges)
     checks = [(p, c) for p in range(period) for c in range(len(phase_edges[p]))]
     edges = [[(back, (p - back) % period, mech) for back, mech in phase_edges[p][c]] for p, c in checks]
-    number = [rng.permutation(counts[p]) for p in range(period)]
     beat_of = []
     placed = [0] * period
     for p, c in checks:
@@ -79,9 +78,28 @@ def _allocate(phase_edges, counts, beats, rng, steps):
     users = {}
     for k, e in enumerate(edges):
         for back, source, mech in e:
-            users.setdefault((source, mech), set()).add(k)
+            users.setdefault((source, mech), []).append((k, back))
     by_phase = [[k for k in range(len(checks)) if checks[k][0] == p] for p in range(period)]
     occupancy = np.zeros((period, beats, LANES), np.int64)
+
+    # greedy start: each mechanism takes the free number that adds the fewest collisions
+    number = [np.zeros(counts[p], np.int64) for p in range(period)]
+    lanes = np.arange(LANES)
+    for p in range(period):
+        free = np.ones(counts[p], bool)
+        for mech in rng.permutation(counts[p]):
+            cost = np.zeros(LANES, np.int64)
+            for k, back in users.get((p, mech), []):
+                cost += occupancy[checks[k][0], beat_of[k]][(lanes - BANK_SHIFT * back) % LANES] > 0
+            candidates = np.flatnonzero(free)
+            costs = cost[candidates % LANES]
+            best = rng.choice(candidates[costs == costs.min()])
+            number[p][mech] = best
+            free[best] = False
+            for k, back in users.get((p, mech), []):
+                occupancy[checks[k][0], beat_of[k], (best - BANK_SHIFT * back) % LANES] += 1
+    occupancy[:] = 0
+    users = {key: {k for k, _ in value} for key, value in users.items()}
 
     def place(ks, sign):
         cost = 0
@@ -105,11 +123,28 @@ def _allocate(phase_edges, counts, beats, rng, steps):
 
     total = place(range(len(checks)), 1)
     temperature = 0.5
+    best, since_best = total, 0
     for _ in range(steps):
         if total == 0:
             return number, beat_of
+        if total < best:
+            best, since_best = total, 0
+        since_best += 1
+        if since_best > steps // 4:
+            break
         p = int(rng.integers(period))
-        if rng.random() < 0.7:
+        focus = rng.random() < 0.5
+        if focus:
+            # move a mechanism that sits on a collision
+            hot = np.argwhere(occupancy > 1)
+            p, beat, slot = hot[rng.integers(len(hot))]
+            on_bank = [(source, mech) for k in by_phase[p] if beat_of[k] == beat
+                       for back, source, mech in edges[k] if (number[source][mech] - BANK_SHIFT * back) % LANES == slot]
+            p, a = on_bank[rng.integers(len(on_bank))]
+            b = int(rng.integers(counts[p]))
+            kind = 0
+            touched = users.get((p, a), set()) | users.get((p, b), set())
+        elif rng.random() < 0.7:
             kind = 0
             a, b = (int(x) for x in rng.integers(counts[p], size=2))
             touched = users.get((p, a), set()) | users.get((p, b), set())
@@ -142,9 +177,22 @@ def allocate(phase_edges, counts, seed=0, steps=20000):
     """
     rng = np.random.default_rng(seed)
     period = len(phase_edges)
+
+    # phases that repeat with a shorter period share one numbering and packing
+    for base in range(1, period + 1):
+        if period % base == 0 and all(phase_edges[p] == phase_edges[p % base] and counts[p] == counts[p % base]
+                                      for p in range(period)):
+            break
+    if base < period:
+        number, layout = allocate(phase_edges[:base], counts[:base], seed, steps)
+        return [number[p % base] for p in range(period)], [layout[p % base] for p in range(period)]
+
     lanes = max(sum(len(e) for e in edges) for edges in phase_edges)
     for beats in range(max(1, -(-lanes // LANES)), MAX_BEATS + 1):
-        found = _allocate(phase_edges, counts, beats, rng, steps)
+        for attempt in range(3 if beats == MAX_BEATS else 1):
+            found = _allocate(phase_edges, counts, beats, rng, steps)
+            if found:
+                break
         if found:
             number, beat_of = found
             layout = []
