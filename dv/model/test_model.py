@@ -183,6 +183,21 @@ class DecoderTest(unittest.TestCase):
         self.assertEqual(bp.leg_plan([(4, 8), (3, 2), (2, 1)], 12, 32), [(12, 0), (4, 8), (3, 2), (13, 1)])
         self.assertEqual(bp.leg_plan([(0, 0), (5, 5), (0, 0)], 12, 15), [(15, 0)])
 
+    def test_restart_from_priors_repeats_first_iteration(self):
+        _, _, profiles, _ = shared()
+        restarted = dict(profiles)
+        restarted[1] = compiler.Profile(profiles[1].phases, profiles[1].alpha, [(5, 0), (0, 0), (0, 0)])
+        rng = np.random.default_rng(9)
+        syndrome = (rng.random((8, 96)) < 0.3).astype(np.uint8)
+        tags = bulk_tags(restarted, 1, 8)
+        layout = bp.window_layout(restarted, tags)
+        args = (syndrome[None], enables(restarted, tags)[None], np.zeros((1, 6, MECHS), np.uint8))
+        first = bp.decode(restarted, layout, *args, 6, 1, 1)
+        leg = bp.decode(restarted, layout, *args, 6, 12, 13)
+        self.assertEqual(int(leg.iterations[0]), 13)
+        self.assertFalse(leg.converged[0])
+        self.assertTrue(np.array_equal(first.decision, leg.decision))
+
     def test_dense_syndrome_saturates_without_converging(self):
         rng = np.random.default_rng(5)
         syndrome = (rng.random((8, 96)) < 0.5).astype(np.uint8)

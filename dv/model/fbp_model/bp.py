@@ -132,8 +132,8 @@ def decode(profiles, layout, syndrome, enable, history, msg_width=6, guaranteed=
     total = guaranteed if total is None else total
     batch = syndrome.shape[0]
     window = len(layout.tags)
+    # restart legs come from the profile of the window's first slot
     profile = profiles[layout.tags[0].profile]
-    alpha = profile.alpha
     limit_m = (1 << (msg_width - 1)) - 1
     limit_q = (1 << (msg_width + 1)) - 1
     dtype = np.int64 if fixed else np.float64
@@ -230,6 +230,7 @@ def decode(profiles, layout, syndrome, enable, history, msg_width=6, guaranteed=
             second = np.minimum.reduceat(np.where(is_idx, limit_m, magnitude), beat.starts, axis=1)
             parity = (np.add.reduceat(sign, beat.starts, axis=1) & 1) ^ folded[:, checks]
             chosen = np.where(is_idx, second[:, beat.segment], minimum[:, beat.segment])
+            alpha = profiles[layout.tags[beat.slot].profile].alpha
             if fixed:
                 size = (alpha * chosen) // 16
             else:

@@ -116,3 +116,26 @@ def run_experiment(decoder, rounds, window, commit, patch=0, epoch=0):
         history = np.concatenate([history, result.decision.astype(np.uint8)])[-HISTORY_ROUNDS:]
         position += count
     return jobs, results, records
+
+
+def run_experiments(decoder, experiments, window, commit):
+    """run_experiment for experiments of equal length and tags, decoded window by window as one batch."""
+    count = len(experiments)
+    length = len(experiments[0])
+    histories = [np.zeros((HISTORY_ROUNDS, MECHS_PER_ROUND), np.uint8) for _ in range(count)]
+    records = [[] for _ in range(count)]
+    position = 0
+    while position < length:
+        remaining = length - position
+        final = remaining <= window
+        size = remaining if final else window
+        number = remaining if final else commit
+        jobs = [make_job(0, rounds[position:position + size], rounds[position].round, number, final, histories[k])
+                for k, rounds in enumerate(experiments)]
+        for k, result in enumerate(decoder.run(jobs)):
+            records[k].append(Record(0, experiments[k][position].round % (1 << 16), number,
+                                     observables(decoder.profiles, jobs[k].tags, result.decision),
+                                     not result.converged, result.iterations, final))
+            histories[k] = np.concatenate([histories[k], result.decision.astype(np.uint8)])[-HISTORY_ROUNDS:]
+        position += number
+    return records
