@@ -6,9 +6,13 @@ module tb_commit;
   localparam int unsigned P = CFG.patches;
   localparam int unsigned WATCHDOG = 400_000;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #1 clk = ~clk;
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
 
   logic result_valid;
   logic result_ready;
@@ -17,7 +21,7 @@ module tb_commit;
   logic table_ready;
   fbp_table_flit_t table_flit;
   logic fence_ack;
-  stamp_t stamp = '0;
+  stamp_t stamp;
   epoch_t [P-1:0] epoch;
   logic [P-1:0] halt;
   logic [P-1:0] flush;
@@ -75,27 +79,37 @@ module tb_commit;
   fbp_frame_record_t expected_records[$];
   logic [FLIT_W-1:0] expected_wm[$];
   logic expected_wm_last[$];
-  int unsigned cycle = 0;
+  int unsigned cycle;
   int unsigned ready_percent;
   int unsigned records_seen;
   int unsigned faults_seen;
   int unsigned stale_seen;
   int unsigned stale_expected;
+  int unsigned commit_pulses;
+  int unsigned failure_pulses;
+  int unsigned failures_expected;
+  int unsigned held[P];
+  int unsigned late_pulses;
+  int unsigned late_seen;
+  logic [15:0] latency_reports[$];
   int unsigned seed;
   round_t next_round[P];
 
-  always_ff @(posedge clk) begin
-    cycle <= cycle + 1;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cycle <= 0;
+    else cycle <= cycle + 1;
     if (cycle > WATCHDOG) $fatal(1, "watchdog: no progress after %0d cycles", cycle);
   end
 
+  // only the slot count and tags of the header matter here
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [OBSERVABLES-1:0] project(fbp_result_header_t header,
                                                      logic [MAX_RESULT_FLITS-2:0][FLIT_W-1:0] data);
     logic [OBSERVABLES-1:0] flips = '0;
     logic [(MAX_RESULT_FLITS-1)*FLIT_W-1:0] bits = data;
     for (int s = 0; s < int'(header.commit_rounds); s++) begin
-      int profile = int'(header.profile_phase[s][PROFILE_W+PHASE_W-1:PHASE_W]);
-      int phase = int'(header.profile_phase[s][PHASE_W-1:0]);
+      profile_t profile = header.profile_phase[s][PROFILE_W+PHASE_W-1:PHASE_W];
+      phase_t phase = header.profile_phase[s][PHASE_W-1:0];
       for (int m = 0; m < MECHS_PER_ROUND; m++) begin
         for (int j = 0; j < OBSERVABLES; j++) begin
           if (bits[MECHS_PER_ROUND*s+m] && masks[profile][phase][m/32][2*(m%32)+j]) begin
@@ -106,6 +120,7 @@ module tb_commit;
     end
     return flips;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   task automatic step();
     @(posedge clk);
@@ -117,8 +132,23 @@ module tb_commit;
   logic record_offered_q;
   stamp_t stamp_at_offer;
 
+  // the monitor keeps its model state in blocking assignments
+  /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
     if (rst_n) begin
+      for (int patch = 0; patch < P; patch++) begin
+        if (held[patch] != 0 && !holding[patch]) begin
+          $fatal(1, "patch %0d has a checked result but holding_o is low", patch);
+        end
+      end
+      commit_pulses += $countones(count_commit);
+      failure_pulses += $countones(count_failure);
+      late_pulses += $countones(count_late);
+      if (wm_valid && wm_flit.source === 'x) $fatal(1, "decision flit without a source");
+      if (latency_valid) begin
+        if (!count_commit[int'(latency_patch)]) $fatal(1, "latency without commit");
+        latency_reports.push_back(latency);
+      end
       if (frm_req.tvalid && !record_offered_q) begin
         stamp_at_offer = stamp;
       end
@@ -136,10 +166,16 @@ module tb_commit;
                                                    stamp_t'(DEADLINE_CYCLES)));
           expected.latency = expected_latency;
           expected.late = expected_latency > 16'(DEADLINE_CYCLES);
+          if (expected.late) late_seen++;
+          if (latency_reports.size() == 0 || latency_reports.pop_front() != expected_latency) begin
+            $fatal(1, "latency report does not match the record");
+          end
           if (record_seen !== expected) begin
             $fatal(1, "record mismatch\n  expected %p\n  observed %p", expected, record_seen);
           end
           records_seen++;
+          if (held[int'(record_seen.patch)] == 0) $fatal(1, "record of a result that was not held");
+          held[int'(record_seen.patch)]--;
         end
       end
       if (wm_valid && wm_ready) begin
@@ -150,14 +186,19 @@ module tb_commit;
       if (count_stale) stale_seen++;
     end
   end
+  /* verilator lint_on BLKSEQ */
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) record_offered_q <= 1'b0;
     else record_offered_q <= frm_req.tvalid && !frm_rsp.tready;
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stamp <= '0;
+    else stamp <= stamp + 1'b1;
+  end
+
   always_ff @(posedge clk) begin
-    stamp <= stamp + 1'b1;
     frm_rsp.tready <= ($urandom_range(99) < ready_percent);
     wm_ready <= ($urandom_range(99) < ready_percent);
   end
@@ -240,6 +281,7 @@ module tb_commit;
       // latency field carries the deadline until the monitor resolves it
       expected.latency = header.deadline;
       expected_records.push_back(expected);
+      if (!header.converged) failures_expected++;
       expected_wm.push_back(FLIT_W'(header));
       expected_wm_last.push_back(1'b0);
       for (int f = 0; f < flits - 1; f++) begin
@@ -256,6 +298,7 @@ module tb_commit;
       result_flit.last = (f == flits - 1);
       result_flit.data = (f == 0) ? FLIT_W'(header) : data[f-1];
       wait_accept_result();
+      if (f == 0 && !stale && !halted) held[patch]++;
       result_valid = 1'b0;
       halt[patch]  = 1'b0;
       if ($urandom_range(4) == 0) step();
@@ -289,6 +332,13 @@ module tb_commit;
     faults_seen = 0;
     stale_seen = 0;
     stale_expected = 0;
+    commit_pulses = 0;
+    late_pulses = 0;
+    late_seen = 0;
+    failure_pulses = 0;
+    failures_expected = 0;
+    rst_n = 1'b0;
+    foreach (held[patch]) held[patch] = 0;
     repeat (3) step();
     rst_n = 1'b1;
 
@@ -338,9 +388,14 @@ module tb_commit;
     join_any
     disable fork;
     result_valid = 1'b0;
+    foreach (expected_records[index]) begin
+      if (expected_records[index].failed) failures_expected--;
+    end
     expected_records.delete();
     expected_wm.delete();
     expected_wm_last.delete();
+    latency_reports.delete();
+    foreach (held[patch]) held[patch] = 0;
     foreach (next_round[patch]) next_round[patch] = round_t'($urandom);
     repeat (2) step();
     rst_n = 1'b1;
@@ -348,6 +403,11 @@ module tb_commit;
     send_result(2, 1'b0, 1'b0);
     drain();
 
+    if (late_pulses != late_seen) $fatal(1, "late pulses %0d, late records %0d", late_pulses, late_seen);
+    if (commit_pulses != records_seen || failure_pulses != failures_expected) begin
+      $fatal(1, "counter pulses %0d commits and %0d failures, expected %0d and %0d", commit_pulses,
+             failure_pulses, records_seen, failures_expected);
+    end
     $display("commit: %0d records, %0d fault records, %0d stale", records_seen, faults_seen,
              stale_seen);
     $display("PASS tb_commit");

@@ -10,11 +10,15 @@ module tb_fair_sched;
   localparam int unsigned WATCHDOG = 200_000;
   localparam int unsigned FIXED = CHARGE_LOAD + PIPE_DEPTH + CHARGE_UNLOAD;
 
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n;
-  always #1 clk = ~clk;
 
-  stamp_t stamp = '0;
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  stamp_t stamp;
   fbp_job_request_t [P-1:0] request;
   fbp_job_grant_t grant;
   logic [E-1:0] drain;
@@ -43,7 +47,7 @@ module tb_fair_sched;
   );
 
   // reference state, written from the scheduling chapter
-  int unsigned cycle = 0;
+  int unsigned cycle;
   int unsigned seed;
   int unsigned grants;
   int unsigned extras_granted;
@@ -75,10 +79,14 @@ module tb_fair_sched;
     return int'(signed'(16'(to - from)));
   endfunction
 
-  always_ff @(posedge clk) begin
-    cycle <= cycle + 1;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cycle <= 0;
+    else cycle <= cycle + 1;
     if (cycle > WATCHDOG) $fatal(1, "watchdog at cycle %0d", cycle);
   end
+
+  // the model and monitors keep their state in blocking assignments
+  /* verilator lint_off BLKSEQ */
 
   // candidates as the scheduler's first stage saw them
   logic [P-1:0] candidates_now;
@@ -173,7 +181,7 @@ module tb_fair_sched;
           automatic int x = int'(engine_control[e].extra);
           automatic int p = last_grant_patch;
           automatic int available = credit[p] + int'(weight[p]);
-          automatic int headroom = (maximum > guaranteed) ? int'(maximum - guaranteed) : 0;
+          automatic int headroom = (maximum > guaranteed) ? int'(maximum) - int'(guaranteed) : 0;
           automatic int expected_x = 0;
           if (e != last_grant_engine || cycle != last_grant_cycle + 1) begin
             $fatal(1, "start on engine %0d without its grant", e);
@@ -248,7 +256,12 @@ module tb_fair_sched;
     end
   end
 
-  always_ff @(posedge clk) stamp <= stamp + 1'b1;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stamp <= stamp_t'(seed);
+    else stamp <= stamp + 1'b1;
+  end
+
+  /* verilator lint_on BLKSEQ */
 
   task automatic reset_model();
     for (int e = 0; e < E; e++) begin
