@@ -210,7 +210,7 @@ module tb_eb_channel;
       $fatal(1, "tb_eb_channel: flits left in a channel after draining (%b)", lane_empty);
     end
     for (int l = 0; l < LANES; l++) begin
-      if (lane_delivered[l] < 20 * RANDOM_CYCLES / 10) begin
+      if (lane_delivered[l] < 2 * RANDOM_CYCLES) begin
         $fatal(1, "tb_eb_channel: lane %0d delivered only %0d flits", l, lane_delivered[l]);
       end
     end
