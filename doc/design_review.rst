@@ -36,7 +36,7 @@ yet.
      - With eight aligned patches, the one engine that was eligible took four jobs while three engines went idle, and the last commit came about 4,500 cycles after its round.
      - high
      - An engine is eligible only when no job is pending for it, and a job that finds no eligible engine waits in the scheduler.
-     - not built (scheduler test ``r4_eligibility``)
+     - ``fair_sched`` unit test (every grant checked against the eligible engine with the lowest occupancy)
    * - R5
      - Deadlines counted from a stamp taken up to 265 cycles after arrival, and admission left out the result wait and the commit, so a record was 29 cycles late.
      - high
@@ -51,7 +51,7 @@ yet.
      - Occupancy updates chained a four-way minimum and an add in one cycle, and the count was decremented from the far end of a long channel.
      - high
      - One assignment per cycle from registered counts, and drain events return through a pipe as deep as the channel.
-     - ``eb_nets`` occupancy test, scheduler assertion not built
+     - ``eb_nets`` tests ``test_r7_occupancy`` and ``test_r7_channel_full``, top-level assertion ``occupancy_matches_flits_a``
    * - R8
      - With bank ``(m + 16 s) mod 128`` a round slice needed nine beats, past the message memory and the budget.
      - high
