@@ -826,7 +826,7 @@ module tb_det_former;
     drain(2000);
     pulse_flush(6);
     observed.delete();
-    $display("table_while_forming: %0d flits during forming, %0f cycles a round both ways",
+    $display("table_while_forming: %0d table flits, timing unchanged at %0f cycles a round",
              flits_accepted - accepted, busy);
   endtask
 
