@@ -63,13 +63,18 @@ def engine(args):
         "dense": dict(rounds=14, window=args.window, commit=args.commit, fill="dense"),
         "short": dict(rounds=11, window=3, commit=1),
         "swap": dict(rounds=30, window=args.window, commit=args.commit, swap=(13, 2)),
+        "legs": dict(rounds=30, window=args.window, commit=args.commit, slot=2, guaranteed=4, extra=12),
     }
     for name, case in cases.items():
-        formed = experiment_rounds(model, profiles, 0, start, case["rounds"], rng, case.get("swap"), case.get("fill"))
-        decoder = window.Decoder(profiles, args.msg_width, args.guaranteed)
+        slot = case.get("slot", 0)
+        source = strong if slot == 2 else model
+        formed = experiment_rounds(source, profiles, slot, start, case["rounds"], rng, case.get("swap"), case.get("fill"))
+        guaranteed = case.get("guaranteed", args.guaranteed)
+        extra = case.get("extra", 0)
+        decoder = window.Decoder(profiles, args.msg_width, guaranteed, guaranteed + extra)
         jobs, results, records = window.run_experiment(decoder, formed, case["window"], case["commit"], patch=3, epoch=5)
-        config = dict(code=schedule.name, msg_width=args.msg_width, guaranteed=args.guaranteed, window=case["window"],
-                      commit=case["commit"], jobs=len(jobs), depth=16)
+        config = dict(code=schedule.name, msg_width=args.msg_width, guaranteed=guaranteed, extra=extra,
+                      window=case["window"], commit=case["commit"], jobs=len(jobs), depth=16)
         directory = pathlib.Path(args.out) / f"{args.code}_{name}"
         vectors.write_engine_case(directory, command, config, words, results)
         converged = sum(r.converged for r in results)
@@ -123,8 +128,11 @@ def top(args):
             _, _, patch_records = window.run_experiment(decoder, formed, plan["window"], plan["commit"], patch=patch)
             records += patch_records
             for k in range(count):
-                packets.append((patch, (first + k) & 0xFFFF, k == 0, k == count - 1,
-                                outcomes[k][:schedule.check_count(phases[k] % period)]))
+                # checks beyond the phase's count, beat 4 bits 32 to 63 and tuser bits 23:22 must be ignored
+                bits = (rng.random(320) < 0.5).astype(np.uint8)
+                checks = schedule.check_count(phases[k] % period)
+                bits[:checks] = outcomes[k][:checks]
+                packets.append((patch, (first + k) & 0xFFFF, k == 0, k == count - 1, bits, int(rng.integers(4))))
         streams[patch] = packets
 
     # rounds of the patches interleaved, one round of each in turn

@@ -82,9 +82,9 @@ def frame_record(record, latency=0, late=False):
             | ((latency & 0xFFFF) << 38))
 
 
-def round_beats(patch, round_number, start, end, outcomes):
+def round_beats(patch, round_number, start, end, outcomes, reserved=0):
     """Five (tuser, tdata) beats of one round packet, checks 64 b to 64 b + 63 in beat b."""
-    user = (patch & 0xF) | ((round_number & 0xFFFF) << 4) | (int(start) << 20) | (int(end) << 21)
+    user = (patch & 0xF) | ((round_number & 0xFFFF) << 4) | (int(start) << 20) | (int(end) << 21) | (reserved << 22)
     bits = np.zeros(320, np.uint8)
     bits[:len(outcomes)] = outcomes
     return [(user, bits_to_int(bits[64 * b:64 * b + 64])) for b in range(5)]
@@ -99,8 +99,8 @@ def write_top_case(directory, title, config_lines, words, packets, records):
     write_lines(directory / "config.txt", title, config_lines)
     write_lines(directory / "profile.txt", title, [f"{a:08x} {d:016x}" for a, d in words])
     lines = []
-    for patch, round_number, start, end, outcomes in packets:
-        beats = round_beats(patch, round_number, start, end, outcomes)
+    for packet in packets:
+        beats = round_beats(*packet)
         lines += [f"{int(k == 4)} {u:06x} {d:016x}" for k, (u, d) in enumerate(beats)]
     write_lines(directory / "rounds.txt", title, lines)
     write_lines(directory / "records.txt", title, [f"{frame_record(r):016x} {RECORD_TIMING_MASK:016x}" for r in records])
