@@ -232,9 +232,10 @@ def copy_tree(destination):
         shell=True, check=True)
 
 
-def run_test(tree, test, log, timeout):
+def run_test(tree, test, log, timeout, cache):
     environment = dict(os.environ, TEST_BUILD="build/test", UNIT_VFLAGS="-Wno-fatal",
-                       STOP_AT_FIRST_FAIL="1")
+                       STOP_AT_FIRST_FAIL="1", CCACHE_DIR=str(cache),
+                       CCACHE_BASEDIR=str(Path(tree).resolve()))
     try:
         result = subprocess.run(["scripts/unit_test.sh", test], cwd=tree, env=environment,
                                 stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
@@ -267,6 +268,7 @@ def run(args):
         print("mutants: 0 passed, 0 failed")
         return 0
 
+    cache = Path(os.environ.get("CCACHE_DIR", build.resolve().parent / "ccache"))
     counts = {}
     baseline = {}
     timeout = args.timeout
@@ -287,7 +289,7 @@ def run(args):
                 log = build / f"baseline_{test}.log"
                 tree = build / "baseline"
                 copy_tree(tree)
-                code = run_test(tree, test, log, timeout)
+                code = run_test(tree, test, log, timeout, cache)
                 shutil.rmtree(tree, ignore_errors=True)
                 baseline[test] = code == 0
                 if not baseline[test]:
@@ -304,7 +306,7 @@ def run(args):
                 lines[number - 1] = row["new"] + ending
                 target.write_text("".join(lines))
                 log = build / f"{row['id']}.log"
-                code = run_test(tree, test, log, timeout)
+                code = run_test(tree, test, log, timeout, cache)
                 status = {0: "survived", 1: "killed", 2: "build-error", 3: "timeout"}.get(code, "killed")
                 if not args.keep:
                     shutil.rmtree(tree, ignore_errors=True)

@@ -56,11 +56,20 @@ read -r -a extra_flags <<<"${UNIT_VFLAGS:-}"
 waivers=(rtl/lint/*.vlt)
 [ -e "${waivers[0]}" ] || waivers=()
 
+# a compiler cache shared by every test build and mutant copy
+cache_flags=()
+if command -v ccache >/dev/null; then
+  export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
+  export CCACHE_SLOPPINESS=${CCACHE_SLOPPINESS:-pch_defines,time_macros,include_file_mtime,include_file_ctime}
+  export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$PWD}
+  cache_flags=(-MAKEFLAGS OBJCACHE=ccache)
+fi
+
 build_log=$out/build.log
 if ! "$verilator" --binary --timing --assert -Wall \
   --x-assign unique --x-initial unique --timescale 1ns/1ps \
   -j 2 --build-jobs 2 \
-  "${coverage_flags[@]}" "${extra_flags[@]}" \
+  "${coverage_flags[@]}" "${cache_flags[@]}" "${extra_flags[@]}" \
   -Irtl -I"$test_dir" \
   --top-module "$top" -Mdir "$out/obj" \
   "${waivers[@]}" -f "$test_dir/sources.f" >"$build_log" 2>&1; then
