@@ -1,0 +1,9 @@
+rtl/fbp_pkg.sv
+rtl/fbp_ram_1r1w.sv
+rtl/fbp_bp_bank.sv
+rtl/fbp_bp_check_tree.sv
+rtl/fbp_bp_engine.sv
+rtl/fbp_graph_walker.sv
+rtl/fbp_conv_ctrl.sv
+rtl/fbp_engine.sv
+dv/unit/engine/tb_engine.sv

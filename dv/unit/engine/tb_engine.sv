@@ -1,0 +1,1025 @@
+module tb_engine #(
+    parameter int unsigned MSG_WIDTH = 6
+);
+
+  import fbp_pkg::*;
+
+  localparam fbp_cfg_t Cfg = '{
+      patches: 8,
+      window_rounds: 8,
+      engines: 4,
+      msg_width: MSG_WIDTH,
+      job_stages: 4,
+      table_stages: 4,
+      result_stages: 4
+  };
+  localparam int unsigned EngineId = 2;
+  localparam int MsgMax = (1 << (MSG_WIDTH - 1)) - 1;
+  localparam int PostMax = (1 << (MSG_WIDTH + 1)) - 1;
+  localparam int Depth = PIPE_DEPTH;
+  localparam int Mechs = MECHS_PER_ROUND;
+  localparam int Dets = DETS_PER_ROUND;
+  localparam longint unsigned WatchdogCycles = 64'd20_000_000;
+
+  logic clk;
+  logic rst_n;
+
+  logic job_valid;
+  logic job_ready;
+  fbp_job_flit_t job_flit;
+  logic table_valid;
+  logic table_ready;
+  fbp_table_flit_t table_flit;
+  logic fence_ack;
+  fbp_sched_to_engine_t sched_to_engine;
+  fbp_engine_to_sched_t engine_to_sched;
+  logic result_valid;
+  logic result_ready;
+  fbp_result_flit_t result_flit;
+
+  fbp_engine #(
+      .CFG      (Cfg),
+      .ENGINE_ID(EngineId)
+  ) u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .job_valid_i   (job_valid),
+      .job_ready_o   (job_ready),
+      .job_flit_i    (job_flit),
+      .table_valid_i (table_valid),
+      .table_ready_o (table_ready),
+      .table_flit_i  (table_flit),
+      .fence_ack_o   (fence_ack),
+      .sched_i       (sched_to_engine),
+      .sched_o       (engine_to_sched),
+      .result_valid_o(result_valid),
+      .result_ready_i(result_ready),
+      .result_flit_o (result_flit)
+  );
+
+  // clock and watchdog
+  longint unsigned cycle;
+  bit progress;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (progress && cycle % 1000 == 0) begin
+      $display("cycle %0d", cycle);
+      $fflush();
+    end
+    if (cycle > WatchdogCycles) begin
+      $fatal(1, "watchdog expired at cycle %0d", cycle);
+    end
+  end
+
+  // random numbers, xorshift on the test seed
+  longint unsigned rng_state;
+
+  function automatic int unsigned rnd();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 7);
+    rng_state = rng_state ^ (rng_state << 17);
+    return rng_state[47:16];
+  endfunction
+
+  function automatic int range(int low, int high);
+    return low + int'(rnd() % (high - low + 1));
+  endfunction
+
+  function automatic bit chance(int percent);
+    return range(0, 99) < percent;
+  endfunction
+
+  // profile image held by the testbench
+  int prof_phases[PROFILES];
+  int prof_alpha[PROFILES];
+  int ph_mechs[PROFILES][PHASES];
+  int ph_dets[PROFILES][PHASES];
+  int ph_beats[PROFILES][PHASES];
+  int ln_mech[PROFILES][PHASES][BEATS_PER_SLICE][LANES];
+  int ln_back[PROFILES][PHASES][BEATS_PER_SLICE][LANES];
+  int ln_det[PROFILES][PHASES][BEATS_PER_SLICE][LANES];
+  bit ln_first[PROFILES][PHASES][BEATS_PER_SLICE][LANES];
+  bit ln_keep[PROFILES][PHASES][BEATS_PER_SLICE][LANES];
+  bit ln_valid[PROFILES][PHASES][BEATS_PER_SLICE][LANES];
+  int prior[PROFILES][PHASES][Mechs];
+  bit tables_reset;
+
+  // one check of at most 12 lanes, every valid lane in its own bank
+  bit unique_dets;
+
+  function automatic void make_phase(int p, int f, int fill_percent);
+    int det_order[Dets];
+    int next_det;
+    ph_mechs[p][f] = chance(20) ? range(60, 288) : range(250, 288);
+    ph_dets[p][f] = chance(20) ? range(20, 96) : 96;
+    ph_beats[p][f] = chance(30) ? range(1, 8) : range(6, 8);
+    for (int m = 0; m < Mechs; m++) begin
+      prior[p][f][m] = chance(10) ? range(0, 3) : range(0, 31);
+    end
+    for (int d = 0; d < Dets; d++) det_order[d] = d;
+    for (int d = ph_dets[p][f] - 1; d > 0; d--) begin
+      int other;
+      int swap;
+      other = range(0, d);
+      swap = det_order[d];
+      det_order[d] = det_order[other];
+      det_order[other] = swap;
+    end
+    next_det = 0;
+    for (int b = 0; b < BEATS_PER_SLICE; b++) begin
+      bit used[LANES];
+      int lanes;
+      int lane;
+      for (int l = 0; l < LANES; l++) begin
+        used[l] = 0;
+        ln_valid[p][f][b][l] = 0;
+        ln_first[p][f][b][l] = 0;
+        ln_keep[p][f][b][l] = 0;
+        ln_mech[p][f][b][l] = 0;
+        ln_back[p][f][b][l] = 0;
+        ln_det[p][f][b][l] = 0;
+      end
+      lanes = (fill_percent * LANES) / 100;
+      lanes = range(lanes / 2, lanes);
+      if (lanes < 1) lanes = 1;
+      lane = 0;
+      while (lane < lanes) begin
+        int size;
+        int det;
+        size = chance(15) ? 1 : range(2, 12);
+        if (lane + size > lanes) size = lanes - lane;
+        if (next_det < ph_dets[p][f]) begin
+          det = det_order[next_det];
+          next_det++;
+        end else if (unique_dets) begin
+          break;
+        end else begin
+          det = range(0, ph_dets[p][f] - 1);
+        end
+        for (int k = 0; k < size; k++) begin
+          int back;
+          int relative;
+          int base;
+          back = chance(50) ? 0 : range(0, 6);
+          do begin
+            relative = range(0, LANES - 1);
+          end while (used[relative]);
+          used[relative] = 1;
+          base = (relative + 32 * back) % LANES;
+          if (base < 32 && chance(33)) begin
+            ln_mech[p][f][b][lane+k] = base + 256;
+          end else begin
+            ln_mech[p][f][b][lane+k] = base + (chance(50) ? 128 : 0);
+          end
+          ln_back[p][f][b][lane+k] = back;
+          ln_det[p][f][b][lane+k] = det;
+          ln_first[p][f][b][lane+k] = (k == 0);
+          ln_keep[p][f][b][lane+k] = chance(50);
+          ln_valid[p][f][b][lane+k] = 1;
+        end
+        lane = lane + size;
+      end
+    end
+  endfunction
+
+  function automatic void make_profile(int p, int fill_percent);
+    prof_phases[p] = range(1, PHASES);
+    prof_alpha[p] = chance(20) ? range(0, 15) : range(10, 15);
+    for (int f = 0; f < PHASES; f++) begin
+      make_phase(p, f, fill_percent);
+    end
+  endfunction
+
+  // table port driver
+  task automatic send_table(fbp_table_kind_e kind, int p, int f, int index, logic [63:0] data);
+    table_flit.kind = kind;
+    table_flit.profile = profile_t'(p);
+    table_flit.phase = phase_t'(f);
+    table_flit.index = TABLE_INDEX_W'(index);
+    table_flit.data = data;
+    table_valid = 1'b1;
+    do @(negedge clk); while (!table_ready);
+    @(posedge clk);
+    #1;
+    table_valid = 1'b0;
+  endtask
+
+  function automatic logic [31:0] lane_word(int p, int f, int b, int l);
+    fbp_lane_t lane;
+    lane = '0;
+    lane.mech = MECH_W'(ln_mech[p][f][b][l]);
+    lane.back = LOOKBACK_W'(ln_back[p][f][b][l]);
+    lane.first = ln_first[p][f][b][l];
+    lane.keep = ln_keep[p][f][b][l];
+    lane.valid = ln_valid[p][f][b][l];
+    lane.det = DET_W'(ln_det[p][f][b][l]);
+    return lane;
+  endfunction
+
+  task automatic load_profile(int p);
+    fbp_slot_header_t slot_header;
+    slot_header = '0;
+    slot_header.phases = 4'(prof_phases[p]);
+    slot_header.alpha = ALPHA_W'(prof_alpha[p]);
+    send_table(TABLE_SLOT_HEADER, p, 7, 0, 64'(slot_header));
+    for (int f = 0; f < PHASES; f++) begin
+      fbp_phase_header_t header;
+      header = '0;
+      header.checks = 16'(ph_dets[p][f]);
+      header.detectors = 16'(ph_dets[p][f]);
+      header.mechanisms = 16'(ph_mechs[p][f]);
+      header.beats = 8'(ph_beats[p][f]);
+      send_table(TABLE_PHASE_HEADER, p, f, 0, 64'(header));
+      for (int b = 0; b < ph_beats[p][f]; b++) begin
+        for (int w = 0; w < LANES / 2; w++) begin
+          send_table(TABLE_BEATS, p, f, 64 * b + w,
+                     {lane_word(p, f, b, 2 * w + 1), lane_word(p, f, b, 2 * w)});
+        end
+      end
+      for (int w = 0; w < PRIOR_WORDS; w++) begin
+        logic [63:0] word;
+        word = '0;
+        for (int k = 0; k < PRIORS_PER_WORD; k++) begin
+          word[5*k+:5] = 5'(prior[p][f][12*w+k]);
+        end
+        send_table(TABLE_PRIORS, p, f, w, word);
+      end
+    end
+    send_table(TABLE_FENCE, p, 7, 0, '0);
+  endtask
+
+  // jobs
+  class job_c;
+    int w;
+    int n;
+    bit final_job;
+    int patch;
+    int epoch;
+    int window_start;
+    int deadline;
+    int guaranteed;
+    int profile[MAX_WINDOW];
+    int phase[MAX_WINDOW];
+    int since_start[MAX_WINDOW];
+    int since_swap[MAX_WINDOW];
+    bit syndrome[MAX_WINDOW*Dets];
+    bit enable[MAX_WINDOW*Dets];
+    bit history[HISTORY_ROUNDS*Mechs];
+    bit decision[MAX_WINDOW*Mechs];
+    int iterations;
+    bit converged;
+  endclass
+
+  job_c expected[$];
+
+  // layout of a slot, zero after a reset of the replica
+  function automatic int slot_mechs(job_c job, int s);
+    if (tables_reset) return 0;
+    return ph_mechs[job.profile[s]][job.phase[s]];
+  endfunction
+
+  function automatic int slot_beats(job_c job, int s);
+    if (tables_reset) return 0;
+    return ph_beats[job.profile[s]][job.phase[s]];
+  endfunction
+
+  function automatic int sat(int value, int limit);
+    if (value > limit) return limit;
+    if (value < -limit) return -limit;
+    return value;
+  endfunction
+
+  // behavioural decoder, slot by slot as the decoding algorithm states it
+  function automatic void model_decode(job_c job);
+    int beat_slot[MAX_WINDOW_BEATS];
+    int beat_index[MAX_WINDOW_BEATS];
+    int total;
+    int length;
+    int post[MAX_WINDOW*Mechs];
+    int message[MAX_WINDOW_BEATS][LANES];
+    int pending_index[Depth][LANES];
+    int pending_delta[Depth][LANES];
+    int pending_count[Depth];
+    bit flipped[];
+    bit unsatisfied[];
+    int limit;
+    total = 0;
+    for (int s = 0; s < job.w; s++) begin
+      for (int b = 0; b < slot_beats(job, s); b++) begin
+        beat_slot[total] = s;
+        beat_index[total] = b;
+        total++;
+      end
+    end
+    length = (total > Depth) ? total : Depth;
+    limit = job.guaranteed < 1 ? 1 : job.guaranteed;
+    flipped = new[(limit + 2) * length + Depth];
+    unsatisfied = new[limit + 3];
+    for (int g = 0; g < MAX_WINDOW * Mechs; g++) begin
+      int s;
+      int m;
+      s = g / Mechs;
+      m = g % Mechs;
+      post[g] = (s < job.w && m < slot_mechs(job, s)) ? prior[job.profile[s]][job.phase[s]][m] : 0;
+    end
+    for (int k = 0; k < Depth; k++) pending_count[k] = 0;
+    for (int slot = 0;; slot++) begin
+      int iteration;
+      int position;
+      // updates of the beat issued D slots earlier
+      if (slot >= Depth) begin
+        int k;
+        k = slot % Depth;
+        for (int e = 0; e < pending_count[k]; e++) begin
+          int old;
+          int updated;
+          old = post[pending_index[k][e]];
+          updated = sat(old + pending_delta[k][e], PostMax);
+          if ((old < 0) != (updated < 0)) flipped[slot-Depth] = 1;
+          post[pending_index[k][e]] = updated;
+        end
+        pending_count[k] = 0;
+        // an iteration whose last update has just landed
+        if ((slot - Depth + 1) % length == 0) begin
+          int done;
+          int first_slot;
+          bit conv;
+          done = (slot - Depth + 1) / length;
+          first_slot = (done - 1) * length;
+          conv = !unsatisfied[done];
+          for (int t = first_slot - Depth + 1; t <= first_slot + length - 1; t++) begin
+            if (t >= 0 && flipped[t]) conv = 0;
+          end
+          if (conv || done >= limit) begin
+            job.iterations = done;
+            job.converged = conv;
+            for (int g = 0; g < MAX_WINDOW * Mechs; g++) begin
+              job.decision[g] = (g < job.n * Mechs) && (post[g] < 0);
+            end
+            return;
+          end
+        end
+      end
+      // beat of this slot
+      iteration = slot / length + 1;
+      position = slot % length;
+      if (position < total) begin
+        int s;
+        int p;
+        int f;
+        int b;
+        int lane;
+        s = beat_slot[position];
+        p = job.profile[s];
+        f = job.phase[s];
+        b = beat_index[position];
+        lane = 0;
+        while (lane < LANES) begin
+          int last;
+          int det;
+          bit enabled;
+          bit folded;
+          bit decision_parity;
+          int min1;
+          int min2;
+          int index;
+          int actives;
+          int edge_class[LANES];
+          int edge_index[LANES];
+          int v2c[LANES];
+          int old[LANES];
+          if (!ln_valid[p][f][b][lane]) begin
+            lane++;
+            continue;
+          end
+          last = lane;
+          while (last + 1 < LANES && ln_valid[p][f][b][last+1] && !ln_first[p][f][b][last+1]) begin
+            last++;
+          end
+          det = ln_det[p][f][b][lane];
+          enabled = job.enable[Dets*s+det];
+          folded = enabled && job.syndrome[Dets*s+det];
+          decision_parity = 0;
+          min1 = MsgMax + 1;
+          min2 = MsgMax + 1;
+          index = -1;
+          actives = 0;
+          for (int l = lane; l <= last; l++) begin
+            int back;
+            int mech;
+            int target;
+            back = ln_back[p][f][b][l];
+            mech = ln_mech[p][f][b][l];
+            target = s - back;
+            if (back > job.since_start[s] || (back > job.since_swap[s] && !ln_keep[p][f][b][l])
+                || (target >= 0 && mech >= slot_mechs(job, target))) begin
+              edge_class[l] = 0;
+            end else if (target < 0) begin
+              edge_class[l] = 1;
+              folded ^= job.history[Mechs*(target+6)+mech];
+            end else begin
+              int magnitude;
+              edge_class[l] = 2;
+              edge_index[l] = Mechs * target + mech;
+              old[l] = (iteration == 1) ? 0 : message[position][l];
+              v2c[l] = sat(post[edge_index[l]] - old[l], MsgMax);
+              magnitude = v2c[l] < 0 ? -v2c[l] : v2c[l];
+              decision_parity ^= post[edge_index[l]] < 0;
+              if (magnitude < min1) begin
+                min2 = min1;
+                min1 = magnitude;
+                index = l;
+              end else if (magnitude < min2) begin
+                min2 = magnitude;
+              end
+              actives++;
+            end
+          end
+          if (actives == 1) min2 = MsgMax;
+          if (enabled && (decision_parity ^ folded)) unsatisfied[iteration] = 1;
+          if (actives > 0) begin
+            bit parity;
+            parity = folded;
+            for (int l = lane; l <= last; l++) begin
+              if (edge_class[l] == 2) parity ^= v2c[l] < 0;
+            end
+            for (int l = lane; l <= last; l++) begin
+              if (edge_class[l] == 2) begin
+                int magnitude;
+                int c2v;
+                int k;
+                magnitude = (prof_alpha[job.profile[s]] * ((l == index) ? min2 : min1)) / 16;
+                c2v = (parity ^ (v2c[l] < 0)) ? -magnitude : magnitude;
+                if (!enabled) c2v = 0;
+                message[position][l] = c2v;
+                k = slot % Depth;
+                pending_index[k][pending_count[k]] = edge_index[l];
+                pending_delta[k][pending_count[k]] = c2v - old[l];
+                pending_count[k]++;
+              end
+            end
+          end
+          lane = last + 1;
+        end
+      end
+    end
+  endfunction
+
+  // job packet driver
+  int job_gap_percent;
+
+  task automatic send_flit(logic [FLIT_W-1:0] data, bit last);
+    while (chance(job_gap_percent)) begin
+      @(posedge clk);
+      #1;
+    end
+    job_flit.dest = engine_t'(EngineId);
+    job_flit.last = last;
+    job_flit.data = data;
+    job_valid = 1'b1;
+    do @(negedge clk); while (!job_ready);
+    @(posedge clk);
+    #1;
+    job_valid = 1'b0;
+  endtask
+
+  task automatic sched_start(int guaranteed);
+    sched_to_engine.start = 1'b1;
+    sched_to_engine.guaranteed = iter_t'(guaranteed);
+    @(posedge clk);
+    #1;
+    sched_to_engine.start = 1'b0;
+  endtask
+
+  function automatic logic [FLIT_W-1:0] header_flit(job_c job);
+    fbp_job_header_t header;
+    header = '0;
+    header.patch = patch_t'(job.patch);
+    header.epoch = epoch_t'(job.epoch);
+    header.window_start = round_t'(job.window_start);
+    header.window_rounds = window_t'(job.w);
+    header.commit_rounds = window_t'(job.n);
+    header.final_job = job.final_job;
+    header.deadline = stamp_t'(job.deadline);
+    return header;
+  endfunction
+
+  function automatic logic [FLIT_W-1:0] tags_flit(job_c job);
+    fbp_job_tags_t tags;
+    tags = '0;
+    for (int s = 0; s < MAX_WINDOW; s++) begin
+      tags.tags[s].profile = profile_t'(job.profile[s]);
+      tags.tags[s].phase = phase_t'(job.phase[s]);
+      tags.tags[s].since_start = SINCE_W'(job.since_start[s]);
+      tags.tags[s].since_swap = SINCE_W'(job.since_swap[s]);
+    end
+    return tags;
+  endfunction
+
+  task automatic send_job(job_c job, bit first_cycle);
+    int words;
+    logic [FLIT_W-1:0] data;
+    words = (Dets * job.w + FLIT_W - 1) / FLIT_W;
+    if (!first_cycle) sched_start(job.guaranteed);
+    send_flit(header_flit(job), 0);
+    send_flit(tags_flit(job), 0);
+    for (int k = 0; k < words; k++) begin
+      for (int i = 0; i < FLIT_W; i++) data[i] = (FLIT_W * k + i < Dets * job.w) && job.syndrome[FLIT_W*k+i];
+      send_flit(data, 0);
+    end
+    for (int k = 0; k < words; k++) begin
+      for (int i = 0; i < FLIT_W; i++) data[i] = (FLIT_W * k + i < Dets * job.w) && job.enable[FLIT_W*k+i];
+      send_flit(data, 0);
+    end
+    for (int k = 0; k < HISTORY_FLITS; k++) begin
+      for (int i = 0; i < FLIT_W; i++) begin
+        data[i] = (FLIT_W * k + i < HISTORY_ROUNDS * Mechs) && job.history[FLIT_W*k+i];
+      end
+      send_flit(data, k == HISTORY_FLITS - 1);
+    end
+  endtask
+
+  // random job of the loaded profiles
+  function automatic job_c random_job(int w, int syndrome_percent, int history_percent);
+    job_c job;
+    int p;
+    int f;
+    int swap;
+    job = new;
+    job.w = w;
+    job.final_job = chance(20);
+    job.n = job.final_job ? w : range(1, w - 1);
+    job.patch = range(0, 7);
+    job.epoch = range(0, 255);
+    job.window_start = range(0, 65535);
+    job.deadline = range(0, 65535);
+    job.guaranteed = chance(70) ? 12 : range(1, 12);
+    p = range(0, PROFILES - 1);
+    f = range(0, prof_phases[p] - 1);
+    swap = chance(25) ? range(1, w - 1) : w;
+    for (int s = 0; s < MAX_WINDOW; s++) begin
+      if (s == swap) begin
+        p = range(0, PROFILES - 1);
+        f = range(0, prof_phases[p] - 1);
+      end
+      job.profile[s] = (s < w) ? p : 0;
+      job.phase[s] = (s < w) ? f : 0;
+      if (chance(20)) begin
+        job.since_start[s] = range(0, 7);
+        job.since_swap[s] = range(0, 7);
+      end else begin
+        job.since_start[s] = 7;
+        job.since_swap[s] = (s >= swap) ? s - swap : 7;
+      end
+      f = (f + 1) % prof_phases[p];
+    end
+    for (int d = 0; d < MAX_WINDOW * Dets; d++) begin
+      job.enable[d] = (d < Dets * w) && !chance(5);
+      job.syndrome[d] = (d < Dets * w) && job.enable[d] && chance(syndrome_percent);
+    end
+    for (int h = 0; h < HISTORY_ROUNDS * Mechs; h++) job.history[h] = chance(history_percent);
+    return job;
+  endfunction
+
+  // result packet monitor
+  int results_checked;
+  int result_ready_percent;
+  longint unsigned last_result_cycle;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      result_ready <= 1'b0;
+    end else begin
+      result_ready <= chance(result_ready_percent);
+    end
+  end
+
+  logic [FLIT_W-1:0] packet[$];
+
+  function automatic void check_packet();
+    job_c job;
+    fbp_result_header_t header;
+    int rows;
+    if (expected.size() == 0) $fatal(1, "result packet without a job");
+    job = expected.pop_front();
+    header = fbp_result_header_t'(packet[0]);
+    rows = (Mechs * job.n + FLIT_W - 1) / FLIT_W;
+    if (packet.size() != rows + 1) begin
+      $fatal(1, "result of %0d flits, expected %0d", packet.size(), rows + 1);
+    end
+    if (header.patch != patch_t'(job.patch) || header.epoch != epoch_t'(job.epoch)
+        || header.window_start != round_t'(job.window_start)
+        || header.commit_rounds != window_t'(job.n) || header.final_job != job.final_job
+        || header.engine != engine_t'(EngineId) || header.deadline != stamp_t'(job.deadline)
+        || header.revoked) begin
+      $fatal(1, "result header fields differ: %h", packet[0]);
+    end
+    for (int s = 0; s < MAX_WINDOW; s++) begin
+      if (header.profile_phase[s] != {profile_t'(job.profile[s]), phase_t'(job.phase[s])}) begin
+        $fatal(1, "profile and phase of slot %0d differ", s);
+      end
+    end
+    if (header.iterations != iter_t'(job.iterations) || header.converged != job.converged) begin
+      $fatal(1, "iterations %0d converged %0d, expected %0d and %0d (W %0d)", header.iterations,
+             header.converged, job.iterations, job.converged, job.w);
+    end
+    for (int r = 0; r < rows; r++) begin
+      for (int i = 0; i < FLIT_W; i++) begin
+        if (packet[r+1][i] != job.decision[FLIT_W*r+i]) begin
+          $fatal(1, "decision bit %0d (slot %0d mechanism %0d) is %0d, expected %0d",
+                 FLIT_W * r + i, (FLIT_W * r + i) / Mechs, (FLIT_W * r + i) % Mechs,
+                 packet[r+1][i], job.decision[FLIT_W*r+i]);
+        end
+      end
+    end
+    results_checked++;
+    if (progress) $display("cycle %0d result %0d checked", cycle, results_checked);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && result_valid && result_ready) begin
+      if (result_flit.source != engine_t'(EngineId)) $fatal(1, "result source differs");
+      packet.push_back(result_flit.data);
+      if (result_flit.last) begin
+        check_packet();
+        packet.delete();
+        last_result_cycle = cycle;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (progress && (u_dut.u_conv.start || u_dut.u_conv.stop || u_dut.u_conv.complete)) begin
+      $display("cycle %0d start %0d stop %0d complete %0d completed %0d conv %0d flip %b unsat %b", cycle,
+               u_dut.u_conv.start, u_dut.u_conv.stop, u_dut.u_conv.complete,
+               u_dut.u_conv.completed_q, u_dut.u_conv.converged, u_dut.u_conv.flip_seen_q,
+               u_dut.u_conv.unsatisfied_q);
+    end
+  end
+
+  // sideband checks
+  int iteration_pulses;
+
+  always @(posedge clk) begin
+    if (rst_n && engine_to_sched.iteration_done) iteration_pulses++;
+  end
+
+  task automatic wait_results();
+    while (expected.size() != 0) @(posedge clk);
+    while (!engine_to_sched.idle) @(posedge clk);
+  endtask
+
+  // as the scheduler: a new job only for an idle engine or one ending its last job
+  task automatic wait_eligible();
+    forever begin
+      @(negedge clk);
+      if (expected.size() == 0 && engine_to_sched.idle) break;
+      if (expected.size() == 1 && engine_to_sched.ending) break;
+    end
+  endtask
+
+  task automatic dispatch(job_c job);
+    wait_eligible();
+    expected.push_back(job);
+    send_job(job, 0);
+  endtask
+
+  task automatic run_job(job_c job);
+    model_decode(job);
+    if (progress) $display("cycle %0d job W %0d n %0d expects %0d iterations converged %0d", cycle, job.w, job.n, job.iterations, job.converged);
+    dispatch(job);
+  endtask
+
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    job_valid = 1'b0;
+    table_valid = 1'b0;
+    sched_to_engine = '0;
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+  endtask
+
+  task automatic load_all(int fill_percent);
+    for (int p = 0; p < PROFILES; p++) begin
+      make_profile(p, fill_percent);
+      load_profile(p);
+    end
+    tables_reset = 0;
+  endtask
+
+  // tests
+  task automatic test_random(int jobs);
+    for (int k = 0; k < jobs; k++) begin
+      run_job(random_job(range(2, MAX_WINDOW), chance(50) ? range(1, 10) : range(0, 50), range(0, 30)));
+    end
+    wait_results();
+  endtask
+
+  task automatic test_zero_syndrome();
+    for (int k = 0; k < 6; k++) begin
+      job_c job;
+      job = random_job(range(2, MAX_WINDOW), 0, 0);
+      model_decode(job);
+      if (job.iterations != 1 || !job.converged) $fatal(1, "model: zero syndrome took %0d", job.iterations);
+      dispatch(job);
+    end
+    wait_results();
+  endtask
+
+  task automatic test_saturated();
+    for (int k = 0; k < 6; k++) begin
+      job_c job;
+      job = random_job(range(2, MAX_WINDOW), 100, 100);
+      for (int d = 0; d < Dets * job.w; d++) job.enable[d] = 1'b1;
+      for (int d = 0; d < Dets * job.w; d++) job.syndrome[d] = 1'b1;
+      run_job(job);
+    end
+    wait_results();
+  endtask
+
+  // syndrome equal to the fold of the history, so the all-zero decision satisfies every check
+  task automatic test_r1_history_fold();
+    unique_dets = 1;
+    load_all(100);
+    unique_dets = 0;
+    for (int k = 0; k < 8; k++) begin
+      job_c job;
+      job = random_job(range(2, MAX_WINDOW), 0, 40);
+      for (int s = 0; s < job.w; s++) begin
+        job.since_start[s] = 7;
+        job.since_swap[s] = 7;
+      end
+      for (int d = 0; d < MAX_WINDOW * Dets; d++) job.syndrome[d] = 0;
+      for (int s = 0; s < job.w; s++) begin
+        int p;
+        int f;
+        p = job.profile[s];
+        f = job.phase[s];
+        for (int b = 0; b < ph_beats[p][f]; b++) begin
+          for (int l = 0; l < LANES; l++) begin
+            if (ln_valid[p][f][b][l] && s - ln_back[p][f][b][l] < 0) begin
+              int d;
+              int first;
+              first = l;
+              while (!ln_first[p][f][b][first]) first--;
+              d = Dets * s + ln_det[p][f][b][first];
+              if (job.enable[d]) begin
+                job.syndrome[d] ^= job.history[Mechs*(s-ln_back[p][f][b][l]+6)+ln_mech[p][f][b][l]];
+              end
+            end
+          end
+        end
+      end
+      model_decode(job);
+      if (job.iterations != 1 || !job.converged) $fatal(1, "model: folded history did not cancel");
+      for (int g = 0; g < MAX_WINDOW * Mechs; g++) begin
+        if (job.decision[g]) $fatal(1, "model: folded history left a correction");
+      end
+      dispatch(job);
+      // the same window with the fold removed must not converge at once
+      job = random_job(job.w, 0, 0);
+      run_job(job);
+    end
+    wait_results();
+  endtask
+
+  // every lane of every issued beat at its bank and entry, no two in one bank
+  int bank_beats_checked;
+  bit bank_check_on;
+  job_c bank_job;
+  int bank_slot_of_row[MAX_WINDOW_BEATS];
+  int bank_beat_of_row[MAX_WINDOW_BEATS];
+
+  always @(posedge clk) begin
+    if (rst_n && bank_check_on && u_dut.u_walker.beat_valid_o) begin
+      int row;
+      int s;
+      int p;
+      int f;
+      int b;
+      bit used[LANES];
+      row = int'(u_dut.u_walker.beat_row_o);
+      s = bank_slot_of_row[row];
+      p = bank_job.profile[s];
+      f = bank_job.phase[s];
+      b = bank_beat_of_row[row];
+      for (int l = 0; l < LANES; l++) used[l] = 0;
+      for (int l = 0; l < LANES; l++) begin
+        if (u_dut.u_walker.lane_active_o[l] || u_dut.u_walker.lane_history_o[l]) begin
+          int target;
+          int linear;
+          target = s - ln_back[p][f][b][l];
+          linear = Mechs * ((target < 0) ? target + MAX_WINDOW : target) + ln_mech[p][f][b][l];
+          if (u_dut.u_walker.lane_active_o[l] != (target >= 0)) $fatal(1, "lane %0d class", l);
+          if (int'(u_dut.u_walker.lane_bank_o[l]) != linear % LANES
+              || int'(u_dut.u_walker.lane_entry_o[l]) != linear / LANES) begin
+            $fatal(1, "slot %0d beat %0d lane %0d at bank %0d entry %0d, expected %0d and %0d",
+                   s, b, l, u_dut.u_walker.lane_bank_o[l], u_dut.u_walker.lane_entry_o[l],
+                   linear % LANES, linear / LANES);
+          end
+          if (used[linear%LANES]) $fatal(1, "bank %0d used twice", linear % LANES);
+          used[linear%LANES] = 1;
+        end
+      end
+      bank_beats_checked++;
+    end
+  end
+
+  task automatic test_r8_bank_map();
+    bank_check_on = 1;
+    for (int p = 0; p < PROFILES; p++) begin
+      for (int start = 0; start < prof_phases[p]; start++) begin
+        job_c job;
+        int row;
+        job = random_job(MAX_WINDOW, 5, 20);
+        for (int s = 0; s < MAX_WINDOW; s++) begin
+          job.profile[s] = p;
+          job.phase[s] = (start + s) % prof_phases[p];
+          job.since_start[s] = 7;
+          job.since_swap[s] = 7;
+        end
+        job.guaranteed = 2;
+        row = 0;
+        for (int s = 0; s < MAX_WINDOW; s++) begin
+          for (int b = 0; b < ph_beats[p][job.phase[s]]; b++) begin
+            bank_slot_of_row[row] = s;
+            bank_beat_of_row[row] = b;
+            row++;
+          end
+        end
+        bank_job = job;
+        run_job(job);
+        wait_results();
+      end
+    end
+    bank_check_on = 0;
+    if (bank_beats_checked == 0) $fatal(1, "no beat was checked");
+  endtask
+
+  task automatic test_table_writes();
+    job_c job;
+    int spare;
+    spare = PROFILES - 1;
+    for (int k = 0; k < 4; k++) begin
+      job = random_job(range(2, MAX_WINDOW), range(2, 20), 10);
+      for (int s = 0; s < MAX_WINDOW; s++) begin
+        if (job.profile[s] == spare) job.profile[s] = 0;
+        job.phase[s] = (s < job.w) ? job.phase[s] % prof_phases[job.profile[s]] : 0;
+      end
+      job.guaranteed = 12;
+      run_job(job);
+      // rewrite the spare slot while the engine decodes
+      make_profile(spare, range(40, 100));
+      load_profile(spare);
+      wait_results();
+      job = random_job(range(2, MAX_WINDOW), range(2, 20), 10);
+      for (int s = 0; s < MAX_WINDOW; s++) begin
+        job.profile[s] = spare;
+        job.phase[s] = (s < job.w) ? s % prof_phases[spare] : 0;
+      end
+      run_job(job);
+      wait_results();
+    end
+  endtask
+
+  task automatic test_reset_mid_job();
+    job_c job;
+    int wait_cycles;
+    job = random_job(MAX_WINDOW, 30, 10);
+    job.guaranteed = 12;
+    model_decode(job);
+    fork
+      send_job(job, 0);
+    join_none
+    wait_cycles = range(20, 500);
+    repeat (wait_cycles) @(posedge clk);
+    disable fork;
+    rst_n = 1'b0;
+    job_valid = 1'b0;
+    table_valid = 1'b0;
+    sched_to_engine = '0;
+    expected.delete();
+    packet.delete();
+    repeat (2) @(posedge clk);
+    #1;
+    tables_reset = 1;
+    // the first job after reset, offered in the first cycle, meets an empty replica
+    job = random_job(range(2, MAX_WINDOW), 20, 10);
+    job.guaranteed = 12;
+    model_decode(job);
+    expected.push_back(job);
+    sched_to_engine.start = 1'b1;
+    sched_to_engine.guaranteed = iter_t'(job.guaranteed);
+    job_gap_percent = 0;
+    rst_n = 1'b1;
+    fork
+      begin
+        @(posedge clk);
+        #1;
+        sched_to_engine.start = 1'b0;
+      end
+    join_none
+    send_job(job, 1);
+    job_gap_percent = 20;
+    wait_results();
+    for (int p = 0; p < PROFILES; p++) load_profile(p);
+    tables_reset = 0;
+    test_random(4);
+  endtask
+
+  task automatic test_occupancy();
+    job_c job;
+    longint unsigned begin_cycle;
+    longint unsigned first_flit_cycle;
+    int total;
+    int saved_gap;
+    int saved_ready;
+    saved_gap = job_gap_percent;
+    saved_ready = result_ready_percent;
+    job_gap_percent = 0;
+    result_ready_percent = 100;
+    for (int beats = 56; beats <= 64; beats += 8) begin
+      int p;
+      p = 0;
+      for (int f = 0; f < PHASES; f++) ph_beats[p][f] = (beats == 64 || f % 2 == 0) ? 8 : 6;
+      load_profile(p);
+      job = random_job(MAX_WINDOW, 45, 30);
+      for (int s = 0; s < MAX_WINDOW; s++) begin
+        job.profile[s] = p;
+        job.phase[s] = s % prof_phases[p];
+      end
+      job.guaranteed = 12;
+      total = 0;
+      for (int s = 0; s < MAX_WINDOW; s++) total += ph_beats[p][job.phase[s]];
+      model_decode(job);
+      expected.push_back(job);
+      iteration_pulses = 0;
+      begin_cycle = cycle;
+      sched_start(job.guaranteed);
+      first_flit_cycle = cycle;
+      send_job(job, 1);
+      wait_results();
+      $display("occupancy: W 8, %0d beats, L %0d, %0d iterations (%0d pulses), %0d cycles of iterations, %0d cycles from the first job flit to the last result flit (budget: 12 iterations in 650 to 780, about 800 a job)",
+               total, (total > Depth) ? total : Depth, job.iterations, iteration_pulses,
+               job.iterations * ((total > Depth) ? total : Depth),
+               last_result_cycle - first_flit_cycle + 1);
+      if (begin_cycle > cycle) $fatal(1, "time ran backwards");
+    end
+    job_gap_percent = saved_gap;
+    result_ready_percent = saved_ready;
+  endtask
+
+  // main sequence
+  int seed;
+  string test_name;
+
+  initial begin
+    cycle = 0;
+    results_checked = 0;
+    bank_beats_checked = 0;
+    bank_check_on = 0;
+    iteration_pulses = 0;
+    tables_reset = 0;
+    job_valid = 1'b0;
+    job_flit = '0;
+    table_valid = 1'b0;
+    table_flit = '0;
+    sched_to_engine = '0;
+    progress = $test$plusargs("progress");
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "all";
+    rng_state = 64'h9E37_79B9_7F4A_7C15 ^ 64'(seed);
+    void'(rnd());
+    job_gap_percent = 20;
+    result_ready_percent = 70;
+    reset_dut();
+    load_all(chance(50) ? 100 : 60);
+
+    if (test_name == "all" || test_name == "zero_syndrome") test_zero_syndrome();
+    if (test_name == "all" || test_name == "random") test_random(30);
+    if (test_name == "all" || test_name == "saturated") test_saturated();
+    if (test_name == "all" || test_name == "r1_history_fold") test_r1_history_fold();
+    if (test_name == "all" || test_name == "r8_bank_map") test_r8_bank_map();
+    if (test_name == "all" || test_name == "backpressure") begin
+      result_ready_percent = 10;
+      test_random(6);
+      result_ready_percent = 70;
+    end
+    if (test_name == "all" || test_name == "table_writes") test_table_writes();
+    if (test_name == "all" || test_name == "reset_mid_job") test_reset_mid_job();
+    if (test_name == "all" || test_name == "occupancy") test_occupancy();
+
+    if (results_checked == 0) $fatal(1, "no result was checked");
+    $display("%0d results checked, msg_width %0d", results_checked, MSG_WIDTH);
+    $display("PASS tb_engine");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,84 @@
+module fbp_bp_bank #(
+    parameter fbp_pkg::fbp_cfg_t CFG = fbp_pkg::FBP_DEFAULT_CFG,
+    localparam int unsigned PostW = CFG.msg_width + 2,
+    localparam int unsigned DeltaW = CFG.msg_width + 1,
+    localparam int unsigned Entries = fbp_pkg::BANK_ENTRIES,
+    localparam int unsigned EntryW = fbp_pkg::ENTRY_W
+) (
+    input logic clk_i,
+
+    input  logic        [ EntryW-1:0] read_entry_i,
+    input  logic        [Entries-1:0] history_i,
+    output logic signed [  PostW-1:0] read_post_o,
+    output logic                      read_history_o,
+
+    input logic                     write_i,
+    input logic        [EntryW-1:0] write_entry_i,
+    input logic signed [DeltaW-1:0] write_delta_i,
+    output logic                    flip_o,
+
+    input logic [Entries-1:0]            init_i,
+    input logic [Entries-1:0][PostW-1:0] init_post_i,
+
+    input  logic               snapshot_i,
+    output logic [Entries-1:0] decision_o
+);
+
+  localparam int unsigned SumW = PostW + 1;
+  localparam logic signed [SumW-1:0] PostMax = SumW'((1 << (PostW - 1)) - 1);
+
+  logic signed [PostW-1:0] post_q[Entries];
+  logic [Entries-1:0] decision_q;
+
+  logic signed [PostW-1:0] old_post;
+  logic signed [SumW-1:0] sum;
+  logic signed [PostW-1:0] new_post;
+
+  // read port
+  always_ff @(posedge clk_i) begin
+    if (32'(read_entry_i) < Entries) begin
+      read_post_o    <= post_q[read_entry_i];
+      read_history_o <= history_i[read_entry_i];
+    end else begin
+      read_post_o    <= '0;
+      read_history_o <= 1'b0;
+    end
+  end
+
+  // read-modify-write of the delta
+  always_comb begin
+    old_post = (32'(write_entry_i) < Entries) ? post_q[write_entry_i] : '0;
+    sum = SumW'(old_post) + SumW'(write_delta_i);
+    if (sum > PostMax) begin
+      new_post = PostW'(PostMax);
+    end else if (sum < -PostMax) begin
+      new_post = PostW'(-PostMax);
+    end else begin
+      new_post = PostW'(sum);
+    end
+  end
+
+  assign flip_o = write_i && (old_post[PostW-1] != new_post[PostW-1]);
+
+  for (genvar e = 0; e < Entries; e++) begin : g_entry
+    always_ff @(posedge clk_i) begin
+      if (init_i[e]) begin
+        post_q[e] <= init_post_i[e];
+      end else if (write_i && 32'(write_entry_i) == e) begin
+        post_q[e] <= new_post;
+      end
+    end
+  end
+
+  // hard decisions of the last completed iteration
+  always_ff @(posedge clk_i) begin
+    if (snapshot_i) begin
+      for (int e = 0; e < Entries; e++) begin
+        decision_q[e] <= post_q[e][PostW-1];
+      end
+    end
+  end
+
+  assign decision_o = decision_q;
+
+endmodule

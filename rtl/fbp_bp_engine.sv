@@ -1,0 +1,430 @@
+module fbp_bp_engine #(
+    parameter fbp_pkg::fbp_cfg_t CFG = fbp_pkg::FBP_DEFAULT_CFG,
+    localparam int unsigned Lanes = fbp_pkg::LANES,
+    localparam int unsigned BankW = fbp_pkg::BANK_W,
+    localparam int unsigned Entries = fbp_pkg::BANK_ENTRIES,
+    localparam int unsigned EntryW = fbp_pkg::ENTRY_W,
+    localparam int unsigned Rows = fbp_pkg::MAX_WINDOW_BEATS,
+    localparam int unsigned RowW = $clog2(Rows),
+    localparam int unsigned Mechs = fbp_pkg::MECHS_PER_ROUND,
+    localparam int unsigned HistoryBits = fbp_pkg::HISTORY_ROUNDS * Mechs
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // beat from the walker
+    input logic                                      slot_valid_i,
+    input logic                                      beat_valid_i,
+    input logic                 [        RowW-1:0]   beat_row_i,
+    input logic                 [fbp_pkg::ALPHA_W-1:0] beat_alpha_i,
+    input logic                                      beat_iter_start_i,
+    input logic                                      beat_parity_i,
+    input logic                                      beat_leg_first_i,
+    input logic                 [       Lanes-1:0]   lane_valid_i,
+    input logic                 [       Lanes-1:0]   lane_first_i,
+    input logic                 [       Lanes-1:0]   lane_active_i,
+    input logic                 [       Lanes-1:0]   lane_history_i,
+    input logic                 [       Lanes-1:0]   lane_syndrome_i,
+    input logic                 [       Lanes-1:0]   lane_enable_i,
+    input logic                 [Lanes-1:0][BankW-1:0] lane_bank_i,
+    input logic                 [Lanes-1:0][EntryW-1:0] lane_entry_i,
+
+    input logic squash_i,
+
+    // posterior initialisation, one window slot per cycle
+    input logic                                          init_i,
+    input logic [fbp_pkg::WINDOW_W-2:0]                  init_slot_i,
+    input logic [Mechs-1:0][fbp_pkg::PRIOR_W-1:0]        init_priors_i,
+    input logic [15:0]                                   init_mechs_i,
+    input logic [HistoryBits-1:0]                        history_i,
+
+    // convergence observations
+    output logic read_mark_o,
+    output logic read_parity_o,
+    output logic check_valid_o,
+    output logic check_mark_o,
+    output logic check_parity_o,
+    output logic check_fail_o,
+    output logic write_mark_o,
+    output logic write_leg_first_o,
+    output logic write_parity_o,
+    output logic flip_o,
+
+    // decisions of the last completed iteration
+    input  logic              snapshot_i,
+    input  logic [EntryW-1:0] decision_row_i,
+    output logic [ Lanes-1:0] decision_o
+);
+
+  localparam int unsigned MsgW = CFG.msg_width;
+  localparam int unsigned PostW = MsgW + 2;
+  localparam int unsigned DeltaW = MsgW + 1;
+  localparam int unsigned MagW = MsgW;
+  localparam int unsigned Depth = fbp_pkg::PIPE_DEPTH;
+  localparam int unsigned WriteStage = Depth - 1;
+  localparam int unsigned CrossStage = 6;
+  localparam int unsigned PadStages = WriteStage - CrossStage;
+  localparam int unsigned HistoryBase = 2 * Mechs;
+  localparam logic signed [PostW:0] MsgMax = (PostW + 1)'((1 << (MsgW - 1)) - 1);
+
+  typedef struct packed {
+    logic            slot_valid;
+    logic            beat_valid;
+    logic [RowW-1:0] row;
+    logic [fbp_pkg::ALPHA_W-1:0] alpha;
+    logic            iter_start;
+    logic            parity;
+    logic            leg_first;
+  } flags_t;
+
+  typedef struct packed {
+    logic valid;
+    logic first;
+    logic active;
+    logic history;
+    logic syndrome;
+    logic enable;
+  } lane_flags_t;
+
+  // beat flags, index k is valid in cycle R + k after the posterior read at R
+  flags_t flags_d;
+  flags_t flags_q[Depth];
+
+  always_comb begin
+    flags_d.slot_valid = slot_valid_i && !squash_i;
+    flags_d.beat_valid = beat_valid_i && slot_valid_i && !squash_i;
+    flags_d.row = beat_row_i;
+    flags_d.alpha = beat_alpha_i;
+    flags_d.iter_start = beat_iter_start_i;
+    flags_d.parity = beat_parity_i;
+    flags_d.leg_first = beat_leg_first_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int k = 0; k < Depth; k++) begin
+        flags_q[k] <= '0;
+      end
+    end else begin
+      flags_q[0] <= flags_d;
+      for (int k = 1; k < Depth; k++) begin
+        flags_q[k] <= flags_q[k-1];
+        if (squash_i) begin
+          flags_q[k].slot_valid <= 1'b0;
+          flags_q[k].beat_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // bank addresses from the lanes that use them
+  logic [Lanes-1:0][EntryW-1:0] bank_entry_d;
+  logic [Lanes-1:0][BankW-1:0] bank_lane_d;
+  logic [Lanes-1:0] bank_write_d;
+
+  always_comb begin
+    bank_entry_d = '0;
+    bank_lane_d  = '0;
+    bank_write_d = '0;
+    for (int l = 0; l < Lanes; l++) begin
+      for (int b = 0; b < Lanes; b++) begin
+        if ((lane_active_i[l] || lane_history_i[l]) && lane_bank_i[l] == BankW'(b)) begin
+          bank_entry_d[b] = bank_entry_d[b] | lane_entry_i[l];
+          bank_lane_d[b]  = bank_lane_d[b] | BankW'(l);
+          bank_write_d[b] = bank_write_d[b] | lane_active_i[l];
+        end
+      end
+    end
+  end
+
+  logic [Lanes-1:0][EntryW-1:0] bank_entry_q[CrossStage+1];
+  logic [Lanes-1:0][BankW-1:0] bank_lane_q[CrossStage+1];
+  logic [Lanes-1:0] bank_write_q[CrossStage+1];
+
+  always_ff @(posedge clk_i) begin
+    bank_entry_q[0] <= bank_entry_d;
+    bank_lane_q[0]  <= bank_lane_d;
+    bank_write_q[0] <= bank_write_d;
+    for (int k = 1; k <= CrossStage; k++) begin
+      bank_entry_q[k] <= bank_entry_q[k-1];
+      bank_lane_q[k]  <= bank_lane_q[k-1];
+      bank_write_q[k] <= bank_write_q[k-1];
+    end
+  end
+
+  // lane state to the check stage
+  lane_flags_t lane_flags_d[Lanes];
+  lane_flags_t lane_flags_q[3][Lanes];
+  logic [Lanes-1:0][BankW-1:0] lane_bank_q[2];
+
+  always_comb begin
+    for (int l = 0; l < Lanes; l++) begin
+      lane_flags_d[l].valid = lane_valid_i[l];
+      lane_flags_d[l].first = lane_first_i[l];
+      lane_flags_d[l].active = lane_active_i[l];
+      lane_flags_d[l].history = lane_history_i[l];
+      lane_flags_d[l].syndrome = lane_syndrome_i[l];
+      lane_flags_d[l].enable = lane_enable_i[l];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    lane_bank_q[0] <= lane_bank_i;
+    lane_bank_q[1] <= lane_bank_q[0];
+    for (int l = 0; l < Lanes; l++) begin
+      lane_flags_q[0][l] <= lane_flags_d[l];
+      lane_flags_q[1][l] <= lane_flags_q[0][l];
+      lane_flags_q[2][l] <= lane_flags_q[1][l];
+    end
+  end
+
+  // posterior banks
+  logic signed [PostW-1:0] bank_post[Lanes];
+  logic [Lanes-1:0] bank_history;
+  logic [Lanes-1:0] bank_flip;
+  logic [Lanes-1:0][Entries-1:0] bank_decision;
+  logic [Lanes-1:0] write_pad_valid_q[PadStages];
+  logic [Lanes-1:0][EntryW-1:0] write_pad_entry_q[PadStages];
+  logic signed [DeltaW-1:0] write_pad_delta_q[PadStages][Lanes];
+
+  for (genvar b = 0; b < Lanes; b++) begin : g_bank
+    logic [Entries-1:0] history;
+    logic [Entries-1:0] init;
+    logic [Entries-1:0][PostW-1:0] init_post;
+
+    for (genvar e = 0; e < Entries; e++) begin : g_entry
+      localparam int unsigned Linear = e * Lanes + b;
+      localparam int unsigned Slot = Linear / Mechs;
+      localparam int unsigned Mech = Linear % Mechs;
+
+      if (Linear >= HistoryBase && Linear < HistoryBase + HistoryBits) begin : g_history
+        assign history[e] = history_i[Linear-HistoryBase];
+      end else begin : g_no_history
+        assign history[e] = 1'b0;
+      end
+
+      assign init[e] = init_i && 32'(init_slot_i) == Slot;
+      assign init_post[e] = (32'(init_mechs_i) > Mech) ? PostW'(init_priors_i[Mech]) : '0;
+    end
+
+    fbp_bp_bank #(
+        .CFG(CFG)
+    ) u_bank (
+        .clk_i         (clk_i),
+        .read_entry_i  (bank_entry_q[0][b]),
+        .history_i     (history),
+        .read_post_o   (bank_post[b]),
+        .read_history_o(bank_history[b]),
+        .write_i       (write_pad_valid_q[PadStages-1][b] && flags_q[WriteStage].beat_valid),
+        .write_entry_i (write_pad_entry_q[PadStages-1][b]),
+        .write_delta_i (write_pad_delta_q[PadStages-1][b]),
+        .flip_o        (bank_flip[b]),
+        .init_i        (init),
+        .init_post_i   (init_post),
+        .snapshot_i    (snapshot_i),
+        .decision_o    (bank_decision[b])
+    );
+
+    assign decision_o[b] = bank_decision[b][decision_row_i];
+  end
+
+  // read crossbar
+  logic signed [PostW-1:0] lane_post_q[Lanes];
+  logic [Lanes-1:0] lane_history_bit_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int l = 0; l < Lanes; l++) begin
+      lane_post_q[l] <= bank_post[lane_bank_q[1][l]];
+      lane_history_bit_q[l] <= bank_history[lane_bank_q[1][l]];
+    end
+  end
+
+  // message memory
+  logic [Lanes-1:0][MsgW-1:0] message_read;
+  logic [Lanes-1:0][MsgW-1:0] message_write_q;
+
+  fbp_ram_1r1w #(
+      .WIDTH(Lanes * MsgW),
+      .DEPTH(Rows)
+  ) u_messages (
+      .clk_i       (clk_i),
+      .write_i     (flags_q[CrossStage].beat_valid),
+      .write_addr_i(flags_q[CrossStage].row),
+      .write_data_i(message_write_q),
+      .read_i      (flags_q[1].beat_valid),
+      .read_addr_i (flags_q[1].row),
+      .read_data_o (message_read)
+  );
+
+  // variable-to-check messages
+  logic [Lanes-1:0][MagW-1:0] tree_magnitude_d;
+  logic [Lanes-1:0] tree_message_parity_d;
+  logic [Lanes-1:0] tree_decision_parity_d;
+  logic [Lanes-1:0] tree_enable_d;
+  logic [Lanes-1:0] tree_valid_d;
+  logic [Lanes-1:0] tree_first_d;
+  logic [Lanes-1:0] lane_sign_d;
+  logic signed [MsgW-1:0] lane_old_d[Lanes];
+
+  always_comb begin
+    for (int l = 0; l < Lanes; l++) begin
+      logic signed [PostW:0] difference;
+      logic signed [MsgW-1:0] old_message;
+      logic signed [MsgW-1:0] v2c;
+      lane_flags_t flags;
+      flags = lane_flags_q[2][l];
+      if (flags_q[2].leg_first || !flags.active) begin
+        old_message = '0;
+      end else begin
+        old_message = message_read[l];
+      end
+      difference = (PostW + 1)'(lane_post_q[l]) - (PostW + 1)'(old_message);
+      if (difference > MsgMax) begin
+        v2c = MsgW'(MsgMax);
+      end else if (difference < -MsgMax) begin
+        v2c = MsgW'(-MsgMax);
+      end else begin
+        v2c = MsgW'(difference);
+      end
+      lane_old_d[l] = old_message;
+      lane_sign_d[l] = v2c[MsgW-1];
+      tree_valid_d[l] = flags.valid;
+      tree_first_d[l] = flags.first;
+      tree_enable_d[l] = flags.first && flags.enable;
+      if (flags.active) begin
+        tree_magnitude_d[l] = v2c[MsgW-1] ? MagW'(-v2c) : MagW'(v2c);
+        tree_message_parity_d[l] = v2c[MsgW-1];
+        tree_decision_parity_d[l] = lane_post_q[l][PostW-1];
+      end else begin
+        tree_magnitude_d[l] = MagW'(1 << (MagW - 1));
+        tree_message_parity_d[l] = flags.history && lane_history_bit_q[l];
+        tree_decision_parity_d[l] = flags.history && lane_history_bit_q[l];
+      end
+      if (flags.first) begin
+        tree_message_parity_d[l]  = tree_message_parity_d[l] ^ flags.syndrome;
+        tree_decision_parity_d[l] = tree_decision_parity_d[l] ^ flags.syndrome;
+      end
+    end
+  end
+
+  logic [Lanes-1:0][MagW-1:0] tree_magnitude_q;
+  logic [Lanes-1:0] tree_message_parity_q;
+  logic [Lanes-1:0] tree_decision_parity_q;
+  logic [Lanes-1:0] tree_enable_q;
+  logic [Lanes-1:0] tree_valid_q;
+  logic [Lanes-1:0] tree_first_q;
+
+  // lane state beside the check tree, index k is valid in cycle R + 3 + k
+  logic [Lanes-1:0] lane_sign_q[3];
+  logic [Lanes-1:0] lane_active_q[3];
+  logic [Lanes-1:0] lane_first_q[3];
+  logic [Lanes-1:0] lane_valid_q[3];
+  logic signed [MsgW-1:0] lane_old_q[3][Lanes];
+
+  always_ff @(posedge clk_i) begin
+    tree_magnitude_q <= tree_magnitude_d;
+    tree_message_parity_q <= tree_message_parity_d;
+    tree_decision_parity_q <= tree_decision_parity_d;
+    tree_enable_q <= tree_enable_d;
+    tree_valid_q <= tree_valid_d;
+    tree_first_q <= tree_first_d;
+    lane_sign_q[0] <= lane_sign_d;
+    lane_first_q[0] <= tree_first_d;
+    lane_valid_q[0] <= tree_valid_d;
+    for (int l = 0; l < Lanes; l++) begin
+      lane_active_q[0][l] <= lane_flags_q[2][l].active;
+      lane_old_q[0][l] <= lane_old_d[l];
+    end
+    for (int k = 1; k < 3; k++) begin
+      lane_sign_q[k] <= lane_sign_q[k-1];
+      lane_active_q[k] <= lane_active_q[k-1];
+      lane_first_q[k] <= lane_first_q[k-1];
+      lane_valid_q[k] <= lane_valid_q[k-1];
+      lane_old_q[k] <= lane_old_q[k-1];
+    end
+  end
+
+  // segmented min1 and min2 over the checks of the beat
+  logic [Lanes-1:0][MagW-1:0] check_magnitude;
+  logic [Lanes-1:0] check_message_parity;
+  logic [Lanes-1:0] check_decision_parity;
+  logic [Lanes-1:0] check_enable;
+
+  fbp_bp_check_tree #(
+      .CFG(CFG)
+  ) u_check_tree (
+      .clk_i            (clk_i),
+      .valid_i          (tree_valid_q),
+      .first_i          (tree_first_q),
+      .magnitude_i      (tree_magnitude_q),
+      .message_parity_i (tree_message_parity_q),
+      .decision_parity_i(tree_decision_parity_q),
+      .enable_i         (tree_enable_q),
+      .magnitude_o      (check_magnitude),
+      .message_parity_o (check_message_parity),
+      .decision_parity_o(check_decision_parity),
+      .enable_o         (check_enable)
+  );
+
+  // new messages and posterior deltas
+  logic signed [DeltaW-1:0] lane_delta_d[Lanes];
+  logic [Lanes-1:0][MsgW-1:0] message_write_d;
+  logic [Lanes-1:0] lane_unsatisfied;
+
+  always_comb begin
+    for (int l = 0; l < Lanes; l++) begin
+      logic [MagW+fbp_pkg::ALPHA_W-1:0] product;
+      logic [MagW-1:0] magnitude;
+      logic signed [MsgW-1:0] c2v;
+      product = (MagW + fbp_pkg::ALPHA_W)'(check_magnitude[l]) * (MagW + fbp_pkg::ALPHA_W)'(flags_q[5].alpha);
+      magnitude = MagW'(product >> 4);
+      if (!lane_active_q[2][l] || !check_enable[l]) begin
+        c2v = '0;
+      end else if (check_message_parity[l] ^ lane_sign_q[2][l]) begin
+        c2v = -MsgW'(magnitude);
+      end else begin
+        c2v = MsgW'(magnitude);
+      end
+      message_write_d[l] = c2v;
+      lane_delta_d[l] = DeltaW'(c2v) - DeltaW'(lane_old_q[2][l]);
+      lane_unsatisfied[l] = lane_first_q[2][l] && lane_valid_q[2][l] && check_enable[l]
+          && check_decision_parity[l];
+    end
+  end
+
+  logic signed [DeltaW-1:0] lane_delta_q[Lanes];
+
+  always_ff @(posedge clk_i) begin
+    message_write_q <= message_write_d;
+    for (int l = 0; l < Lanes; l++) begin
+      lane_delta_q[l] <= lane_delta_d[l];
+    end
+  end
+
+  // write crossbar and padding to the pipeline depth
+  always_ff @(posedge clk_i) begin
+    for (int b = 0; b < Lanes; b++) begin
+      write_pad_valid_q[0][b] <= bank_write_q[CrossStage][b];
+      write_pad_entry_q[0][b] <= bank_entry_q[CrossStage][b];
+      write_pad_delta_q[0][b] <= lane_delta_q[bank_lane_q[CrossStage][b]];
+    end
+    for (int k = 1; k < PadStages; k++) begin
+      write_pad_valid_q[k] <= write_pad_valid_q[k-1];
+      write_pad_entry_q[k] <= write_pad_entry_q[k-1];
+      write_pad_delta_q[k] <= write_pad_delta_q[k-1];
+    end
+  end
+
+  // observations for the convergence test
+  assign read_mark_o = flags_q[0].slot_valid && flags_q[0].iter_start;
+  assign read_parity_o = flags_q[0].parity;
+  assign check_valid_o = flags_q[5].beat_valid;
+  assign check_mark_o = flags_q[5].slot_valid && flags_q[5].iter_start;
+  assign check_parity_o = flags_q[5].parity;
+  assign check_fail_o = flags_q[5].beat_valid && |lane_unsatisfied;
+  assign write_mark_o = flags_q[WriteStage].slot_valid && flags_q[WriteStage].iter_start;
+  assign write_leg_first_o = flags_q[WriteStage].leg_first;
+  assign write_parity_o = flags_q[WriteStage].parity;
+  assign flip_o = |bank_flip;
+
+endmodule

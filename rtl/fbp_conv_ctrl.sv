@@ -1,0 +1,429 @@
+module fbp_conv_ctrl #(
+    parameter fbp_pkg::fbp_cfg_t CFG = fbp_pkg::FBP_DEFAULT_CFG,
+    parameter int unsigned ENGINE_ID = 0,
+    parameter type job_flit_t = fbp_pkg::fbp_job_flit_t,
+    parameter type result_flit_t = fbp_pkg::fbp_result_flit_t,
+    localparam int unsigned Lanes = fbp_pkg::LANES,
+    localparam int unsigned Slots = fbp_pkg::MAX_WINDOW,
+    localparam int unsigned SlotW = $clog2(Slots),
+    localparam int unsigned WindowDets = Slots * fbp_pkg::DETS_PER_ROUND,
+    localparam int unsigned HistoryBits = fbp_pkg::HISTORY_ROUNDS * fbp_pkg::MECHS_PER_ROUND
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // job packets
+    input  logic      job_valid_i,
+    output logic      job_ready_o,
+    input  job_flit_t job_flit_i,
+
+    // scheduler sideband
+    input  fbp_pkg::fbp_sched_to_engine_t sched_i,
+    output fbp_pkg::fbp_engine_to_sched_t sched_o,
+
+    // result packets
+    output logic         result_valid_o,
+    input  logic         result_ready_i,
+    output result_flit_t result_flit_o,
+
+    // window to the walker
+    output logic                               load_o,
+    output fbp_pkg::fbp_slot_tag_t [Slots-1:0] tags_o,
+    output fbp_pkg::window_t                   window_rounds_o,
+    output logic [WindowDets-1:0]              syndrome_o,
+    output logic [WindowDets-1:0]              enable_o,
+    input  logic [Slots-1:0][15:0]             slot_mechs_i,
+    output logic                               prior_read_o,
+    output logic [SlotW-1:0]                   prior_slot_o,
+    output logic                               start_o,
+    output logic                               stop_o,
+
+    // posterior initialisation
+    output logic                     init_o,
+    output logic [SlotW-1:0]         init_slot_o,
+    output logic [15:0]              init_mechs_o,
+    output logic [HistoryBits-1:0]   history_o,
+
+    // observations of the check-node pipeline
+    input logic read_mark_i,
+    input logic read_parity_i,
+    input logic check_valid_i,
+    input logic check_mark_i,
+    input logic check_parity_i,
+    input logic check_fail_i,
+    input logic write_mark_i,
+    input logic write_leg_first_i,
+    input logic write_parity_i,
+    input logic flip_i,
+
+    // decisions
+    output logic                            snapshot_o,
+    output logic [fbp_pkg::ENTRY_W-1:0]     decision_row_o,
+    input  logic [Lanes-1:0]                decision_i
+);
+
+  import fbp_pkg::*;
+
+  localparam int unsigned FlitW = FLIT_W;
+  localparam int unsigned HistoryFlitBits = HISTORY_FLITS * FlitW;
+  localparam int unsigned DetFlits = WindowDets / FlitW;
+  localparam int unsigned FlitCountW = JOB_LEN_W;
+  localparam int unsigned RowsW = ENTRY_W;
+  localparam int unsigned LinearW = $clog2(MAX_WINDOW * MECHS_PER_ROUND + 1);
+
+  typedef enum logic [1:0] {
+    JOB_EMPTY,
+    JOB_LOADING,
+    JOB_STORED,
+    JOB_DECODING
+  } job_state_e;
+
+  typedef enum logic [0:0] {
+    UNLOAD_IDLE,
+    UNLOAD_BUSY
+  } unload_state_e;
+
+  job_state_e job_state_q;
+  unload_state_e unload_state_q;
+  logic ready_q;
+  logic start;
+
+  // job packet reception
+  logic job_fire;
+  logic [FlitCountW-1:0] flit_q;
+  fbp_job_header_t header_q;
+  fbp_job_tags_t tags_q;
+  logic [DetFlits-1:0][FlitW-1:0] syndrome_q;
+  logic [DetFlits-1:0][FlitW-1:0] enable_q;
+  logic [HISTORY_FLITS-1:0][FlitW-1:0] history_q;
+  logic [FlitCountW-1:0] det_flits;
+  logic [FlitCountW-1:0] flit_index;
+  logic packet_done;
+
+  assign job_ready_o = ready_q && (job_state_q == JOB_EMPTY || job_state_q == JOB_LOADING);
+  assign job_fire = job_valid_i && job_ready_o;
+  assign flit_index = (job_state_q == JOB_EMPTY) ? '0 : flit_q;
+  assign packet_done = job_fire && job_flit_i.last;
+
+  // ceil(96 W / 128) flits of syndrome and as many of enables
+  always_comb begin
+    logic [FlitCountW+6:0] bits;
+    bits = (FlitCountW + 7)'(header_q.window_rounds) * (FlitCountW + 7)'(DETS_PER_ROUND)
+        + (FlitCountW + 7)'(FlitW - 1);
+    det_flits = FlitCountW'(bits >> $clog2(FlitW));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flit_q <= '0;
+    end else if (job_fire) begin
+      flit_q <= packet_done ? '0 : flit_index + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (job_fire) begin
+      if (flit_index == 0) begin
+        header_q <= fbp_job_header_t'(job_flit_i.data);
+        syndrome_q <= '0;
+        enable_q <= '0;
+        history_q <= '0;
+      end else if (flit_index == 1) begin
+        tags_q <= fbp_job_tags_t'(job_flit_i.data);
+      end else if (flit_index < 2 + det_flits) begin
+        syndrome_q[flit_index-2] <= job_flit_i.data;
+      end else if (flit_index < 2 + 2 * det_flits) begin
+        enable_q[flit_index-2-det_flits] <= job_flit_i.data;
+      end else if (flit_index < 2 + 2 * det_flits + HISTORY_FLITS) begin
+        history_q[flit_index-2-2*det_flits] <= job_flit_i.data;
+      end
+    end
+  end
+
+  assign tags_o = tags_q.tags;
+  assign window_rounds_o = header_q.window_rounds;
+  assign syndrome_o = syndrome_q;
+  assign enable_o = enable_q;
+  assign history_o = HistoryBits'(history_q);
+
+  // posterior initialisation from the priors, one slot per cycle after the tags
+  logic load_q;
+  logic init_busy_q;
+  logic [SlotW:0] init_count_q;
+  logic init_q;
+  logic [SlotW-1:0] init_slot_q;
+  logic init_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_q       <= 1'b0;
+      init_busy_q  <= 1'b0;
+      init_count_q <= '0;
+      init_q       <= 1'b0;
+      init_slot_q  <= '0;
+    end else begin
+      load_q <= job_fire && flit_index == 1;
+      init_q <= init_busy_q;
+      init_slot_q <= init_count_q[SlotW-1:0];
+      if (load_q) begin
+        init_busy_q  <= 1'b1;
+        init_count_q <= '0;
+      end else if (init_busy_q) begin
+        init_count_q <= init_count_q + 1'b1;
+        if (init_count_q == (SlotW + 1)'(Slots - 1)) begin
+          init_busy_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign load_o = load_q;
+  assign prior_read_o = init_busy_q;
+  assign prior_slot_o = init_count_q[SlotW-1:0];
+  assign init_o = init_q;
+  assign init_slot_o = init_slot_q;
+  assign init_mechs_o = slot_mechs_i[init_slot_q];
+  assign init_done = !load_q && !init_busy_q && !init_q;
+
+  // iteration budget, the start sideband may lead the packet
+  iter_t guaranteed_pending_q;
+  iter_t guaranteed_q;
+  logic [ITER_W:0] extras_q;
+  logic revoke_q;
+  logic [ITER_W:0] budget;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      guaranteed_pending_q <= '0;
+      guaranteed_q <= '0;
+      extras_q <= '0;
+      revoke_q <= 1'b0;
+    end else begin
+      if (sched_i.start) begin
+        guaranteed_pending_q <= sched_i.guaranteed;
+      end
+      if (start) begin
+        guaranteed_q <= guaranteed_pending_q;
+      end
+      if (sched_i.start) begin
+        extras_q <= '0;
+        revoke_q <= 1'b0;
+      end else begin
+        if (sched_i.grant_extra && extras_q != '1) begin
+          extras_q <= extras_q + 1'b1;
+        end
+        if (sched_i.revoke) begin
+          revoke_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign budget = (ITER_W + 1)'(guaranteed_q) + extras_q;
+
+  // convergence test
+  logic decoding;
+  logic [1:0] flip_seen_q;
+  logic [1:0] unsatisfied_q;
+  iter_t completed_q;
+  logic complete;
+  logic finished_parity;
+  logic converged;
+  iter_t completed_next;
+  logic stop;
+  logic stop_converged;
+  logic stop_revoked;
+
+  assign decoding = job_state_q == JOB_DECODING;
+  assign start = job_state_q == JOB_STORED && init_done && unload_state_q == UNLOAD_IDLE
+      && !result_valid_o;
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < 2; p++) begin
+      if (read_mark_i && read_parity_i == p[0]) begin
+        flip_seen_q[p] <= flip_i;
+      end else begin
+        flip_seen_q[p] <= flip_seen_q[p] || flip_i;
+      end
+      if (check_mark_i && check_parity_i == p[0]) begin
+        unsatisfied_q[p] <= check_valid_i && check_fail_i;
+      end else if (check_valid_i && check_parity_i == p[0]) begin
+        unsatisfied_q[p] <= unsatisfied_q[p] || check_fail_i;
+      end
+    end
+  end
+
+  assign complete = decoding && write_mark_i && !write_leg_first_i;
+  assign finished_parity = !write_parity_i;
+  assign converged = !flip_seen_q[finished_parity] && !unsatisfied_q[finished_parity];
+  assign completed_next = (completed_q == '1) ? completed_q : completed_q + 1'b1;
+
+  always_comb begin
+    stop = 1'b0;
+    stop_converged = 1'b0;
+    stop_revoked = 1'b0;
+    if (complete) begin
+      if (converged) begin
+        stop = 1'b1;
+        stop_converged = 1'b1;
+      end else if ((ITER_W + 1)'(completed_next) >= budget || completed_next == '1) begin
+        stop = 1'b1;
+      end else if (revoke_q) begin
+        stop = 1'b1;
+        stop_revoked = 1'b1;
+      end
+    end else if (decoding && revoke_q && completed_q != '0) begin
+      stop = 1'b1;
+      stop_revoked = 1'b1;
+    end
+  end
+
+  assign snapshot_o = complete;
+  assign start_o = start;
+  assign stop_o = stop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      completed_q <= '0;
+    end else if (start) begin
+      completed_q <= '0;
+    end else if (complete) begin
+      completed_q <= completed_next;
+    end
+  end
+
+  // job state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_state_q <= JOB_EMPTY;
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+      unique case (job_state_q)
+        JOB_EMPTY, JOB_LOADING: begin
+          if (packet_done) begin
+            job_state_q <= JOB_STORED;
+          end else if (job_fire) begin
+            job_state_q <= JOB_LOADING;
+          end
+        end
+        JOB_STORED: begin
+          if (start) begin
+            job_state_q <= JOB_DECODING;
+          end
+        end
+        JOB_DECODING: begin
+          if (stop) begin
+            job_state_q <= JOB_EMPTY;
+          end
+        end
+        default: job_state_q <= JOB_EMPTY;
+      endcase
+    end
+  end
+
+  // result of the finished job
+  fbp_result_header_t result_header_q;
+  window_t result_rounds_q;
+  logic [RowsW-1:0] result_row_count_q;
+  logic [LinearW-1:0] result_bits_q;
+
+  always_ff @(posedge clk_i) begin
+    if (stop) begin
+      logic [LinearW-1:0] bits;
+      bits = LinearW'(header_q.commit_rounds) * LinearW'(MECHS_PER_ROUND);
+      result_header_q <= '0;
+      result_header_q.patch <= header_q.patch;
+      result_header_q.epoch <= header_q.epoch;
+      result_header_q.window_start <= header_q.window_start;
+      result_header_q.commit_rounds <= header_q.commit_rounds;
+      result_header_q.final_job <= header_q.final_job;
+      result_header_q.iterations <= complete ? completed_next : completed_q;
+      result_header_q.converged <= stop_converged;
+      result_header_q.revoked <= stop_revoked;
+      result_header_q.engine <= engine_t'(ENGINE_ID);
+      result_header_q.deadline <= header_q.deadline;
+      for (int s = 0; s < Slots; s++) begin
+        result_header_q.profile_phase[s] <= {tags_q.tags[s].profile, tags_q.tags[s].phase};
+      end
+      result_rounds_q <= header_q.commit_rounds;
+      result_bits_q <= bits;
+      result_row_count_q <= RowsW'((bits + LinearW'(FlitW - 1)) >> $clog2(FlitW));
+    end
+  end
+
+  // unload: header flit, then the committed decision rows
+  logic [RowsW:0] unload_flit_q;
+  logic out_free;
+  logic unload_last;
+  logic [FlitW-1:0] row_data;
+
+  assign out_free = !result_valid_o || result_ready_i;
+  assign unload_last = unload_flit_q == (RowsW + 1)'(result_row_count_q);
+  assign decision_row_o = RowsW'(unload_flit_q - 1'b1);
+
+  always_comb begin
+    for (int i = 0; i < FlitW; i++) begin
+      row_data[i] = decision_i[i]
+          && (LinearW'(decision_row_o) * LinearW'(FlitW) + LinearW'(i)) < result_bits_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unload_state_q <= UNLOAD_IDLE;
+      unload_flit_q  <= '0;
+      result_valid_o <= 1'b0;
+    end else begin
+      if (out_free) begin
+        result_valid_o <= 1'b0;
+      end
+      unique case (unload_state_q)
+        UNLOAD_IDLE: begin
+          if (stop) begin
+            unload_state_q <= UNLOAD_BUSY;
+            unload_flit_q  <= '0;
+          end
+        end
+        UNLOAD_BUSY: begin
+          if (out_free) begin
+            result_valid_o <= 1'b1;
+            unload_flit_q  <= unload_flit_q + 1'b1;
+            if (unload_last) begin
+              unload_state_q <= UNLOAD_IDLE;
+            end
+          end
+        end
+        default: unload_state_q <= UNLOAD_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (unload_state_q == UNLOAD_BUSY && out_free) begin
+      result_flit_o.source <= engine_t'(ENGINE_ID);
+      result_flit_o.last <= unload_last;
+      result_flit_o.data <= (unload_flit_q == '0) ? FlitW'(result_header_q) : row_data;
+    end
+  end
+
+  // sideband
+  iter_t iteration_count;
+
+  assign iteration_count = decoding ? completed_q : result_header_q.iterations;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sched_o <= '0;
+    end else begin
+      sched_o.idle <= job_state_q == JOB_EMPTY && unload_state_q == UNLOAD_IDLE
+          && !result_valid_o && !stop;
+      sched_o.ending <= (unload_state_q == UNLOAD_BUSY || result_valid_o || stop)
+          && job_state_q != JOB_DECODING;
+      sched_o.iteration_done <= complete;
+      sched_o.iterations <= complete ? completed_next : iteration_count;
+      sched_o.patch <= header_q.patch;
+    end
+  end
+
+endmodule

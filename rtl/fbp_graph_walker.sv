@@ -1,0 +1,391 @@
+module fbp_graph_walker #(
+    parameter fbp_pkg::fbp_cfg_t CFG = fbp_pkg::FBP_DEFAULT_CFG,
+    parameter type table_flit_t = fbp_pkg::fbp_table_flit_t,
+    localparam int unsigned Lanes = fbp_pkg::LANES,
+    localparam int unsigned Slots = fbp_pkg::MAX_WINDOW,
+    localparam int unsigned SlotW = $clog2(Slots),
+    localparam int unsigned Rows = fbp_pkg::MAX_WINDOW_BEATS,
+    localparam int unsigned RowW = $clog2(Rows),
+    localparam int unsigned Mechs = fbp_pkg::MECHS_PER_ROUND,
+    localparam int unsigned WindowDets = Slots * fbp_pkg::DETS_PER_ROUND
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // table replica
+    input  logic                             table_valid_i,
+    output logic                             table_ready_o,
+    input  table_flit_t                      table_flit_i,
+    output logic                             fence_ack_o,
+
+    // window of the job
+    input logic                               load_i,
+    input fbp_pkg::fbp_slot_tag_t [Slots-1:0] tags_i,
+    input fbp_pkg::window_t                   window_rounds_i,
+    input logic [WindowDets-1:0]              syndrome_i,
+    input logic [WindowDets-1:0]              enable_i,
+    output logic [Slots-1:0][15:0]            slot_mechs_o,
+
+    // priors of one window slot, one cycle after the request
+    input  logic                                     prior_read_i,
+    input  logic [SlotW-1:0]                         prior_slot_i,
+    output logic [Mechs-1:0][fbp_pkg::PRIOR_W-1:0]   priors_o,
+
+    // beat sequence
+    input logic start_i,
+    input logic stop_i,
+
+    output logic                                       slot_valid_o,
+    output logic                                       beat_valid_o,
+    output logic [RowW-1:0]                            beat_row_o,
+    output logic [fbp_pkg::ALPHA_W-1:0]                beat_alpha_o,
+    output logic                                       beat_iter_start_o,
+    output logic                                       beat_parity_o,
+    output logic                                       beat_leg_first_o,
+    output logic [Lanes-1:0]                           lane_valid_o,
+    output logic [Lanes-1:0]                           lane_first_o,
+    output logic [Lanes-1:0]                           lane_active_o,
+    output logic [Lanes-1:0]                           lane_history_o,
+    output logic [Lanes-1:0]                           lane_syndrome_o,
+    output logic [Lanes-1:0]                           lane_enable_o,
+    output logic [Lanes-1:0][fbp_pkg::BANK_W-1:0]      lane_bank_o,
+    output logic [Lanes-1:0][fbp_pkg::ENTRY_W-1:0]     lane_entry_o
+);
+
+  import fbp_pkg::*;
+
+  localparam int unsigned Profiles = PROFILES;
+  localparam int unsigned Phases = PHASES;
+  localparam int unsigned BeatWords = LANES / LANES_PER_WORD;
+  localparam int unsigned BeatAddrW = PROFILE_W + PHASE_W + BEAT_W;
+  localparam int unsigned PriorAddrW = PROFILE_W + PHASE_W;
+  localparam int unsigned PriorWordW = PRIORS_PER_WORD * PRIOR_W;
+  localparam int unsigned LaneStoreW = LANE_STORE_W;
+  localparam int unsigned MechW = MECH_W;
+  localparam int unsigned LinearW = $clog2(Slots * Mechs);
+
+  typedef struct packed {
+    logic [DET_W-1:0]      det;
+    logic                  valid;
+    logic                  keep;
+    logic                  first;
+    logic [LOOKBACK_W-1:0] back;
+    logic [MECH_W-1:0]     mech;
+  } lane_store_t;
+
+  function automatic lane_store_t pack_lane(logic [LANE_WORD_W-1:0] word);
+    fbp_lane_t lane;
+    lane_store_t stored;
+    lane = fbp_lane_t'(word);
+    stored.det = lane.det;
+    stored.valid = lane.valid;
+    stored.keep = lane.keep;
+    stored.first = lane.first;
+    stored.back = lane.back;
+    stored.mech = lane.mech;
+    return stored;
+  endfunction
+
+  // table writes, the read ports of the replica never contend with them
+  fbp_table_kind_e table_kind;
+  logic table_fire;
+  logic phase_ok;
+  logic ready_q;
+  logic fence_q;
+
+  assign table_kind = table_flit_i.kind;
+  assign table_fire = table_valid_i && ready_q;
+  assign phase_ok = 32'(table_flit_i.phase) < Phases;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+      fence_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+      fence_q <= table_fire && table_kind == TABLE_FENCE;
+    end
+  end
+
+  assign table_ready_o = ready_q;
+  assign fence_ack_o   = fence_q;
+
+  fbp_slot_header_t slot_header_q[Profiles];
+  logic [15:0] phase_mechs_q[Profiles][Phases];
+  logic [BEAT_W:0] phase_beats_q[Profiles][Phases];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int p = 0; p < Profiles; p++) begin
+        slot_header_q[p] <= '0;
+        for (int f = 0; f < Phases; f++) begin
+          phase_mechs_q[p][f] <= '0;
+          phase_beats_q[p][f] <= '0;
+        end
+      end
+    end else if (table_fire) begin
+      if (table_kind == TABLE_SLOT_HEADER) begin
+        slot_header_q[table_flit_i.profile] <= fbp_slot_header_t'(table_flit_i.data);
+      end
+      if (table_kind == TABLE_PHASE_HEADER && phase_ok) begin
+        fbp_phase_header_t header;
+        header = fbp_phase_header_t'(table_flit_i.data);
+        phase_mechs_q[table_flit_i.profile][table_flit_i.phase] <= header.mechanisms;
+        phase_beats_q[table_flit_i.profile][table_flit_i.phase] <=
+            (header.beats > 8'(BEATS_PER_SLICE)) ? (BEAT_W + 1)'(BEATS_PER_SLICE)
+                                                 : header.beats[BEAT_W:0];
+      end
+    end
+  end
+
+  // beat tables, one RAM per word column because the RAMs have no write mask
+  logic [BeatAddrW-1:0] beat_read_addr;
+  logic beat_read;
+  logic [BeatWords-1:0][2*LaneStoreW-1:0] beat_words;
+
+  for (genvar c = 0; c < BeatWords; c++) begin : g_beat_ram
+    logic write;
+    assign write = table_fire && table_kind == TABLE_BEATS && phase_ok
+        && table_flit_i.index < TABLE_INDEX_W'(BEATS_PER_SLICE * BeatWords)
+        && 32'(table_flit_i.index[$clog2(BeatWords)-1:0]) == c;
+
+    fbp_ram_1r1w #(
+        .WIDTH(2 * LaneStoreW),
+        .DEPTH(1 << BeatAddrW)
+    ) u_ram (
+        .clk_i       (clk_i),
+        .write_i     (write),
+        .write_addr_i({table_flit_i.profile, table_flit_i.phase,
+                       table_flit_i.index[$clog2(BeatWords)+:BEAT_W]}),
+        .write_data_i({pack_lane(table_flit_i.data[2*LANE_WORD_W-1:LANE_WORD_W]),
+                       pack_lane(table_flit_i.data[LANE_WORD_W-1:0])}),
+        .read_i      (beat_read),
+        .read_addr_i (beat_read_addr),
+        .read_data_o (beat_words[c])
+    );
+  end
+
+  // prior tables, one RAM per word column
+  logic [PriorAddrW-1:0] prior_read_addr;
+  logic [PRIOR_WORDS-1:0][PriorWordW-1:0] prior_words;
+
+  for (genvar c = 0; c < PRIOR_WORDS; c++) begin : g_prior_ram
+    logic write;
+    assign write = table_fire && table_kind == TABLE_PRIORS && phase_ok
+        && 32'(table_flit_i.index) == c;
+
+    fbp_ram_1r1w #(
+        .WIDTH(PriorWordW),
+        .DEPTH(1 << PriorAddrW)
+    ) u_ram (
+        .clk_i       (clk_i),
+        .write_i     (write),
+        .write_addr_i({table_flit_i.profile, table_flit_i.phase}),
+        .write_data_i(table_flit_i.data[PriorWordW-1:0]),
+        .read_i      (prior_read_i),
+        .read_addr_i (prior_read_addr),
+        .read_data_o (prior_words[c])
+    );
+  end
+
+  assign prior_read_addr = {tags_i[prior_slot_i].profile, tags_i[prior_slot_i].phase};
+  assign priors_o = prior_words;
+
+  // window layout
+  logic [Slots-1:0][BEAT_W:0] slot_beats_d;
+  logic [Slots-1:0][15:0] slot_mechs_d;
+  logic [Slots-1:0][RowW:0] slot_end_d;
+  logic [Slots-1:0][RowW:0] slot_end_q;
+  logic [Slots-1:0][RowW:0] slot_start_q;
+  logic [Slots-1:0][15:0] slot_mechs_q;
+  logic [Slots-1:0][ALPHA_W-1:0] slot_alpha_q;
+  logic [RowW:0] window_beats_q;
+  logic [RowW:0] iteration_slots_q;
+
+  always_comb begin
+    logic [RowW:0] running;
+    running = '0;
+    for (int s = 0; s < Slots; s++) begin
+      if (32'(s) < 32'(window_rounds_i)) begin
+        slot_beats_d[s] = phase_beats_q[tags_i[s].profile][tags_i[s].phase];
+        slot_mechs_d[s] = phase_mechs_q[tags_i[s].profile][tags_i[s].phase];
+      end else begin
+        slot_beats_d[s] = '0;
+        slot_mechs_d[s] = '0;
+      end
+      if (32'(tags_i[s].phase) >= Phases) begin
+        slot_beats_d[s] = '0;
+        slot_mechs_d[s] = '0;
+      end
+      running = running + (RowW + 1)'(slot_beats_d[s]);
+      slot_end_d[s] = running;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load_i) begin
+      for (int s = 0; s < Slots; s++) begin
+        slot_end_q[s] <= slot_end_d[s];
+        slot_start_q[s] <= slot_end_d[s] - (RowW + 1)'(slot_beats_d[s]);
+        slot_mechs_q[s] <= slot_mechs_d[s];
+        slot_alpha_q[s] <= slot_header_q[tags_i[s].profile].alpha;
+      end
+      window_beats_q <= slot_end_d[Slots-1];
+      iteration_slots_q <= (slot_end_d[Slots-1] > (RowW + 1)'(PIPE_DEPTH))
+          ? slot_end_d[Slots-1] : (RowW + 1)'(PIPE_DEPTH);
+    end
+  end
+
+  assign slot_mechs_o = slot_mechs_q;
+
+  // slot counter of the running iteration
+  logic running_q;
+  logic [RowW:0] position_q;
+  logic parity_q;
+  logic leg_first_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q   <= 1'b0;
+      position_q  <= '0;
+      parity_q    <= 1'b0;
+      leg_first_q <= 1'b0;
+    end else if (stop_i) begin
+      running_q <= 1'b0;
+    end else if (start_i) begin
+      running_q   <= 1'b1;
+      position_q  <= '0;
+      parity_q    <= 1'b0;
+      leg_first_q <= 1'b1;
+    end else if (running_q) begin
+      if (position_q == iteration_slots_q - 1'b1) begin
+        position_q  <= '0;
+        parity_q    <= !parity_q;
+        leg_first_q <= 1'b0;
+      end else begin
+        position_q <= position_q + 1'b1;
+      end
+    end
+  end
+
+  // issue: slot and beat of the position
+  logic issue_beat;
+  logic [SlotW-1:0] issue_slot;
+  logic [RowW:0] issue_beat_index;
+
+  always_comb begin
+    logic [SlotW:0] count;
+    count = '0;
+    for (int s = 0; s < Slots; s++) begin
+      if (slot_end_q[s] <= position_q) begin
+        count = count + 1'b1;
+      end
+    end
+    issue_slot = count[SlotW-1:0];
+    issue_beat = running_q && !stop_i && position_q < window_beats_q;
+    issue_beat_index = position_q - slot_start_q[issue_slot];
+  end
+
+  assign beat_read = issue_beat;
+  assign beat_read_addr = {tags_i[issue_slot].profile, tags_i[issue_slot].phase,
+                           issue_beat_index[BEAT_W-1:0]};
+
+  typedef struct packed {
+    logic                 slot_valid;
+    logic                 beat_valid;
+    logic [SlotW-1:0]     slot;
+    logic [RowW-1:0]      row;
+    logic                 iter_start;
+    logic                 parity;
+    logic                 leg_first;
+  } issue_t;
+
+  issue_t issue_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_q <= '0;
+    end else begin
+      issue_q.slot_valid <= running_q && !stop_i;
+      issue_q.beat_valid <= issue_beat;
+      issue_q.slot <= issue_slot;
+      issue_q.row <= position_q[RowW-1:0];
+      issue_q.iter_start <= position_q == '0;
+      issue_q.parity <= parity_q;
+      issue_q.leg_first <= leg_first_q;
+    end
+  end
+
+  // lane classes, banks and entries
+  fbp_slot_tag_t beat_tag;
+  logic [DETS_PER_ROUND-1:0] slot_syndrome;
+  logic [DETS_PER_ROUND-1:0] slot_enable;
+
+  assign beat_tag = tags_i[issue_q.slot];
+  assign slot_syndrome = syndrome_i[DETS_PER_ROUND*issue_q.slot+:DETS_PER_ROUND];
+  assign slot_enable = enable_i[DETS_PER_ROUND*issue_q.slot+:DETS_PER_ROUND];
+
+  logic [Lanes-1:0] lane_valid_d;
+  logic [Lanes-1:0] lane_first_d;
+  logic [Lanes-1:0] lane_active_d;
+  logic [Lanes-1:0] lane_history_d;
+  logic [Lanes-1:0] lane_syndrome_d;
+  logic [Lanes-1:0] lane_enable_d;
+  logic [Lanes-1:0][BANK_W-1:0] lane_bank_d;
+  logic [Lanes-1:0][ENTRY_W-1:0] lane_entry_d;
+
+  always_comb begin
+    for (int l = 0; l < Lanes; l++) begin
+      lane_store_t lane;
+      logic [SlotW-1:0] target;
+      logic before_window;
+      logic masked;
+      logic [LinearW-1:0] linear;
+      logic det_ok;
+      lane = lane_store_t'(beat_words[l/2][(l%2)*LaneStoreW+:LaneStoreW]);
+      target = issue_q.slot - SlotW'(lane.back);
+      before_window = 32'(lane.back) > 32'(issue_q.slot);
+      masked = lane.back > beat_tag.since_start
+          || (lane.back > beat_tag.since_swap && !lane.keep)
+          || 32'(lane.mech) >= Mechs
+          || (!before_window && 16'(lane.mech) >= slot_mechs_q[target]);
+      linear = LinearW'(target) * LinearW'(Mechs) + LinearW'(lane.mech);
+      det_ok = 32'(lane.det) < DETS_PER_ROUND;
+      lane_valid_d[l] = issue_q.beat_valid && lane.valid;
+      lane_first_d[l] = lane.first;
+      lane_active_d[l] = lane_valid_d[l] && !masked && !before_window;
+      lane_history_d[l] = lane_valid_d[l] && !masked && before_window;
+      lane_enable_d[l] = det_ok && lane.first && slot_enable[lane.det];
+      lane_syndrome_d[l] = lane_enable_d[l] && slot_syndrome[lane.det];
+      lane_bank_d[l] = linear[BANK_W-1:0];
+      lane_entry_d[l] = linear[BANK_W+:ENTRY_W];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_valid_o <= 1'b0;
+      beat_valid_o <= 1'b0;
+    end else begin
+      slot_valid_o <= issue_q.slot_valid && !stop_i;
+      beat_valid_o <= issue_q.beat_valid && !stop_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    beat_row_o <= issue_q.row;
+    beat_alpha_o <= slot_alpha_q[issue_q.slot];
+    beat_iter_start_o <= issue_q.iter_start;
+    beat_parity_o <= issue_q.parity;
+    beat_leg_first_o <= issue_q.leg_first;
+    lane_valid_o <= lane_valid_d;
+    lane_first_o <= lane_first_d;
+    lane_active_o <= lane_active_d;
+    lane_history_o <= lane_history_d;
+    lane_syndrome_o <= lane_syndrome_d;
+    lane_enable_o <= lane_enable_d;
+    lane_bank_o <= lane_bank_d;
+    lane_entry_o <= lane_entry_d;
+  end
+
+endmodule
