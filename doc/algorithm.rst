@@ -30,7 +30,9 @@ boundary ``B`` (the round at which its current profile took effect, equal to
 The detector value is the parity of its used terms. A disabled detector has
 value 0 and enable 0. Every other defined detector of the phase (index below
 the phase's detector count) has enable 1. Each round is tagged with
-``since_start = min(r - S, 7)`` and ``since_swap = min(r - B, 7)``.
+``since_start = min(r - S, 7)`` and ``since_swap = min(r - B, 7)``, counted in
+rounds and saturating, so a distance that has reached 7 stays 7 when round
+numbers wrap.
 
 Fixed-point formats
 -------------------

@@ -596,7 +596,8 @@ its jobs are discarded, and its fault record is emitted. Writing
 packet of the patch is partly sent and the commit unit holds no result of the
 patch that has passed its checks, including the transfer of its decisions to
 the window manager. It then clears the patch's ingress share, check history,
-detector memory, committed history and counters, advances its epoch (so any
+detector memory, committed history and counters (the profile selection is
+kept), advances its epoch (so any
 result of an older job is discarded) and returns it to ``ARMED``, or to
 ``DISABLED`` when ``enable`` is clear. No round, job or result of the patch from
 before the flush changes any state after it, and no flush or fault of one

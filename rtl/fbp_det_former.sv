@@ -134,6 +134,8 @@ module fbp_det_former #(
   fbp_pkg::phase_t                                   phase_q            [PATCHES];
   fbp_pkg::round_t                                   start_round_q      [PATCHES];
   fbp_pkg::round_t                                   boundary_q         [PATCHES];
+  logic                                              start_far_q        [PATCHES];
+  logic                                              swap_far_q         [PATCHES];
   logic              [                  PATCHES-1:0] select_taken_q;
 
   // capture
@@ -164,6 +166,10 @@ module fbp_det_former #(
   fbp_pkg::phase_t                                   select_phase;
   fbp_pkg::round_t                                   select_start_round;
   fbp_pkg::round_t                                   select_boundary;
+  logic                                              select_start_far;
+  logic                                              select_swap_far;
+  logic              [         fbp_pkg::SINCE_W-1:0] select_since_start;
+  logic              [         fbp_pkg::SINCE_W-1:0] select_since_swap;
   logic              [            PHASE_COUNT_W-1:0] select_phase_next;
 
   // history load
@@ -295,8 +301,8 @@ module fbp_det_former #(
       cap_meta_q.selected    <= select_take || active_q[select_index];
       cap_meta_q.profile     <= select_profile;
       cap_meta_q.phase       <= select_phase;
-      cap_meta_q.since_start <= since(cap_meta_q.round, select_start_round);
-      cap_meta_q.since_swap  <= since(cap_meta_q.round, select_boundary);
+      cap_meta_q.since_start <= select_since_start;
+      cap_meta_q.since_swap  <= select_since_swap;
     end
     if (cap_lookup_q) begin
       if (cap_meta_q.selected && 32'(cap_meta_q.phase) < fbp_pkg::PHASES) begin
@@ -335,6 +341,12 @@ module fbp_det_former #(
 
     select_start_round = select_fresh ? cap_meta_q.round : start_round_q[select_index];
     select_boundary = (select_fresh || select_take) ? cap_meta_q.round : boundary_q[select_index];
+
+    // a distance that once reached the maximum stays there, so round numbers may wrap
+    select_start_far = !select_fresh && start_far_q[select_index];
+    select_swap_far = !(select_fresh || select_take) && swap_far_q[select_index];
+    select_since_start = select_start_far ? SINCE_MAX : since(cap_meta_q.round, select_start_round);
+    select_since_swap = select_swap_far ? SINCE_MAX : since(cap_meta_q.round, select_boundary);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -347,21 +359,25 @@ module fbp_det_former #(
         phase_q[p]       <= '0;
         start_round_q[p] <= '0;
         boundary_q[p]    <= '0;
+        start_far_q[p]   <= 1'b0;
+        swap_far_q[p]    <= 1'b0;
       end
       select_taken_q <= '0;
     end else begin
       for (int unsigned p = 0; p < PATCHES; p++) begin
         select_taken_q[p] <= select_commit && select_take && select_index == PATCH_IDX_W'(p);
+        // a flush keeps the profile selection, so the next start round forms with it
         if (flush_i[p]) begin
           started_q[p]     <= 1'b0;
-          active_q[p]      <= 1'b0;
-          profile_q[p]     <= '0;
-          start_phase_q[p] <= '0;
           phase_q[p]       <= '0;
           start_round_q[p] <= '0;
           boundary_q[p]    <= '0;
+          start_far_q[p]   <= 1'b0;
+          swap_far_q[p]    <= 1'b0;
         end else if (select_commit && select_index == PATCH_IDX_W'(p)) begin
           started_q[p]     <= 1'b1;
+          start_far_q[p]   <= select_since_start == SINCE_MAX;
+          swap_far_q[p]    <= select_since_swap == SINCE_MAX;
           phase_q[p]       <= select_phase;
           start_round_q[p] <= select_start_round;
           boundary_q[p]    <= select_boundary;

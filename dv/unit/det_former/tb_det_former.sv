@@ -181,11 +181,9 @@ module tb_det_former;
   end
 
   // reference model
+  // a flush keeps the profile selection
   function automatic void model_flush(int unsigned p);
     m_started[p] = 1'b0;
-    m_active[p] = 1'b0;
-    m_profile[p] = 0;
-    m_start_phase[p] = 0;
     m_phase[p] = 0;
     m_start[p] = '0;
     m_boundary[p] = '0;
@@ -502,6 +500,9 @@ module tb_det_former;
       expected[p].delete();
       expect_take[p] = 1'b0;
       model_flush(p);
+      m_active[p] = 1'b0;
+      m_profile[p] = 0;
+      m_start_phase[p] = 0;
     end
     for (int unsigned pr = 0; pr < PROFILES; pr++) begin
       def_phases[pr] = 0;
