@@ -232,6 +232,31 @@ class DecoderTest(unittest.TestCase):
         self.assertLessEqual(failures[True], failures[False] + max(2, failures[False] // 2))
 
 
+class VectorFileTest(unittest.TestCase):
+    def test_engine_case_files(self):
+        import tempfile
+        schedule, model, profiles, words = shared()
+        rng = np.random.default_rng(8)
+        rounds = 13
+        phases = [r % schedule.period for r in range(rounds)]
+        sample = noise.sample_rounds(model, phases, rng)
+        formed = detectors.form_rounds(profiles, [(65530 + r, 1, phases[r], 65530) for r in range(rounds)],
+                                       {65530 + r: sample.outcomes[r] for r in range(rounds)}, 65530)
+        jobs, results, _ = window.run_experiment(window.Decoder(profiles), formed, 6, 4)
+        with tempfile.TemporaryDirectory() as folder:
+            case = pathlib.Path(folder) / "case"
+            vectors.write_engine_case(case, "test", {"jobs": len(jobs)}, words, results)
+            job_lines = [line.split() for line in (case / "jobs.txt").read_text().splitlines() if not line.startswith("#")]
+            result_lines = [line.split() for line in (case / "results.txt").read_text().splitlines() if not line.startswith("#")]
+        windows = [j.window for j in jobs]
+        self.assertEqual(windows, [6, 6, 5])
+        self.assertEqual(len(job_lines), sum(2 + 2 * -(-96 * w // 128) + 14 for w in windows))
+        self.assertEqual(sum(int(last) for last, _ in job_lines), len(jobs))
+        self.assertEqual(len(result_lines), sum(1 + -(-288 * j.commit // 128) for j in jobs))
+        self.assertEqual(sum(int(fields[0]) for fields in result_lines), len(jobs))
+        self.assertEqual(int(job_lines[0][1], 16) >> 12 & 0xFFFF, 65530)
+
+
 class PacketTest(unittest.TestCase):
     def test_job_header_fields(self):
         tags = [bp.SlotTag(2, 5, 3, 1)] * 3

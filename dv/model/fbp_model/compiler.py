@@ -207,7 +207,7 @@ def allocate(phase_edges, counts, seed=0, steps=20000):
     raise ValueError(f"no allocation in {MAX_BEATS} beats")
 
 
-def compile_profile(model, prior_scale=2.0, alpha=12, legs=None, swap_keep=False, seed=0):
+def compile_profile(model, prior_scale=2.0, alpha=12, legs=None, swap_keep=False, seed=0, steps=20000):
     """Profile of an error model: detector definitions, beats, priors and observable masks per phase.
 
     The model's mechanisms are renumbered in place so that sampled errors keep matching the profile.
@@ -220,7 +220,7 @@ def compile_profile(model, prior_scale=2.0, alpha=12, legs=None, swap_keep=False
         edges = model.edges(phase)
         checks.append([d for d in range(len(edges)) if edges[d]])
         phase_edges.append([edges[d] for d in checks[-1]])
-    number, layout = allocate(phase_edges, [model.count(p) for p in range(period)], seed)
+    number, layout = allocate(phase_edges, [model.count(p) for p in range(period)], seed, steps)
     model.renumber(number)
 
     phases = []

@@ -46,11 +46,11 @@ def solve_many(matrix, targets):
     augmented = np.concatenate([m.T, targets.T], axis=1)
     reduced, pivots = row_reduce(augmented)
     solutions = np.zeros((targets.shape[0], k), np.uint8)
-    solvable = np.ones(targets.shape[0], bool)
     for r, p in enumerate(pivots):
         if p < k:
             solutions[:, p] = reduced[r, k:]
-    # a target is inconsistent when its column is a pivot column of a row without a pivot in the first k
+
+    # an inconsistent target leaves a solution that does not reproduce it
     check = (solutions.astype(np.float32) @ m.astype(np.float32)) % 2
     solvable = np.all(check == targets, axis=1)
     return [s if ok else None for s, ok in zip(solutions, solvable)]
