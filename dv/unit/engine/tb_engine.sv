@@ -642,8 +642,33 @@ module tb_engine #(
     if (progress) $display("cycle %0d result %0d checked", cycle, results_checked);
   endfunction
 
+  // reference model vectors: expected flits with masks of bits not compared
+  bit vector_mode;
+  logic [FLIT_W:0] vector_expected[$];
+  logic [FLIT_W-1:0] vector_mask[$];
+  int vector_packets;
+
   always @(posedge clk) begin
-    if (rst_n && result_valid && result_ready) begin
+    if (rst_n && result_valid && result_ready && vector_mode) begin
+      logic [FLIT_W:0] flit;
+      logic [FLIT_W-1:0] mask;
+      if (vector_expected.size() == 0) $fatal(1, "result flit beyond the vectors");
+      flit = vector_expected.pop_front();
+      mask = vector_mask.pop_front();
+      if (result_flit.last != flit[FLIT_W] || ((result_flit.data ^ flit[FLIT_W-1:0]) & ~mask) != '0) begin
+        $fatal(1, "vector result %0d flit differs: %0d %h, expected %0d %h mask %h", vector_packets,
+               result_flit.last, result_flit.data, flit[FLIT_W], flit[FLIT_W-1:0], mask);
+      end
+      if (result_flit.last) begin
+        vector_packets++;
+        results_checked++;
+        last_result_cycle = cycle;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && result_valid && result_ready && !vector_mode) begin
       if (result_flit.source != engine_t'(EngineId)) $fatal(1, "result source differs");
       packet.push_back(result_flit.data);
       if (result_flit.last) begin
@@ -976,9 +1001,100 @@ module tb_engine #(
     result_ready_percent = saved_ready;
   endtask
 
+  task automatic test_vectors(string dir);
+    int file;
+    int count;
+    int guaranteed;
+    int extra;
+    int jobs;
+    string line;
+    string name;
+    logic [31:0] address;
+    logic [63:0] word;
+    logic [FLIT_W-1:0] data;
+    logic [FLIT_W-1:0] mask;
+    int last;
+    logic [FLIT_W:0] packets[$];
+    int sent;
+    guaranteed = 12;
+    extra = 0;
+    jobs = 0;
+    file = $fopen({dir, "/config.txt"}, "r");
+    if (file == 0) $fatal(1, "cannot open %s/config.txt", dir);
+    while ($fgets(line, file) > 0) begin
+      if (line.substr(0, 0) == "#") continue;
+      for (int i = 0; i + 1 < line.len(); i++) begin
+        if (line.substr(i, i + 10) == "guaranteed ") count = $sscanf(line.substr(i + 11, line.len() - 1), "%d", guaranteed);
+        if (line.substr(i, i + 5) == "extra ") count = $sscanf(line.substr(i + 6, line.len() - 1), "%d", extra);
+        if (line.substr(i, i + 4) == "jobs ") count = $sscanf(line.substr(i + 5, line.len() - 1), "%d", jobs);
+      end
+    end
+    $fclose(file);
+    // profile image through the table port, an activate word becomes a fence
+    file = $fopen({dir, "/profile.txt"}, "r");
+    if (file == 0) $fatal(1, "cannot open %s/profile.txt", dir);
+    while ($fgets(line, file) > 0) begin
+      if (line.substr(0, 0) == "#") continue;
+      if ($sscanf(line, "%h %h", address, word) != 2) continue;
+      if (address[16:14] == 3'd7) begin
+        send_table(TABLE_FENCE, int'(address[21:20]), 7, 0, '0);
+      end else begin
+        send_table(fbp_table_kind_e'(address[16:14]), int'(address[21:20]), int'(address[19:17]),
+                   int'(address[13:3]), word);
+      end
+    end
+    $fclose(file);
+    file = $fopen({dir, "/results.txt"}, "r");
+    if (file == 0) $fatal(1, "cannot open %s/results.txt", dir);
+    while ($fgets(line, file) > 0) begin
+      if (line.substr(0, 0) == "#") continue;
+      if ($sscanf(line, "%d %h %h", last, data, mask) != 3) continue;
+      vector_expected.push_back({last[0], data});
+      vector_mask.push_back(mask);
+    end
+    $fclose(file);
+    file = $fopen({dir, "/jobs.txt"}, "r");
+    if (file == 0) $fatal(1, "cannot open %s/jobs.txt", dir);
+    while ($fgets(line, file) > 0) begin
+      if (line.substr(0, 0) == "#") continue;
+      if ($sscanf(line, "%d %h", last, data) != 2) continue;
+      packets.push_back({last[0], data});
+    end
+    $fclose(file);
+    vector_mode = 1;
+    vector_packets = 0;
+    sent = 0;
+    while (packets.size() != 0) begin
+      logic [FLIT_W:0] flit;
+      // one job at a time as the scheduler would dispatch it
+      forever begin
+        @(negedge clk);
+        if (vector_packets == sent && engine_to_sched.idle) break;
+        if (vector_packets + 1 == sent && engine_to_sched.ending) break;
+      end
+      sched_start(guaranteed);
+      for (int k = 0; k < extra; k++) begin
+        sched_to_engine.grant_extra = 1'b1;
+        @(posedge clk);
+        #1;
+        sched_to_engine.grant_extra = 1'b0;
+      end
+      do begin
+        flit = packets.pop_front();
+        send_flit(flit[FLIT_W-1:0], flit[FLIT_W]);
+      end while (!flit[FLIT_W]);
+      sent++;
+    end
+    while (vector_packets != sent) @(posedge clk);
+    vector_mode = 0;
+    if (jobs != 0 && sent != jobs) $fatal(1, "%0d jobs in the vectors, %0d in the config", sent, jobs);
+    $display("vectors %s: %0d jobs matched", dir, sent);
+  endtask
+
   // main sequence
   int seed;
   string test_name;
+  string vector_dir;
 
   initial begin
     cycle = 0;
@@ -1015,6 +1131,7 @@ module tb_engine #(
     if (test_name == "all" || test_name == "table_writes") test_table_writes();
     if (test_name == "all" || test_name == "reset_mid_job") test_reset_mid_job();
     if (test_name == "all" || test_name == "occupancy") test_occupancy();
+    if ($value$plusargs("vectors=%s", vector_dir)) test_vectors(vector_dir);
 
     if (results_checked == 0) $fatal(1, "no result was checked");
     $display("%0d results checked, msg_width %0d", results_checked, MSG_WIDTH);
