@@ -67,8 +67,7 @@ def engine(args):
     }
     for name, case in cases.items():
         slot = case.get("slot", 0)
-        source = strong if slot == 2 else model
-        formed = experiment_rounds(source, profiles, slot, start, case["rounds"], rng, case.get("swap"), case.get("fill"))
+        formed = experiment_rounds(model, profiles, slot, start, case["rounds"], rng, case.get("swap"), case.get("fill"))
         guaranteed = case.get("guaranteed", args.guaranteed)
         extra = case.get("extra", 0)
         decoder = window.Decoder(profiles, args.msg_width, guaranteed, guaranteed + extra)

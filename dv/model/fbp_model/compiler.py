@@ -189,8 +189,9 @@ def allocate(phase_edges, counts, seed=0, steps=20000):
 
     lanes = max(sum(len(e) for e in edges) for edges in phase_edges)
     for beats in range(max(1, -(-lanes // LANES)), MAX_BEATS + 1):
+        # the last chance gets a longer search, dense profiles need a few hundred thousand steps
         for attempt in range(3 if beats == MAX_BEATS else 1):
-            found = _allocate(phase_edges, counts, beats, rng, steps)
+            found = _allocate(phase_edges, counts, beats, rng, steps * (5 if beats == MAX_BEATS else 1))
             if found:
                 break
         if found:
