@@ -232,9 +232,8 @@ module fbp_syn_ingress #(
                                         syn_req_i.tuser.start != start_q ||
                                         syn_req_i.tuser.last_round != end_q);
 
-  // a fifth beat without tlast makes the packet long
-  assign packet_broken = (!first_beat && broken_q) || user_changed ||
-      (beat_index >= LAST_BEAT && !syn_req_i.tlast);
+  // a long packet fails the beat count of packet_good on its tlast
+  assign packet_broken = (!first_beat && broken_q) || user_changed;
 
   assign packet_flushed = (!first_beat && flushed_q) || (packet_in_range && flush_i[packet_index]);
 
@@ -482,7 +481,6 @@ module fbp_syn_ingress #(
     end
   end
 
-  // the head of the output is the round the former has begun to receive
   assign head = '{
           beat: fifo_beat_q[fifo_read_q],
           seq: fifo_seq_q[fifo_read_q],
@@ -490,8 +488,10 @@ module fbp_syn_ingress #(
           frees: fifo_frees_q[fifo_read_q]
       };
   assign head_valid = fifo_count_q != '0;
-  assign started = round_valid_o || mid_q;
-  assign started_seq = round_valid_o ? head.seq : mid_seq_q;
+
+  // a round has begun once its first beat is taken, at the latest in this cycle
+  assign started = mid_q || deliver;
+  assign started_seq = mid_q ? mid_seq_q : head.seq;
 
   // issue one beat per cycle while the output buffer has room
   assign credit = 32'(fifo_count_q) + 32'(inflight_q) < FIFO_DEPTH;
@@ -504,8 +504,9 @@ module fbp_syn_ingress #(
   assign issue_orphan = busy_q && issue_orphan_q;
   assign issue_meta = busy_q ? issue_meta_q : meta_q[pick][issue_slot];
 
-  // a flush cancels every round of the patch the former has not begun, and
-  // the rest of a begun round is sent as zeros because its slot is now free
+  // a flush cancels every round of the patch the former has not begun, even a
+  // first beat on offer, and the rest of a begun round is sent as zeros because
+  // its slot is free from the flush on
   assign issue_started = started && issue_seq == started_seq;
   assign issue_kill = flush_i[issue_patch] && !issue_started;
   assign issue_fire = issue && !issue_kill;
@@ -699,10 +700,11 @@ module fbp_syn_ingress #(
   tready_a :
   assert property (@(posedge clk_i) rst_ni |-> syn_rsp_o.tready);
 
-  // handshake to the former
+  // handshake to the former, where only a flush withdraws a first beat on offer
   round_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      round_valid_o && !round_ready_i |=> round_valid_o && $stable(
+      round_valid_o && !round_ready_i && !(flush_i[index_t'(round_beat_o.patch)] && !mid_q) |=>
+      round_valid_o && $stable(
       round_beat_o
   ));
 

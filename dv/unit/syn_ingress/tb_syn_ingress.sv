@@ -154,6 +154,7 @@ module tb_syn_ingress;
   int unsigned tally_malformed;
   int unsigned tally_traceless;
   int unsigned tally_orphan;
+  int unsigned tally_withdrawn;
   int unsigned tally_delivered;
   int unsigned tally_ending_to_running;
   int unsigned tally_ending_to_armed;
@@ -210,8 +211,6 @@ module tb_syn_ingress;
   round_t                                          m_expected         [PATCHES];
   int unsigned                                     m_ends             [PATCHES];
   round_rec_t                                      m_share            [PATCHES] [$];
-  round_rec_t                                      m_orphan           [PATCHES];
-  bit                                              m_orphan_valid     [PATCHES];
 
   // model of the packet in progress
   bit                                              pk_open;
@@ -255,6 +254,7 @@ module tb_syn_ingress;
     tally_malformed = 0;
     tally_traceless = 0;
     tally_orphan = 0;
+    tally_withdrawn = 0;
     tally_delivered = 0;
     tally_ending_to_running = 0;
     tally_ending_to_armed = 0;
@@ -270,7 +270,6 @@ module tb_syn_ingress;
       m_expected[p] = '0;
       m_ends[p] = 0;
       m_share[p].delete();
-      m_orphan_valid[p] = 1'b0;
       wm_due[p].delete();
       halt_fault[p] = 1'b0;
       halt_soft[p] = 1'b0;
@@ -405,6 +404,7 @@ module tb_syn_ingress;
     fbp_fault_event_t               next_fault;
     round_rec_t                     rec;
     bit                             orphan;
+    bit                             withdrawable;
     int unsigned                    p;
 
     if (!rst_ni) begin
@@ -462,10 +462,12 @@ module tb_syn_ingress;
       end
     end
 
-    // output side
+    // output side, where a round has begun once its first beat is taken
     for (int q = 0; q < PATCHES; q++) begin
-      started[q] = (round_valid && 32'(round_beat.patch) == q) || (d_cur_valid && d_cur_patch == q);
+      started[q] = (round_valid && round_ready && 32'(round_beat.patch) == q) ||
+          (d_cur_valid && d_cur_patch == q);
     end
+    withdrawable  = round_valid && !d_cur_valid && flush[index_t'(round_beat.patch)];
     release_patch = -1;
 
     if (d_prev_stalled && (!round_valid || round_beat != d_prev_beat)) begin
@@ -490,10 +492,7 @@ module tb_syn_ingress;
         orphan = d_cur_orphan;
       end else begin
         if (round_beat.beat != '0) fail("round does not begin with beat 0");
-        if (m_orphan_valid[p]) begin
-          rec = m_orphan[p];
-          orphan = 1'b1;
-        end else if (m_share[p].size() != 0) begin
+        if (m_share[p].size() != 0) begin
           rec = m_share[p][0];
           orphan = 1'b0;
         end else begin
@@ -523,13 +522,12 @@ module tb_syn_ingress;
 
       if (round_ready) begin
         if (round_beat.beat == '0) begin
-          d_cur_valid  = 1'b1;
-          d_cur        = rec;
-          d_cur_patch  = p;
-          d_cur_orphan = orphan;
-          if (orphan) m_orphan_valid[p] = 1'b0;
+          d_cur_valid        = 1'b1;
+          d_cur              = rec;
+          d_cur_patch        = p;
+          d_cur_orphan       = orphan;
           d_last_offer_cycle = d_offer_cycle;
-          d_offer_open = 1'b0;
+          d_offer_open       = 1'b0;
         end
         d_next_beat = 32'(round_beat.beat) + 1;
         if (round_beat.last) begin
@@ -551,7 +549,11 @@ module tb_syn_ingress;
         end
       end
     end
-    d_prev_stalled = round_valid && !round_ready;
+    d_prev_stalled = round_valid && !round_ready && !withdrawable;
+    if (withdrawable && !round_ready) begin
+      d_offer_open = 1'b0;
+      tally_withdrawn++;
+    end
     d_prev_beat = round_beat;
 
     // input side
@@ -651,19 +653,7 @@ module tb_syn_ingress;
         m_expected[q] = '0;
         m_ends[q] = 0;
         wm_due[q].delete();
-        if (started[q]) begin
-          if (d_cur_valid && d_cur_patch == q) begin
-            if (!d_cur_orphan) d_cur_orphan = 1'b1;
-          end else if (!(round_valid && round_ready && round_beat.last && 32'(round_beat.patch) == q))
-              begin
-            // the begun round is the oldest one, which may already be a flushed one
-            if (!m_orphan_valid[q]) begin
-              if (m_share[q].size() == 0) fail("begun round missing from the model");
-              m_orphan[q] = m_share[q][0];
-              m_orphan_valid[q] = 1'b1;
-            end
-          end
-        end
+        if (started[q] && d_cur_valid && d_cur_patch == q) d_cur_orphan = 1'b1;
         m_share[q].delete();
       end else begin
         if (final_done[q] && m_ends[q] != 0) m_ends[q]--;
@@ -800,7 +790,7 @@ module tb_syn_ingress;
 
   function automatic bit model_empty();
     for (int q = 0; q < PATCHES; q++) begin
-      if (m_share[q].size() != 0 || m_orphan_valid[q]) return 1'b0;
+      if (m_share[q].size() != 0) return 1'b0;
     end
     return !d_cur_valid;
   endfunction
@@ -1150,6 +1140,7 @@ module tb_syn_ingress;
 
   task automatic test_flush_mid_traffic();
     int unsigned orphans;
+    int unsigned orphan_issue_before;
     int unsigned traceless;
     int unsigned dead_before;
     start_test("flush_mid_traffic", '1);
@@ -1158,6 +1149,7 @@ module tb_syn_ingress;
     ready_per_mille = 450;
     foreach (stream_round[q]) stream_round[q] = 16'(q * 1000);
     dead_before = cover_dead;
+    orphan_issue_before = cover_orphan_issue;
 
     // flush while a round of the patch is half delivered
     for (int i = 0; i < 40; i++) begin
@@ -1200,6 +1192,8 @@ module tb_syn_ingress;
     traceless = tally_traceless;
     finish_test();
     if (orphans == 0) fail("no flush met a half-delivered round");
+    if (cover_orphan_issue == orphan_issue_before) fail("no begun round was still being read");
+    if (tally_withdrawn == 0) fail("no flush withdrew a first beat on offer");
     if (traceless == 0) fail("no flush met a packet in progress");
     if (cover_dead == dead_before) fail("no flush cancelled a round in the output buffer");
     $display("test %s: %0d begun rounds completed, %0d packets cancelled", test_name, orphans,
