@@ -179,53 +179,47 @@ def accuracy(args):
             failed += decoded != truth
         failures[name] = failed
         print(f"{name}: {failed} logical failures in {len(truths)} experiments, {unconverged} unconverged records")
+    # only a fixed-point rate more than 10% above the floating-point one fails
     limit = 1.1 * failures["float"]
     verdict = "PASS" if failures["fixed"] <= limit else "FAIL"
-    print(f"{verdict} fixed {failures['fixed']} against float {failures['float']} (limit {limit:.1f})")
+    relative = (failures["fixed"] - failures["float"]) / max(failures["float"], 1)
+    print(f"{verdict} fixed {failures['fixed']} against float {failures['float']} ({100 * relative:+.1f}%, limit {limit:.1f})")
     return 0 if verdict == "PASS" else 1
+
+
+def add_common(parser, size, q):
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--code", default="honeycomb", choices=["honeycomb", "color"])
+    parser.add_argument("--size", default=size, help="torus size in plaquettes, rows x cols")
+    parser.add_argument("--p", type=float, default=0.0, help="data error probability")
+    parser.add_argument("--q", type=float, default=q, help="measurement flip probability")
+    parser.add_argument("--alpha", type=int, default=12)
+    parser.add_argument("--msg-width", type=int, default=6)
+    parser.add_argument("--guaranteed", type=int, default=12)
 
 
 def main():
     parser = argparse.ArgumentParser(description="Reference vectors for the decoder testbenches.")
     sub = parser.add_subparsers(dest="command", required=True)
+
     e = sub.add_parser("engine", help="profile image, job packets and expected result packets")
     e.add_argument("--out", default="build/model/vectors/engine")
-    e.add_argument("--seed", type=int, default=1)
-    e.add_argument("--code", default="honeycomb", choices=["honeycomb", "color"])
-    e.add_argument("--size", default="9x12", help="torus size in plaquettes, rows x cols")
-    e.add_argument("--p", type=float, default=0.0, help="data error probability")
-    e.add_argument("--q", type=float, default=0.004, help="measurement flip probability")
-    e.add_argument("--alpha", type=int, default=12)
-    e.add_argument("--msg-width", type=int, default=6)
-    e.add_argument("--guaranteed", type=int, default=12)
     e.add_argument("--window", type=int, default=8)
     e.add_argument("--commit", type=int, default=4)
+    add_common(e, "9x12", 0.004)
+
     t = sub.add_parser("top", help="profile image, round packets and expected frame-update records")
     t.add_argument("--out", default="build/model/vectors/top")
-    for parser_ in (t,):
-        parser_.add_argument("--seed", type=int, default=1)
-        parser_.add_argument("--code", default="honeycomb", choices=["honeycomb", "color"])
-        parser_.add_argument("--size", default="9x12", help="torus size in plaquettes, rows x cols")
-        parser_.add_argument("--p", type=float, default=0.0, help="data error probability")
-        parser_.add_argument("--q", type=float, default=0.004, help="measurement flip probability")
-        parser_.add_argument("--alpha", type=int, default=12)
-        parser_.add_argument("--msg-width", type=int, default=6)
-        parser_.add_argument("--guaranteed", type=int, default=12)
+    add_common(t, "9x12", 0.004)
+
     a = sub.add_parser("accuracy", help="logical failure rate of fixed point against floating point")
     a.add_argument("--experiments", type=int, default=200)
     a.add_argument("--rounds", type=int, default=24)
     a.add_argument("--window", type=int, default=8)
     a.add_argument("--commit", type=int, default=4)
     a.add_argument("--real-priors", action="store_true", help="unrounded priors in floating point")
-    for parser_ in (a,):
-        parser_.add_argument("--seed", type=int, default=1)
-        parser_.add_argument("--code", default="honeycomb", choices=["honeycomb", "color"])
-        parser_.add_argument("--size", default="6x6", help="torus size in plaquettes, rows x cols")
-        parser_.add_argument("--p", type=float, default=0.0, help="data error probability")
-        parser_.add_argument("--q", type=float, default=0.02, help="measurement flip probability")
-        parser_.add_argument("--alpha", type=int, default=12)
-        parser_.add_argument("--msg-width", type=int, default=6)
-        parser_.add_argument("--guaranteed", type=int, default=12)
+    add_common(a, "6x6", 0.02)
+
     args = parser.parse_args()
     if args.command == "engine":
         engine(args)
