@@ -196,7 +196,7 @@ mutants-prune:
 	@$(PYTHON) scripts/mutants.py prune --table $(MUTANT_TABLE)
 
 synth:
-	@if ! scripts/rtl_tops.sh $(RTL_LIST) 2>/dev/null | grep -qx '$(SYNTH_TOP)'; then \
+	@if ! scripts/rtl_tops.sh $(RTL_LIST) 2>/dev/null | grep -x '$(SYNTH_TOP)' >/dev/null; then \
 	  echo "synth: $(SYNTH_TOP) is not a module of $(RTL_LIST)"; exit 1; fi
 	@$(call write_list,$(SYNTH_TOP))
 	@$(call synth_run,$(SYNTH_TOP),$(LISTS)/$(SYNTH_TOP).f,$(SDC),$(BUILD)/synth)
