@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
-# builds one dv/unit test with Verilator and runs its seeds
-#   exit 0 every run passed, 1 a run failed, 2 the build failed, 3 a run hit the wall-clock limit
+# exit 0 when every run passed, 1 when a run failed, 2 when the build failed,
+# 3 when a run hit the wall-clock limit and none failed otherwise
 set -uo pipefail
 
 name=${1:?usage: unit_test.sh NAME}
