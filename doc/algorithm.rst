@@ -107,6 +107,9 @@ its active edges:
 #. ``delta_e = C_new_e - C_e`` is added to the posterior in its bank,
    ``P_e = sat_Q(P_e + delta_e)``, and ``C_new_e`` is stored in the message row.
 
+Each check uses ``alpha`` of its own slot's profile, so a window that spans a
+profile swap normalises each check by its own profile.
+
 A disabled check (enable 0) sends zero messages on every edge, so its
 posteriors are never changed through it. Masked and history edges carry no
 message. A check with no active edge writes nothing.
@@ -141,7 +144,9 @@ extra iterations, one at a time, up to ``ITER.maximum`` in all. The
 guaranteed iterations form leg 0 and start from the priors. Extra iterations
 follow the profile's restart legs 1 to 3 in order: leg ``k`` runs its
 configured iterations, and a leg with 0 iterations ends the list, after which
-the last leg continues. At the start of leg ``k`` every update has landed,
+the last leg continues without a further restart. The restart table and the
+``gamma`` values are those of window slot 0's profile. The product
+``gamma_k * (P_last - prior)`` is rounded towards minus infinity. At the start of leg ``k`` every update has landed,
 every message is reset to 0, and every posterior is reset in its bank to
 ``sat_Q(prior + floor(gamma_k * (P_last - prior) / 16))``, where ``P_last`` is
 its value at the end of the previous leg. Slot numbering restarts with the

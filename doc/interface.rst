@@ -447,9 +447,10 @@ Profile selection
 
 ``P_PROFILE`` holds a pending selection of slot, starting phase and effective
 round for each patch. A write naming a slot that is not ``ACTIVE`` gets
-``PSLVERR`` and changes nothing. For an ``ARMED`` or ``DISABLED`` patch the
+``PSLVERR`` and changes nothing. For an ``ARMED``, ``ENDING`` or ``DISABLED`` patch the
 pending selection takes effect at the next start round, whose phase is the
-starting phase. For a ``RUNNING`` patch it takes effect at the first round at
+starting phase. A start round with no pending selection keeps the active slot
+and starts at the starting phase of the selection that made it active. For a ``RUNNING`` patch it takes effect at the first round at
 or after the effective round (``round - effective`` modulo 2^16 below 2^15)
 that the detector former processes after the write. That round becomes the
 patch's swap boundary and gets the starting phase. Software should write the

@@ -112,11 +112,11 @@ package fbp_pkg;
 
   // syndrome stream, AXI4-Stream slave
   typedef struct packed {
-    patch_t patch;
-    round_t round;
-    logic   start;
-    logic   last_round;
     logic [1:0] reserved;
+    logic   last_round;
+    logic   start;
+    round_t round;
+    patch_t patch;
   } fbp_syn_user_t;
 
   typedef struct packed {
