@@ -613,7 +613,7 @@ module fbp_syn_ingress #(
   assign round_beat_o = head.beat;
   assign pop = head_valid && (head.dead || round_ready_i);
   assign deliver = round_valid_o && round_ready_i;
-  assign release_slot = deliver && head.frees && !flush_i[index_t'(head.beat.patch)];
+  assign release_slot = deliver && head.frees;
   assign release_patch = index_t'(head.beat.patch);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
