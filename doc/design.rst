@@ -49,7 +49,10 @@ Internal streams
 ----------------
 
 Every internal stream is a valid/ready handshake. A sender holds valid and
-the payload stable until ready. Packets are sequences of flits ending in a
+the payload stable until ready, with one exception: when a patch is flushed,
+the ingress withdraws the first beat of that patch's round if it is on offer
+and not yet taken, and the detector former drops any round of the patch whose
+first beat it took in or before the flush cycle. Packets are sequences of flits ending in a
 flit with ``last`` set.
 
 .. list-table::

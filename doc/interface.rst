@@ -204,6 +204,11 @@ Ingress events
    * - the patch's ingress share already holds two rounds when the first beat arrives
      - packet dropped, patch faulted with cause ``SHARE``
 
+A round holds its place in the patch's share until the detector former has
+taken its last beat, at least seven cycles after its own last beat, so one
+patch's packets must start at least ten cycles apart. Closer packets of one
+patch can fault it with ``SHARE``.
+
 The checks of a round are made on its first beat, against the patch state that
 results from every earlier packet. A malformed packet changes no state but its
 counter, so a well-formed packet after it is judged as if it had not come.
