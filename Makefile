@@ -58,6 +58,7 @@ COVERAGE_GOAL ?= 90
 help:
 	@echo "make ci          lint, test, elab and the mutants of joined units"
 	@echo "make lint        Verilator -Wall and slang on each build: $(BUILDS)"
+	@echo "                 (BUILDS=fbp_x lints one unit alone)"
 	@echo "make elab        synthesis lint: no latch, loop, undriven or multiply driven net"
 	@echo "make test        every dv/unit test and the Python model tests"
 	@echo "make test-NAME   one dv/unit test"
@@ -227,7 +228,7 @@ coverage:
 	if [ -z "$$data" ]; then echo "coverage: no run wrote coverage data"; exit 1; fi; \
 	$(VERILATOR_COVERAGE) --write-info $(BUILD)/coverage/merged.info $$data; \
 	$(VERILATOR_COVERAGE) --annotate $(BUILD)/coverage/annotated $$data >/dev/null; \
-	$(PYTHON) scripts/coverage_summary.py $(BUILD)/coverage/merged.info rtl/ $(COVERAGE_GOAL)
+	$(PYTHON) scripts/coverage_summary.py $(BUILD)/coverage/merged.info rtl/ $(COVERAGE_GOAL) $(RTL_LIST)
 
 clean:
 	rm -rf $(addprefix $(BUILD)/,lists lint elab test formal mutants synth pnr eqcheck coverage)

@@ -5,6 +5,12 @@ from collections import defaultdict
 
 def main():
     info, prefix, goal = sys.argv[1], sys.argv[2], float(sys.argv[3])
+    listed = []
+    if len(sys.argv) > 4:
+        for raw in open(sys.argv[4]):
+            path = raw.split("#", 1)[0].split("//", 1)[0].strip()
+            if path.startswith(prefix) and not path.endswith("_pkg.sv"):
+                listed.append(path)
     lines = defaultdict(dict)
     branches = defaultdict(dict)
     source = None
@@ -40,9 +46,15 @@ def main():
                   totals[2] + branch_hit, totals[3] + branch_total]
         print(f"{name:40} {line_hit:>6}/{line_total:<6} {percent(line_hit, line_total):>3}"
               f" {branch_hit:>6}/{branch_total:<6} {percent(branch_hit, branch_total):>3}")
+    missing = [path for path in listed if path not in sources]
+    for path in missing:
+        print(f"{path:40} no coverage data from any test run")
     line_share = 100.0 * totals[0] / max(totals[1], 1)
     branch_share = 100.0 * totals[2] / max(totals[3], 1)
     print(f"coverage: lines {line_share:.1f}%, branches {branch_share:.1f}%, goal {goal:.0f}%")
+    if missing:
+        print(f"coverage: {len(missing)} files of {sys.argv[4]} have no data, so the goal is not met")
+        return 1
     return 0 if line_share >= goal and branch_share >= goal else 1
 
 
