@@ -38,6 +38,8 @@ CONTROL = re.compile(r"\b(if|else|case|casez|unique|priority)\b|state|valid|read
 SKIP_START = re.compile(r"^(input|output|inout|parameter|localparam|typedef|import|module|endmodule"
                         r"|package|endpackage|function|endfunction|logic|wire|reg|bit|int|integer"
                         r"|genvar|assert|assume|cover|property|endproperty|`)\b")
+DECLARATION = re.compile(r"^[A-Za-z_]\w*(::\w+)?(\s*\[[^\]]*\])*\s+[A-Za-z_]\w*(\s*\[[^\]]*\])*\s*[;,]$"
+                         r"|^[A-Z][A-Z0-9_]*\s*=")
 SKIP_ANY = re.compile(r"\$(display|error|fatal|warning|info)|\bassert\b|\brst_ni\b")
 
 
@@ -102,7 +104,8 @@ def candidate_lines(path):
             continue
         if ("ifndef", "SYNTHESIS") in conditionals:
             continue
-        if not stripped or SKIP_START.match(stripped) or SKIP_ANY.search(stripped):
+        if not stripped or SKIP_START.match(stripped) or SKIP_ANY.search(stripped) \
+                or DECLARATION.match(stripped):
             continue
         if any(pattern.search(stripped) for _, pattern, _ in OPERATORS):
             yield number, line
