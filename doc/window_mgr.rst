@@ -44,6 +44,13 @@ memory behind the old ones until the final result has been committed.
 Packet sender
 -------------
 
+The sender is the submodule ``fbp_window_sender``. It holds the grant queue,
+the window and history buffers and the flit sequence. It reads the job
+registers, epoch, head, tags and history pointer and count of every patch from
+the window manager and drives the read ports of both memories, which stay in
+``fbp_window_mgr`` beside their write logic. It also computes
+``packet_busy_o``.
+
 Grants are queued in a FIFO of ``CFG.engines`` entries. The sender takes one
 entry at a time. In the cycle it takes an entry it issues the first reads of
 the detector and history memories, one row of each per cycle, and it latches

@@ -45,7 +45,6 @@ module fbp_window_mgr #(
   import fbp_pkg::*;
 
   localparam int unsigned Patches = CFG.patches;
-  localparam int unsigned Engines = CFG.engines;
   localparam int unsigned PatchIndexW = (Patches > 1) ? $clog2(Patches) : 1;
   localparam int unsigned DetAddrW = $clog2(Patches * DET_SLOTS);
   localparam int unsigned HistAddrW = (Patches * HISTORY_ROUNDS > 1) ? $clog2(
@@ -54,16 +53,11 @@ module fbp_window_mgr #(
   localparam int unsigned CountW = $clog2(DET_SLOTS + 1);
   localparam int unsigned HistIdxW = $clog2(HISTORY_ROUNDS);
   localparam int unsigned HistCountW = $clog2(HISTORY_ROUNDS + 1);
-  localparam int unsigned FifoCountW = $clog2(MAX_ENGINES + 1);
-  localparam int unsigned GatherW = $clog2(MAX_WINDOW + 1);
-  localparam int unsigned SectionW = 4;
   localparam int unsigned UnitW = 32;
   localparam int unsigned UnitCountW = 4;
   localparam int unsigned FlitUnits = FLIT_W / UnitW;
   localparam int unsigned RowUnits = MECHS_PER_ROUND / UnitW;
   localparam int unsigned RowAccW = (RowUnits - 1 + FlitUnits) * UnitW;
-  localparam int unsigned SynBufW = MAX_WINDOW * DETS_PER_ROUND;
-  localparam int unsigned HistBufW = HISTORY_FLITS * FLIT_W;
   localparam int unsigned Deadline = DEADLINE_CYCLES;
 
   typedef logic [PatchIndexW-1:0] patch_index_t;
@@ -80,24 +74,6 @@ module fbp_window_mgr #(
     logic [DETS_PER_ROUND-1:0] enables;
     logic [DETS_PER_ROUND-1:0] detectors;
   } det_row_t;
-
-  typedef struct packed {
-    patch_t  patch;
-    engine_t engine;
-  } grant_entry_t;
-
-  typedef enum logic {
-    SEND_IDLE,
-    SEND_FLITS
-  } send_state_e;
-
-  typedef enum logic [2:0] {
-    SECTION_HEADER,
-    SECTION_TAGS,
-    SECTION_SYNDROME,
-    SECTION_ENABLES,
-    SECTION_HISTORY
-  } section_e;
 
   // callers have checked the patch against CFG.patches
   /* verilator lint_off UNUSEDSIGNAL */
@@ -118,18 +94,6 @@ module fbp_window_mgr #(
     return (int'(index) == HISTORY_ROUNDS - 1) ? '0 : index + 1'b1;
   endfunction
 
-  // flits per syndrome or enable section, ceil(96 len / 128)
-  function automatic logic [SectionW-1:0] section_flits(window_t len);
-    logic [SectionW-1:0] flits;
-    flits = '0;
-    for (int k = 1; k <= MAX_WINDOW; k++) begin
-      if (int'(len) == k) begin
-        flits = SectionW'((k * DETS_PER_ROUND + FLIT_W - 1) / FLIT_W);
-      end
-    end
-    return flits;
-  endfunction
-
   function automatic logic [JOB_LEN_W-1:0] packet_flits(window_t len);
     logic [JOB_LEN_W-1:0] flits;
     flits = '0;
@@ -142,38 +106,39 @@ module fbp_window_mgr #(
   endfunction
 
   // per-patch state
-  slot_t                         head_q         [Patches];
-  count_t                        stored_q       [Patches];
-  logic          [DET_SLOTS-1:0] end_q          [Patches];
-  stamp_t                        deadline_q     [Patches] [DET_SLOTS];
-  fbp_slot_tag_t                 tag_q          [Patches] [DET_SLOTS];
-  logic                          outstanding_q  [Patches];
-  epoch_t                        epoch_q        [Patches];
-  hist_idx_t                     hist_ptr_q     [Patches];
-  hist_count_t                   hist_count_q   [Patches];
+  count_t                                       stored_q       [Patches];
+  logic          [DET_SLOTS-1:0]                end_q          [Patches];
+  stamp_t                                       deadline_q     [Patches] [DET_SLOTS];
+  logic                                         outstanding_q  [Patches];
 
-  logic                          req_valid_q    [Patches];
-  logic                          req_final_q    [Patches];
-  window_t                       req_len_q      [Patches];
-  window_t                       req_commit_q   [Patches];
-  stamp_t                        req_deadline_q [Patches];
+  logic                                         req_valid_q    [Patches];
+  logic                                         req_final_q    [Patches];
+  window_t                                      req_len_q      [Patches];
+  window_t                                      req_commit_q   [Patches];
+  stamp_t                                       req_deadline_q [Patches];
 
-  window_t                       job_len_q      [Patches];
-  window_t                       job_commit_q   [Patches];
-  logic                          job_final_q    [Patches];
-  stamp_t                        job_deadline_q [Patches];
+  // per-patch state the sender reads
+  slot_t         [  Patches-1:0]                head_q;
+  fbp_slot_tag_t [  Patches-1:0][DET_SLOTS-1:0] tag_q;
+  epoch_t        [  Patches-1:0]                epoch_q;
+  hist_idx_t     [  Patches-1:0]                hist_ptr_q;
+  hist_count_t   [  Patches-1:0]                hist_count_q;
+  window_t       [  Patches-1:0]                job_len_q;
+  window_t       [  Patches-1:0]                job_commit_q;
+  logic          [  Patches-1:0]                job_final_q;
+  stamp_t        [  Patches-1:0]                job_deadline_q;
 
-  logic                          final_done_q   [Patches];
-  logic                          count_job_q    [Patches];
+  logic          [  Patches-1:0]                final_done_q;
+  logic          [  Patches-1:0]                count_job_q;
 
   // detector input
-  logic                          det_fire;
-  patch_t                        det_patch;
-  logic                          det_store      [Patches];
-  logic                          det_full_hit   [Patches];
-  logic                          det_write;
-  det_addr_t                     det_write_addr;
-  det_row_t                      det_write_row;
+  logic                                         det_fire;
+  patch_t                                       det_patch;
+  logic                                         det_store      [Patches];
+  logic                                         det_full_hit   [Patches];
+  logic                                         det_write;
+  det_addr_t                                    det_write_addr;
+  det_row_t                                     det_write_row;
 
   assign det_ready_o = rst_ni;
   assign det_fire    = det_valid_i && det_ready_o;
@@ -466,299 +431,52 @@ module fbp_window_mgr #(
     end
   end
 
-  // grant queue
-  grant_entry_t                  fifo_entry_q[Engines];
-  logic                          fifo_valid_q[Engines];
-  logic         [FifoCountW-1:0] fifo_count;
-  logic                          fifo_pop;
-  logic                          fifo_push;
-
-  always_comb begin
-    fifo_count = '0;
-    for (int e = 0; e < Engines; e++) begin
-      fifo_count = fifo_count + FifoCountW'(fifo_valid_q[e]);
-    end
-  end
-
-  assign fifo_push = grant_i.valid;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int e = 0; e < Engines; e++) begin
-        fifo_valid_q[e] <= 1'b0;
-        fifo_entry_q[e] <= '0;
-      end
-    end else begin
-      for (int e = 0; e < Engines; e++) begin
-        logic         valid_next;
-        grant_entry_t entry_next;
-        valid_next = fifo_valid_q[e];
-        entry_next = fifo_entry_q[e];
-        if (fifo_pop) begin
-          if (e + 1 < Engines) begin
-            valid_next = fifo_valid_q[(e+1)%Engines];
-            entry_next = fifo_entry_q[(e+1)%Engines];
-          end else begin
-            valid_next = 1'b0;
-          end
-        end
-        if (fifo_push && int'(fifo_count) - int'(fifo_pop) == e) begin
-          valid_next = 1'b1;
-          entry_next = '{patch: grant_i.patch, engine: grant_i.engine};
-        end
-        fifo_valid_q[e] <= valid_next;
-        fifo_entry_q[e] <= entry_next;
-      end
-    end
-  end
-
   // packet sender
-  send_state_e                      send_state_q;
-  section_e                         section_q;
-  logic            [  SectionW-1:0] section_index_q;
-  patch_t                           send_patch_q;
-  engine_t                          send_engine_q;
-  window_t                          send_len_q;
-  window_t                          send_commit_q;
-  logic                             send_final_q;
-  stamp_t                           send_deadline_q;
-  epoch_t                           send_epoch_q;
-  slot_t                            send_head_q;
-  hist_idx_t                        send_hist_index_q;
-  hist_count_t                      send_hist_count_q;
-  logic            [   GatherW-1:0] gather_index_q;
-  logic                             det_capture_q;
-  logic                             hist_capture_q;
-  logic                             hist_zero_q;
-  logic            [   GatherW-1:0] capture_index_q;
-  logic            [   GatherW-1:0] det_rows_q;
-  logic            [   GatherW-1:0] hist_rows_q;
-  logic                             out_valid_q;
-  job_flit_t                        out_flit_q;
-  patch_t                           out_patch_q;
+  patch_t     read_patch;
+  logic       det_read;
+  slot_t      det_read_slot;
+  det_addr_t  det_read_addr;
+  det_row_t   det_read_row;
+  logic       hist_read;
+  hist_idx_t  hist_read_index;
+  hist_addr_t hist_read_addr;
+  hist_row_t  hist_read_row;
 
-  round_t                           window_round_q;
-  fbp_slot_tag_t   [MAX_WINDOW-1:0] window_tags_q;
-  logic            [   SynBufW-1:0] syndrome_buf_q;
-  logic            [   SynBufW-1:0] enable_buf_q;
-  logic            [  HistBufW-1:0] history_buf_q;
-
-  patch_t                           pop_patch;
-  window_t                          pop_len;
-  slot_t                            pop_head;
-  hist_count_t                      pop_hist_count;
-  fbp_slot_tag_t   [MAX_WINDOW-1:0] pop_tags;
-
-  logic                             det_read;
-  det_addr_t                        det_read_addr;
-  det_row_t                         det_read_row;
-  logic                             hist_read;
-  hist_idx_t                        hist_read_index;
-  hist_addr_t                       hist_read_addr;
-  hist_row_t                        hist_read_row;
-  logic            [   GatherW-1:0] gather_end;
-  logic                             flit_ready;
-  logic                             out_load;
-  logic            [  SectionW-1:0] section_size;
-  logic                             section_end;
-  logic                             packet_end;
-  logic            [    FLIT_W-1:0] out_data;
-  fbp_job_header_t                  out_header;
-  fbp_job_tags_t                    out_tags;
-
-  assign fifo_pop = send_state_q == SEND_IDLE && fifo_valid_q[0];
-
-  // job of the queue head
-  always_comb begin
-    pop_patch      = fifo_entry_q[0].patch;
-    pop_len        = job_len_q[index_of(pop_patch)];
-    pop_head       = head_q[index_of(pop_patch)];
-    pop_hist_count = hist_count_q[index_of(pop_patch)];
-    for (int k = 0; k < MAX_WINDOW; k++) begin
-      pop_tags[k] = (k < int'(pop_len)) ? tag_q[index_of(pop_patch)][pop_head+slot_t'(k)] : '0;
-    end
-  end
-
-  // reads start in the pop cycle, one row of each memory per cycle
-  assign gather_end = (int'(send_len_q) > HISTORY_ROUNDS) ? GatherW'(send_len_q) :
-      GatherW'(HISTORY_ROUNDS);
-  assign det_read = fifo_pop || (send_state_q == SEND_FLITS && gather_index_q < GatherW'(send_len_q));
-  assign hist_read = fifo_pop ||
-      (send_state_q == SEND_FLITS && int'(gather_index_q) < HISTORY_ROUNDS);
-  assign det_read_addr = fifo_pop ? det_addr(
-      pop_patch, pop_head
-  ) : det_addr(
-      send_patch_q, send_head_q + slot_t'(gather_index_q)
+  fbp_window_sender #(
+      .CFG       (CFG),
+      .job_flit_t(job_flit_t)
+  ) u_sender (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .grant_i             (grant_i),
+      .job_len_i           (job_len_q),
+      .job_commit_i        (job_commit_q),
+      .job_final_i         (job_final_q),
+      .job_deadline_i      (job_deadline_q),
+      .epoch_i             (epoch_q),
+      .head_i              (head_q),
+      .tag_i               (tag_q),
+      .hist_ptr_i          (hist_ptr_q),
+      .hist_count_i        (hist_count_q),
+      .read_patch_o        (read_patch),
+      .det_read_o          (det_read),
+      .det_read_slot_o     (det_read_slot),
+      .det_read_round_i    (det_read_row.round),
+      .det_read_enables_i  (det_read_row.enables),
+      .det_read_detectors_i(det_read_row.detectors),
+      .hist_read_o         (hist_read),
+      .hist_read_index_o   (hist_read_index),
+      .hist_read_row_i     (hist_read_row),
+      .job_valid_o         (job_valid_o),
+      .job_ready_i         (job_ready_i),
+      .job_flit_o          (job_flit_o),
+      .packet_busy_o       (packet_busy_o)
   );
-  assign hist_read_index = fifo_pop ? hist_ptr_q[index_of(pop_patch)] : send_hist_index_q;
-  assign hist_read_addr = hist_addr(fifo_pop ? pop_patch : send_patch_q, hist_read_index);
-
-  // a flit waits until the rows it covers have been captured
-  always_comb begin
-    unique case (section_q)
-      SECTION_HEADER: begin
-        flit_ready   = det_rows_q != '0;
-        section_size = SectionW'(1);
-      end
-      SECTION_TAGS: begin
-        flit_ready   = 1'b1;
-        section_size = SectionW'(1);
-      end
-      SECTION_SYNDROME, SECTION_ENABLES: begin
-        flit_ready = det_rows_q == GatherW'(send_len_q) ||
-            int'(det_rows_q) * DETS_PER_ROUND >= (int'(section_index_q) + 1) * FLIT_W;
-        section_size = section_flits(send_len_q);
-      end
-      default: begin
-        flit_ready = int'(hist_rows_q) == HISTORY_ROUNDS ||
-            int'(hist_rows_q) * MECHS_PER_ROUND >= (int'(section_index_q) + 1) * FLIT_W;
-        section_size = SectionW'(HISTORY_FLITS);
-      end
-    endcase
-  end
-
-  assign out_load = send_state_q == SEND_FLITS && flit_ready && (!out_valid_q || job_ready_i);
-  assign section_end = section_index_q == section_size - 1'b1;
-  assign packet_end = section_q == SECTION_HISTORY && section_end;
-
-  assign out_header = '{
-          reserved: '0,
-          deadline: send_deadline_q,
-          final_job: send_final_q,
-          commit_rounds: send_commit_q,
-          window_rounds: send_len_q,
-          window_start: window_round_q,
-          epoch: send_epoch_q,
-          patch: send_patch_q
-      };
-  assign out_tags = '{reserved: '0, tags: window_tags_q};
-
-  always_comb begin
-    unique case (section_q)
-      SECTION_HEADER:   out_data = out_header;
-      SECTION_TAGS:     out_data = out_tags;
-      SECTION_SYNDROME: out_data = syndrome_buf_q[int'(section_index_q)*FLIT_W+:FLIT_W];
-      SECTION_ENABLES:  out_data = enable_buf_q[int'(section_index_q)*FLIT_W+:FLIT_W];
-      default:          out_data = history_buf_q[int'(section_index_q)*FLIT_W+:FLIT_W];
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      send_state_q      <= SEND_IDLE;
-      section_q         <= SECTION_HEADER;
-      section_index_q   <= '0;
-      send_patch_q      <= '0;
-      send_engine_q     <= '0;
-      send_len_q        <= '0;
-      send_commit_q     <= '0;
-      send_final_q      <= 1'b0;
-      send_deadline_q   <= '0;
-      send_epoch_q      <= '0;
-      send_head_q       <= '0;
-      send_hist_index_q <= '0;
-      send_hist_count_q <= '0;
-      gather_index_q    <= '0;
-      det_capture_q     <= 1'b0;
-      hist_capture_q    <= 1'b0;
-      hist_zero_q       <= 1'b0;
-      capture_index_q   <= '0;
-      det_rows_q        <= '0;
-      hist_rows_q       <= '0;
-      out_valid_q       <= 1'b0;
-      out_patch_q       <= '0;
-    end else begin
-      det_capture_q <= det_read;
-      hist_capture_q <= hist_read;
-      capture_index_q <= fifo_pop ? '0 : gather_index_q;
-      hist_zero_q     <= fifo_pop ? int'(pop_hist_count) < HISTORY_ROUNDS :
-          int'(gather_index_q) + int'(send_hist_count_q) < HISTORY_ROUNDS;
-      if (hist_read) begin
-        send_hist_index_q <= hist_next(hist_read_index);
-      end
-
-      if (fifo_pop) begin
-        det_rows_q  <= '0;
-        hist_rows_q <= '0;
-      end else begin
-        det_rows_q  <= det_rows_q + GatherW'(det_capture_q);
-        hist_rows_q <= hist_rows_q + GatherW'(hist_capture_q);
-      end
-
-      if (fifo_pop) begin
-        send_state_q      <= SEND_FLITS;
-        section_q         <= SECTION_HEADER;
-        section_index_q   <= '0;
-        send_patch_q      <= pop_patch;
-        send_engine_q     <= fifo_entry_q[0].engine;
-        send_len_q        <= pop_len;
-        send_commit_q     <= job_commit_q[index_of(pop_patch)];
-        send_final_q      <= job_final_q[index_of(pop_patch)];
-        send_deadline_q   <= job_deadline_q[index_of(pop_patch)];
-        send_epoch_q      <= epoch_q[index_of(pop_patch)];
-        send_head_q       <= pop_head;
-        send_hist_count_q <= pop_hist_count;
-        gather_index_q    <= GatherW'(1);
-      end else if (send_state_q == SEND_FLITS) begin
-        if (gather_index_q != gather_end) begin
-          gather_index_q <= gather_index_q + 1'b1;
-        end
-        if (out_load) begin
-          if (section_end) begin
-            section_index_q <= '0;
-            unique case (section_q)
-              SECTION_HEADER:   section_q <= SECTION_TAGS;
-              SECTION_TAGS:     section_q <= SECTION_SYNDROME;
-              SECTION_SYNDROME: section_q <= SECTION_ENABLES;
-              SECTION_ENABLES:  section_q <= SECTION_HISTORY;
-              default:          send_state_q <= SEND_IDLE;
-            endcase
-          end else begin
-            section_index_q <= section_index_q + 1'b1;
-          end
-        end
-      end
-
-      if (out_load) begin
-        out_valid_q <= 1'b1;
-        out_patch_q <= send_patch_q;
-      end else if (job_ready_i) begin
-        out_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  // gathered window and history
-  always_ff @(posedge clk_i) begin
-    if (fifo_pop) begin
-      syndrome_buf_q <= '0;
-      enable_buf_q   <= '0;
-      window_tags_q  <= pop_tags;
-    end else if (det_capture_q) begin
-      syndrome_buf_q[int'(capture_index_q)*DETS_PER_ROUND+:DETS_PER_ROUND] <=
-          det_read_row.detectors;
-      enable_buf_q[int'(capture_index_q)*DETS_PER_ROUND+:DETS_PER_ROUND] <= det_read_row.enables;
-      if (capture_index_q == '0) begin
-        window_round_q <= det_read_row.round;
-      end
-    end
-
-    if (fifo_pop) begin
-      history_buf_q <= '0;
-    end else if (hist_capture_q) begin
-      history_buf_q[int'(capture_index_q)*MECHS_PER_ROUND+:MECHS_PER_ROUND] <=
-          hist_zero_q ? '0 : hist_read_row;
-    end
-
-    if (out_load) begin
-      out_flit_q <= '{dest: send_engine_q, last: packet_end, data: out_data};
-    end
-  end
-
-  assign job_valid_o = out_valid_q;
-  assign job_flit_o  = out_flit_q;
 
   // memories
+  assign det_read_addr  = det_addr(read_patch, det_read_slot);
+  assign hist_read_addr = hist_addr(read_patch, hist_read_index);
+
   fbp_ram_1r1w #(
       .WIDTH($bits(det_row_t)),
       .DEPTH(Patches * DET_SLOTS)
@@ -786,28 +504,16 @@ module fbp_window_mgr #(
   );
 
   // outputs
-  always_comb begin
-    for (int p = 0; p < Patches; p++) begin
-      epoch_o[p] = epoch_q[p];
-      final_done_o[p] = final_done_q[p];
-      count_job_o[p] = count_job_q[p];
-      packet_busy_o[p] = (send_state_q != SEND_IDLE && int'(send_patch_q) == p) ||
-          (out_valid_q && int'(out_patch_q) == p);
-      for (int e = 0; e < Engines; e++) begin
-        if (fifo_valid_q[e] && int'(fifo_entry_q[e].patch) == p) begin
-          packet_busy_o[p] = 1'b1;
-        end
-      end
-    end
-  end
-
-  assign slot_busy_o = slot_busy_q;
-  assign fault_o = fault_q;
+  assign epoch_o      = epoch_q;
+  assign final_done_o = final_done_q;
+  assign count_job_o  = count_job_q;
+  assign slot_busy_o  = slot_busy_q;
+  assign fault_o      = fault_q;
 
 `ifndef SYNTHESIS
   initial begin
     if (Patches < 1 || Patches > MAX_PATCHES) $fatal(1, "CFG.patches out of range");
-    if (Engines < 1 || Engines > MAX_ENGINES) $fatal(1, "CFG.engines out of range");
+    if (CFG.engines < 1 || CFG.engines > MAX_ENGINES) $fatal(1, "CFG.engines out of range");
     if (CFG.window_rounds < 2 || CFG.window_rounds > MAX_WINDOW) begin
       $fatal(1, "CFG.window_rounds out of range");
     end
@@ -820,16 +526,12 @@ module fbp_window_mgr #(
 
   grant_in_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      grant_i.valid |-> int'(grant_i.patch) < Patches && int'(grant_i.engine) < Engines);
+      grant_i.valid |-> int'(grant_i.patch) < Patches && int'(grant_i.engine) < CFG.engines);
 
   grant_requested_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_i.valid |-> request_o[index_of(
       grant_i.patch
   )].valid);
-
-  grant_queue_room_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      grant_i.valid |-> int'(fifo_count) < Engines || fifo_pop);
 
   // an experiment starts in an empty memory or right behind an end round
   start_after_end_a :
@@ -845,13 +547,6 @@ module fbp_window_mgr #(
   )]+slot_t'(stored_q[index_of(
       det_patch
   )])-1'b1]);
-
-  // job stream
-  job_held_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      job_valid_o && !job_ready_i |=> job_valid_o && $stable(
-      job_flit_o
-  ));
 
   // result stream
   commit_header_known_a :
@@ -881,11 +576,6 @@ module fbp_window_mgr #(
   commit_rows_complete_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       commit_done |-> commit_written_q + window_t'(hist_write) == commit_rounds_q);
-
-  // grant queue
-  fifo_packed_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fifo_count == '0 || fifo_valid_q[int'(fifo_count)-1]);
 
   for (genvar p = 0; p < Patches; p++) begin : g_patch_checks
     flush_idle_a :

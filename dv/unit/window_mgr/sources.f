@@ -1,4 +1,5 @@
 rtl/fbp_pkg.sv
 rtl/fbp_ram_1r1w.sv
+rtl/fbp_window_sender.sv
 rtl/fbp_window_mgr.sv
 dv/unit/window_mgr/tb_window_mgr.sv
