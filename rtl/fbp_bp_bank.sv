@@ -17,8 +17,10 @@ module fbp_bp_bank #(
     input logic signed [DeltaW-1:0] write_delta_i,
     output logic                    flip_o,
 
-    input logic [Entries-1:0]            init_i,
-    input logic [Entries-1:0][PostW-1:0] init_post_i,
+    input logic [Entries-1:0]                   init_i,
+    input logic [Entries-1:0][PostW-1:0]        init_post_i,
+    input logic                                 blend_i,
+    input logic [fbp_pkg::GAMMA_W-1:0]          gamma_i,
 
     input  logic               snapshot_i,
     output logic [Entries-1:0] decision_o
@@ -60,10 +62,25 @@ module fbp_bp_bank #(
 
   assign flip_o = write_i && (old_post[PostW-1] != new_post[PostW-1]);
 
+  // restart of a leg: prior + floor(gamma (P - prior) / 16)
+  localparam int unsigned BlendW = SumW + fbp_pkg::GAMMA_W + 1;
+  localparam logic signed [BlendW-1:0] BlendMax = BlendW'((1 << (PostW - 1)) - 1);
+
   for (genvar e = 0; e < Entries; e++) begin : g_entry
+    logic signed [BlendW-1:0] prior;
+    logic signed [BlendW-1:0] scaled;
+    logic signed [BlendW-1:0] blended;
+    logic signed [PostW-1:0] restart;
+
+    assign prior = BlendW'($signed(init_post_i[e]));
+    assign scaled = (BlendW'(post_q[e]) - prior) * BlendW'({1'b0, gamma_i});
+    assign blended = prior + (scaled >>> 4);
+    assign restart = (blended > BlendMax) ? PostW'(BlendMax)
+        : (blended < -BlendMax) ? PostW'(-BlendMax) : PostW'(blended);
+
     always_ff @(posedge clk_i) begin
       if (init_i[e]) begin
-        post_q[e] <= init_post_i[e];
+        post_q[e] <= blend_i ? restart : init_post_i[e];
       end else if (write_i && 32'(write_entry_i) == e) begin
         post_q[e] <= new_post;
       end

@@ -20,6 +20,7 @@ module fbp_bp_engine #(
     input logic                                      beat_iter_start_i,
     input logic                                      beat_parity_i,
     input logic                                      beat_leg_first_i,
+    input logic                                      beat_leg_end_i,
     input logic                 [       Lanes-1:0]   lane_valid_i,
     input logic                 [       Lanes-1:0]   lane_first_i,
     input logic                 [       Lanes-1:0]   lane_active_i,
@@ -36,6 +37,8 @@ module fbp_bp_engine #(
     input logic [fbp_pkg::WINDOW_W-2:0]                  init_slot_i,
     input logic [Mechs-1:0][fbp_pkg::PRIOR_W-1:0]        init_priors_i,
     input logic [15:0]                                   init_mechs_i,
+    input logic                                          blend_i,
+    input logic [fbp_pkg::GAMMA_W-1:0]                   gamma_i,
     input logic [HistoryBits-1:0]                        history_i,
 
     // convergence observations
@@ -47,6 +50,7 @@ module fbp_bp_engine #(
     output logic check_fail_o,
     output logic write_mark_o,
     output logic write_leg_first_o,
+    output logic write_leg_end_o,
     output logic write_parity_o,
     output logic flip_o,
 
@@ -75,6 +79,7 @@ module fbp_bp_engine #(
     logic            iter_start;
     logic            parity;
     logic            leg_first;
+    logic            leg_end;
   } flags_t;
 
   typedef struct packed {
@@ -98,6 +103,7 @@ module fbp_bp_engine #(
     flags_d.iter_start = beat_iter_start_i;
     flags_d.parity = beat_parity_i;
     flags_d.leg_first = beat_leg_first_i;
+    flags_d.leg_end = beat_leg_end_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -221,6 +227,8 @@ module fbp_bp_engine #(
         .flip_o        (bank_flip[b]),
         .init_i        (init),
         .init_post_i   (init_post),
+        .blend_i       (blend_i),
+        .gamma_i       (gamma_i),
         .snapshot_i    (snapshot_i),
         .decision_o    (bank_decision[b])
     );
@@ -424,6 +432,7 @@ module fbp_bp_engine #(
   assign check_fail_o = flags_q[5].beat_valid && |lane_unsatisfied;
   assign write_mark_o = flags_q[WriteStage].slot_valid && flags_q[WriteStage].iter_start;
   assign write_leg_first_o = flags_q[WriteStage].leg_first;
+  assign write_leg_end_o = flags_q[WriteStage].leg_end;
   assign write_parity_o = flags_q[WriteStage].parity;
   assign flip_o = |bank_flip;
 

@@ -37,11 +37,14 @@ module fbp_conv_ctrl #(
     output logic [SlotW-1:0]                   prior_slot_o,
     output logic                               start_o,
     output logic                               stop_o,
+    output fbp_pkg::iter_t                     guaranteed_o,
+    output logic                               resume_o,
 
     // posterior initialisation
     output logic                     init_o,
     output logic [SlotW-1:0]         init_slot_o,
     output logic [15:0]              init_mechs_o,
+    output logic                     blend_o,
     output logic [HistoryBits-1:0]   history_o,
 
     // observations of the check-node pipeline
@@ -53,6 +56,7 @@ module fbp_conv_ctrl #(
     input logic check_fail_i,
     input logic write_mark_i,
     input logic write_leg_first_i,
+    input logic write_leg_end_i,
     input logic write_parity_i,
     input logic flip_i,
 
@@ -87,6 +91,8 @@ module fbp_conv_ctrl #(
   unload_state_e unload_state_q;
   logic ready_q;
   logic start;
+  logic decoding;
+  logic stop;
 
   // job packet reception
   logic job_fire;
@@ -146,13 +152,18 @@ module fbp_conv_ctrl #(
   assign enable_o = enable_q;
   assign history_o = HistoryBits'(history_q);
 
-  // posterior initialisation from the priors, one slot per cycle after the tags
+  // posterior initialisation from the priors, one slot per cycle after the tags,
+  // and the restart of a leg, which blends every posterior with its prior
   logic load_q;
   logic init_busy_q;
   logic [SlotW:0] init_count_q;
   logic init_q;
   logic [SlotW-1:0] init_slot_q;
+  logic blend_q;
+  logic blend_busy_q;
+  logic resume_q;
   logic init_done;
+  logic leg_restart;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -161,17 +172,24 @@ module fbp_conv_ctrl #(
       init_count_q <= '0;
       init_q       <= 1'b0;
       init_slot_q  <= '0;
+      blend_q      <= 1'b0;
+      blend_busy_q <= 1'b0;
+      resume_q     <= 1'b0;
     end else begin
       load_q <= job_fire && flit_index == 1;
       init_q <= init_busy_q;
       init_slot_q <= init_count_q[SlotW-1:0];
-      if (load_q) begin
+      blend_q <= blend_busy_q;
+      resume_q <= blend_q && !blend_busy_q && decoding && !stop;
+      if (load_q || leg_restart) begin
         init_busy_q  <= 1'b1;
+        blend_busy_q <= leg_restart;
         init_count_q <= '0;
       end else if (init_busy_q) begin
         init_count_q <= init_count_q + 1'b1;
         if (init_count_q == (SlotW + 1)'(Slots - 1)) begin
-          init_busy_q <= 1'b0;
+          init_busy_q  <= 1'b0;
+          blend_busy_q <= 1'b0;
         end
       end
     end
@@ -183,6 +201,8 @@ module fbp_conv_ctrl #(
   assign init_o = init_q;
   assign init_slot_o = init_slot_q;
   assign init_mechs_o = slot_mechs_i[init_slot_q];
+  assign blend_o = blend_q;
+  assign resume_o = resume_q;
   assign init_done = !load_q && !init_busy_q && !init_q;
 
   // iteration budget, the start sideband may lead the packet
@@ -222,7 +242,6 @@ module fbp_conv_ctrl #(
   assign budget = (ITER_W + 1)'(guaranteed_q) + extras_q;
 
   // convergence test
-  logic decoding;
   logic [1:0] flip_seen_q;
   logic [1:0] unsatisfied_q;
   iter_t completed_q;
@@ -230,7 +249,6 @@ module fbp_conv_ctrl #(
   logic finished_parity;
   logic converged;
   iter_t completed_next;
-  logic stop;
   logic stop_converged;
   logic stop_revoked;
 
@@ -278,6 +296,8 @@ module fbp_conv_ctrl #(
     end
   end
 
+  assign leg_restart = complete && !stop && write_leg_end_i;
+  assign guaranteed_o = guaranteed_pending_q;
   assign snapshot_o = complete;
   assign start_o = start;
   assign stop_o = stop;

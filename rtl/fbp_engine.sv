@@ -46,6 +46,10 @@ module fbp_engine #(
   logic [MECHS_PER_ROUND-1:0][PRIOR_W-1:0] priors;
   logic start;
   logic stop;
+  iter_t guaranteed;
+  logic resume;
+  logic [GAMMA_W-1:0] gamma;
+  logic blend;
 
   // beat from the walker
   logic slot_valid;
@@ -55,6 +59,7 @@ module fbp_engine #(
   logic beat_iter_start;
   logic beat_parity;
   logic beat_leg_first;
+  logic beat_leg_end;
   logic [Lanes-1:0] lane_valid;
   logic [Lanes-1:0] lane_first;
   logic [Lanes-1:0] lane_active;
@@ -77,6 +82,7 @@ module fbp_engine #(
   logic check_fail;
   logic write_mark;
   logic write_leg_first;
+  logic write_leg_end;
   logic write_parity;
   logic flip;
   logic snapshot;
@@ -104,6 +110,9 @@ module fbp_engine #(
       .priors_o         (priors),
       .start_i          (start),
       .stop_i           (stop),
+      .guaranteed_i     (guaranteed),
+      .resume_i         (resume),
+      .gamma_o          (gamma),
       .slot_valid_o     (slot_valid),
       .beat_valid_o     (beat_valid),
       .beat_row_o       (beat_row),
@@ -111,6 +120,7 @@ module fbp_engine #(
       .beat_iter_start_o(beat_iter_start),
       .beat_parity_o    (beat_parity),
       .beat_leg_first_o (beat_leg_first),
+      .beat_leg_end_o   (beat_leg_end),
       .lane_valid_o     (lane_valid),
       .lane_first_o     (lane_first),
       .lane_active_o    (lane_active),
@@ -133,6 +143,7 @@ module fbp_engine #(
       .beat_iter_start_i(beat_iter_start),
       .beat_parity_i    (beat_parity),
       .beat_leg_first_i (beat_leg_first),
+      .beat_leg_end_i   (beat_leg_end),
       .lane_valid_i     (lane_valid),
       .lane_first_i     (lane_first),
       .lane_active_i    (lane_active),
@@ -146,6 +157,8 @@ module fbp_engine #(
       .init_slot_i      (init_slot),
       .init_priors_i    (priors),
       .init_mechs_i     (init_mechs),
+      .blend_i          (blend),
+      .gamma_i          (gamma),
       .history_i        (history),
       .read_mark_o      (read_mark),
       .read_parity_o    (read_parity),
@@ -155,6 +168,7 @@ module fbp_engine #(
       .check_fail_o     (check_fail),
       .write_mark_o     (write_mark),
       .write_leg_first_o(write_leg_first),
+      .write_leg_end_o  (write_leg_end),
       .write_parity_o   (write_parity),
       .flip_o           (flip),
       .snapshot_i       (snapshot),
@@ -188,9 +202,12 @@ module fbp_engine #(
       .prior_slot_o     (prior_slot),
       .start_o          (start),
       .stop_o           (stop),
+      .guaranteed_o     (guaranteed),
+      .resume_o         (resume),
       .init_o           (init),
       .init_slot_o      (init_slot),
       .init_mechs_o     (init_mechs),
+      .blend_o          (blend),
       .history_o        (history),
       .read_mark_i      (read_mark),
       .read_parity_i    (read_parity),
@@ -200,6 +217,7 @@ module fbp_engine #(
       .check_fail_i     (check_fail),
       .write_mark_i     (write_mark),
       .write_leg_first_i(write_leg_first),
+      .write_leg_end_i  (write_leg_end),
       .write_parity_i   (write_parity),
       .flip_i           (flip),
       .snapshot_o       (snapshot),

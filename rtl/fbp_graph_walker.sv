@@ -32,8 +32,11 @@ module fbp_graph_walker #(
     output logic [Mechs-1:0][fbp_pkg::PRIOR_W-1:0]   priors_o,
 
     // beat sequence
-    input logic start_i,
-    input logic stop_i,
+    input  logic                   start_i,
+    input  logic                   stop_i,
+    input  fbp_pkg::iter_t         guaranteed_i,
+    input  logic                   resume_i,
+    output logic [fbp_pkg::GAMMA_W-1:0] gamma_o,
 
     output logic                                       slot_valid_o,
     output logic                                       beat_valid_o,
@@ -42,6 +45,7 @@ module fbp_graph_walker #(
     output logic                                       beat_iter_start_o,
     output logic                                       beat_parity_o,
     output logic                                       beat_leg_first_o,
+    output logic                                       beat_leg_end_o,
     output logic [Lanes-1:0]                           lane_valid_o,
     output logic [Lanes-1:0]                           lane_first_o,
     output logic [Lanes-1:0]                           lane_active_o,
@@ -238,38 +242,86 @@ module fbp_graph_walker #(
 
   assign slot_mechs_o = slot_mechs_q;
 
-  // slot counter of the running iteration
+  // slot counter of the running iteration and the restart legs
+  localparam int unsigned LegW = $clog2(RESTART_LEGS);
+
+  fbp_slot_header_t leg_header;
   logic running_q;
+  logic bubble_q;
+  logic paused_q;
   logic [RowW:0] position_q;
   logic parity_q;
   logic leg_first_q;
+  logic [LegW-1:0] leg_q;
+  iter_t leg_left_q;
+  logic legs_done_q;
+  logic wrap;
+  logic [LegW-1:0] next_leg;
+  logic switch_leg;
+
+  assign leg_header = slot_header_q[tags_i[0].profile];
+  assign wrap = running_q && position_q == iteration_slots_q - 1'b1;
+  assign next_leg = leg_q + 1'b1;
+  assign switch_leg = !legs_done_q && leg_left_q == iter_t'(1) && leg_q != LegW'(RESTART_LEGS - 1)
+      && leg_header.legs[next_leg].iterations != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       running_q   <= 1'b0;
+      bubble_q    <= 1'b0;
+      paused_q    <= 1'b0;
       position_q  <= '0;
       parity_q    <= 1'b0;
       leg_first_q <= 1'b0;
+      leg_q       <= '0;
+      leg_left_q  <= '0;
+      legs_done_q <= 1'b0;
     end else if (stop_i) begin
       running_q <= 1'b0;
+      bubble_q  <= 1'b0;
+      paused_q  <= 1'b0;
     end else if (start_i) begin
       running_q   <= 1'b1;
       position_q  <= '0;
       parity_q    <= 1'b0;
       leg_first_q <= 1'b1;
+      leg_q       <= '0;
+      leg_left_q  <= (guaranteed_i == '0) ? iter_t'(1) : guaranteed_i;
+      legs_done_q <= 1'b0;
+    end else if (resume_i) begin
+      running_q   <= 1'b1;
+      paused_q    <= 1'b0;
+      position_q  <= '0;
+      leg_first_q <= 1'b1;
+    end else if (bubble_q) begin
+      bubble_q <= 1'b0;
+      paused_q <= 1'b1;
     end else if (running_q) begin
-      if (position_q == iteration_slots_q - 1'b1) begin
+      if (wrap) begin
         position_q  <= '0;
         parity_q    <= !parity_q;
         leg_first_q <= 1'b0;
+        if (switch_leg) begin
+          running_q  <= 1'b0;
+          bubble_q   <= 1'b1;
+          leg_q      <= next_leg;
+          leg_left_q <= leg_header.legs[next_leg].iterations;
+        end else if (leg_left_q == iter_t'(1)) begin
+          legs_done_q <= 1'b1;
+        end else if (!legs_done_q) begin
+          leg_left_q <= leg_left_q - 1'b1;
+        end
       end else begin
         position_q <= position_q + 1'b1;
       end
     end
   end
 
+  assign gamma_o  = leg_header.legs[leg_q].gamma;
+
   // issue: slot and beat of the position
   logic issue_beat;
+  logic issue_slot_valid;
   logic [SlotW-1:0] issue_slot;
   logic [RowW:0] issue_beat_index;
 
@@ -283,6 +335,7 @@ module fbp_graph_walker #(
     end
     issue_slot = count[SlotW-1:0];
     issue_beat = running_q && !stop_i && position_q < window_beats_q;
+    issue_slot_valid = (running_q || bubble_q) && !stop_i;
     issue_beat_index = position_q - slot_start_q[issue_slot];
   end
 
@@ -298,6 +351,7 @@ module fbp_graph_walker #(
     logic                 iter_start;
     logic                 parity;
     logic                 leg_first;
+    logic                 leg_end;
   } issue_t;
 
   issue_t issue_q;
@@ -306,13 +360,14 @@ module fbp_graph_walker #(
     if (!rst_ni) begin
       issue_q <= '0;
     end else begin
-      issue_q.slot_valid <= running_q && !stop_i;
+      issue_q.slot_valid <= issue_slot_valid;
       issue_q.beat_valid <= issue_beat;
       issue_q.slot <= issue_slot;
       issue_q.row <= position_q[RowW-1:0];
       issue_q.iter_start <= position_q == '0;
       issue_q.parity <= parity_q;
       issue_q.leg_first <= leg_first_q;
+      issue_q.leg_end <= bubble_q;
     end
   end
 
@@ -378,6 +433,7 @@ module fbp_graph_walker #(
     beat_iter_start_o <= issue_q.iter_start;
     beat_parity_o <= issue_q.parity;
     beat_leg_first_o <= issue_q.leg_first;
+    beat_leg_end_o <= issue_q.leg_end;
     lane_valid_o <= lane_valid_d;
     lane_first_o <= lane_first_d;
     lane_active_o <= lane_active_d;

@@ -295,6 +295,20 @@ module tb_engine #(
     return value;
   endfunction
 
+  int trace_index = -1;
+
+  always @(posedge clk) begin
+    if (trace_index == 343 && u_dut.u_bp.g_bank[87].u_bank.write_i && u_dut.u_bp.g_bank[87].u_bank.write_entry_i == 2) begin
+      $display("rtl cycle %0d: %0d + %0d", cycle, u_dut.u_bp.g_bank[87].u_bank.old_post, u_dut.u_bp.g_bank[87].u_bank.write_delta_i);
+    end
+    if (trace_index == 343 && u_dut.u_bp.g_bank[87].u_bank.init_i[2]) begin
+      $display("rtl cycle %0d: init %0d blend %0d", cycle, u_dut.u_bp.g_bank[87].u_bank.init_post_i[2], u_dut.u_bp.g_bank[87].u_bank.blend_i);
+    end
+    if (trace_index == 343 && u_dut.u_conv.start) $display("rtl cycle %0d: start %0d", cycle, u_dut.u_walker.guaranteed_i);
+    if (trace_index == 343 && u_dut.u_walker.wrap) $display("rtl cycle %0d: wrap left %0d done %0d switch %0d", cycle, u_dut.u_walker.leg_left_q, u_dut.u_walker.legs_done_q, u_dut.u_walker.switch_leg);
+    if (trace_index == 343 && u_dut.u_conv.complete) $display("rtl cycle %0d: complete", cycle);
+  end
+
   // behavioural decoder, slot by slot as the decoding algorithm states it
   function automatic void model_decode(job_c job);
     int beat_slot[MAX_WINDOW_BEATS];
@@ -341,6 +355,7 @@ module tb_engine #(
           int updated;
           old = post[pending_index[k][e]];
           updated = sat(old + pending_delta[k][e], PostMax);
+          if (trace_index == pending_index[k][e]) $display("model slot %0d: %0d + %0d -> %0d", slot - Depth, old, pending_delta[k][e], updated);
           if ((old < 0) != (updated < 0)) flipped[slot-Depth] = 1;
           post[pending_index[k][e]] = updated;
         end
@@ -645,6 +660,7 @@ module tb_engine #(
   // reference model vectors: expected flits with masks of bits not compared
   bit vector_mode;
   logic [FLIT_W:0] vector_expected[$];
+  logic [FLIT_W:0] vector_expected_all[$];
   logic [FLIT_W-1:0] vector_mask[$];
   int vector_packets;
 
@@ -1001,6 +1017,77 @@ module tb_engine #(
     result_ready_percent = saved_ready;
   endtask
 
+  // the image words also fill the testbench's own profile arrays
+  function automatic void image_word(int p, int f, int kind, int index, logic [63:0] word);
+    case (kind)
+      0: begin
+        prof_phases[p] = int'(word[3:0]);
+        prof_alpha[p] = int'(word[11:8]);
+      end
+      1: begin
+        ph_dets[p][f] = int'(word[31:16]);
+        ph_mechs[p][f] = int'(word[47:32]);
+        ph_beats[p][f] = int'(word[55:48]);
+      end
+      3: begin
+        for (int h = 0; h < 2; h++) begin
+          fbp_lane_t lane;
+          int b;
+          int l;
+          lane = word[32*h+:32];
+          b = index / 64;
+          l = 2 * (index % 64) + h;
+          ln_mech[p][f][b][l] = int'(lane.mech);
+          ln_back[p][f][b][l] = int'(lane.back);
+          ln_det[p][f][b][l] = int'(lane.det);
+          ln_first[p][f][b][l] = lane.first;
+          ln_keep[p][f][b][l] = lane.keep;
+          ln_valid[p][f][b][l] = lane.valid;
+        end
+      end
+      4: begin
+        for (int k = 0; k < PRIORS_PER_WORD; k++) begin
+          if (12 * index + k < Mechs) prior[p][f][12*index+k] = int'(word[5*k+:5]);
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // a job of the vectors as the testbench model sees it
+  function automatic job_c vector_job(logic [FLIT_W:0] flits[$], int guaranteed);
+    job_c job;
+    fbp_job_header_t header;
+    fbp_job_tags_t tags;
+    int words;
+    job = new;
+    header = flits[0][FLIT_W-1:0];
+    tags = flits[1][FLIT_W-1:0];
+    job.w = int'(header.window_rounds);
+    job.n = int'(header.commit_rounds);
+    job.final_job = header.final_job;
+    job.patch = int'(header.patch);
+    job.epoch = int'(header.epoch);
+    job.window_start = int'(header.window_start);
+    job.deadline = int'(header.deadline);
+    job.guaranteed = guaranteed;
+    for (int s = 0; s < MAX_WINDOW; s++) begin
+      job.profile[s] = int'(tags.tags[s].profile);
+      job.phase[s] = int'(tags.tags[s].phase);
+      job.since_start[s] = int'(tags.tags[s].since_start);
+      job.since_swap[s] = int'(tags.tags[s].since_swap);
+    end
+    words = (Dets * job.w + FLIT_W - 1) / FLIT_W;
+    for (int d = 0; d < MAX_WINDOW * Dets; d++) begin
+      job.syndrome[d] = (d < FLIT_W * words) && flits[2+d/FLIT_W][d%FLIT_W];
+      job.enable[d] = (d < FLIT_W * words) && flits[2+words+d/FLIT_W][d%FLIT_W];
+    end
+    for (int h = 0; h < HISTORY_ROUNDS * Mechs; h++) begin
+      job.history[h] = flits[2+2*words+h/FLIT_W][h%FLIT_W];
+    end
+    return job;
+  endfunction
+
   task automatic test_vectors(string dir);
     int file;
     int count;
@@ -1036,6 +1123,7 @@ module tb_engine #(
     while ($fgets(line, file) > 0) begin
       if (line.substr(0, 0) == "#") continue;
       if ($sscanf(line, "%h %h", address, word) != 2) continue;
+      image_word(int'(address[21:20]), int'(address[19:17]), int'(address[16:14]), int'(address[13:3]), word);
       if (address[16:14] == 3'd7) begin
         send_table(TABLE_FENCE, int'(address[21:20]), 7, 0, '0);
       end else begin
@@ -1050,6 +1138,7 @@ module tb_engine #(
       if (line.substr(0, 0) == "#") continue;
       if ($sscanf(line, "%d %h %h", last, data, mask) != 3) continue;
       vector_expected.push_back({last[0], data});
+      vector_expected_all.push_back({last[0], data});
       vector_mask.push_back(mask);
     end
     $fclose(file);
@@ -1079,10 +1168,40 @@ module tb_engine #(
         #1;
         sched_to_engine.grant_extra = 1'b0;
       end
-      do begin
-        flit = packets.pop_front();
-        send_flit(flit[FLIT_W-1:0], flit[FLIT_W]);
-      end while (!flit[FLIT_W]);
+      begin
+        logic [FLIT_W:0] job_flits[$];
+        job_c job;
+        int index;
+        do begin
+          flit = packets.pop_front();
+          job_flits.push_back(flit);
+        end while (!flit[FLIT_W]);
+        // cross-check of the two models where no extra iteration is granted
+        if (extra == 0) begin
+          job = vector_job(job_flits, guaranteed);
+          trace_index = (sent == 8 && $test$plusargs("trace")) ? 343 : -1;
+          model_decode(job);
+          index = 0;
+          for (int k = 0; k < sent; k++) begin
+            while (!vector_expected_all[index][FLIT_W]) index++;
+            index++;
+          end
+          begin
+            fbp_result_header_t header;
+            header = vector_expected_all[index][FLIT_W-1:0];
+            if (header.iterations != iter_t'(job.iterations) || header.converged != job.converged) begin
+              $display("model differs from the vectors in job %0d: %0d %0d against %0d %0d", sent,
+                       job.iterations, job.converged, header.iterations, header.converged);
+            end
+            for (int g = 0; g < Mechs * job.n; g++) begin
+              if (vector_expected_all[index+1+g/FLIT_W][g%FLIT_W] != job.decision[g]) begin
+                $display("model differs from the vectors in job %0d at bit %0d", sent, g);
+              end
+            end
+          end
+        end
+        foreach (job_flits[k]) send_flit(job_flits[k][FLIT_W-1:0], job_flits[k][FLIT_W]);
+      end
       sent++;
     end
     while (vector_packets != sent) @(posedge clk);
