@@ -33,7 +33,7 @@ endef
 
 # tests
 UNIT_TESTS := $(sort $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/))))
-TEST_TIMEOUT ?= 600
+TEST_TIMEOUT ?= 300
 KNOWN_FAILURES := dv/known_failures.txt
 export TEST_TIMEOUT VERILATOR
 

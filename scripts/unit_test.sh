@@ -8,7 +8,7 @@ test_dir=dv/unit/$name
 out=${TEST_BUILD:-build/test}/$name
 top=tb_$name
 verilator=${VERILATOR:-verilator}
-timeout_s=${TEST_TIMEOUT:-600}
+timeout_s=${TEST_TIMEOUT:-300}
 
 rm -rf "$out"
 mkdir -p "$out"
