@@ -1,0 +1,320 @@
+module fbp_fair_sched_check
+  import fbp_pkg::*;
+#(
+    parameter fbp_cfg_t CFG = FBP_DEFAULT_CFG,
+    parameter int unsigned COUNT_W = 14,
+    parameter int unsigned WAIT_BOUND = 4,
+    parameter bit CHECK_SAFETY = 1'b1,
+    parameter bit CHECK_WAIT = 1'b1,
+    localparam int unsigned OCCUPANCY_W = JOB_LEN_W + 2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input stamp_t stamp_i,
+    input fbp_job_request_t [CFG.patches-1:0] request_i,
+    input fbp_job_grant_t grant_i,
+    input logic [CFG.engines-1:0] drain_i,
+    input fbp_engine_to_sched_t [CFG.engines-1:0] engine_i,
+    input fbp_sched_to_engine_t [CFG.engines-1:0] engine_o,
+    input iter_t guaranteed_i,
+    input iter_t maximum_i,
+    input logic [CFG.engines-1:0][OCCUPANCY_W-1:0] occupancy_i
+);
+
+  localparam int unsigned P = CFG.patches;
+  localparam int unsigned E = CFG.engines;
+  localparam int unsigned FIXED_CHARGE = CHARGE_LOAD + PIPE_DEPTH + CHARGE_UNLOAD;
+  localparam int unsigned WAIT_W = $clog2(WAIT_BOUND + 1) + 1;
+  localparam int unsigned PIPE_W = $clog2(CFG.job_stages + 1);
+
+  typedef logic signed [STAMP_W-1:0] distance_t;
+  typedef logic [COUNT_W-1:0] count_t;
+
+  function automatic count_t iteration_length(window_t window);
+    return (window < window_t'(2)) ? count_t'(PIPE_DEPTH) : count_t'({window, 3'b000});
+  endfunction
+
+  // grant decoded per patch and engine
+  logic grant_ok;
+  logic [P-1:0] grant_patch;
+  logic [E-1:0] grant_engine;
+
+  assign grant_ok = grant_i.valid && (32'(grant_i.patch) < P) && (32'(grant_i.engine) < E);
+
+  always_comb begin
+    for (int patch = 0; patch < P; patch++) begin
+      grant_patch[patch] = grant_ok && (32'(grant_i.patch) == patch);
+    end
+    for (int engine = 0; engine < E; engine++) begin
+      grant_engine[engine] = grant_ok && (32'(grant_i.engine) == engine);
+    end
+  end
+
+  // requests granted and not yet dropped
+  logic [P-1:0] granted_q;
+  logic [P-1:0] candidate;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      granted_q <= '0;
+    end else begin
+      for (int patch = 0; patch < P; patch++) begin
+        if (grant_patch[patch]) begin
+          granted_q[patch] <= 1'b1;
+        end else if (!request_i[patch].valid) begin
+          granted_q[patch] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int patch = 0; patch < P; patch++) begin
+      candidate[patch] = request_i[patch].valid && !granted_q[patch];
+    end
+  end
+
+  // timetable in cycles since each placement, with the charge of the scheduling chapter
+  count_t elapsed_q[E];
+  count_t charge_q[E];
+  count_t length_q[E];
+  logic [E-1:0] started_q;
+  logic [E-1:0] pending_q;
+  logic [E-1:0] ended;
+  logic [E-1:0] free;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int engine = 0; engine < E; engine++) begin
+        elapsed_q[engine] <= '1;
+        charge_q[engine]  <= '0;
+        length_q[engine]  <= '0;
+      end
+      started_q <= '0;
+      pending_q <= '0;
+    end else begin
+      for (int engine = 0; engine < E; engine++) begin
+        started_q[engine] <= grant_engine[engine];
+        if (grant_engine[engine]) begin
+          count_t length;
+          length = iteration_length(request_i[grant_i.patch].window);
+          elapsed_q[engine] <= count_t'(1);
+          length_q[engine]  <= length;
+          charge_q[engine]  <= count_t'(FIXED_CHARGE) + count_t'(guaranteed_i) * length;
+        end else begin
+          if (elapsed_q[engine] != '1) begin
+            elapsed_q[engine] <= elapsed_q[engine] + 1'b1;
+          end
+          if (started_q[engine]) begin
+            charge_q[engine] <= charge_q[engine] + count_t'(engine_o[engine].extra) * length_q[engine];
+          end
+        end
+
+        // a placed job is pending until the engine reports that its packet has started
+        if (grant_engine[engine]) begin
+          pending_q[engine] <= 1'b1;
+        end else if (!engine_i[engine].idle) begin
+          pending_q[engine] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int engine = 0; engine < E; engine++) begin
+      ended[engine] = !started_q[engine] && (elapsed_q[engine] >= charge_q[engine]);
+      free[engine]  = ended[engine] && !pending_q[engine];
+    end
+  end
+
+  // flits in each job channel and drain events in the scheduler's pipe
+  logic [E-1:0][OCCUPANCY_W-1:0] channel_q;
+  logic [E-1:0][CFG.job_stages-1:0] drain_pipe_q;
+  logic [E-1:0][OCCUPANCY_W-1:0] expected_occupancy;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      channel_q    <= '0;
+      drain_pipe_q <= '0;
+    end else begin
+      for (int engine = 0; engine < E; engine++) begin
+        channel_q[engine] <= channel_q[engine] +
+            (grant_engine[engine] ? OCCUPANCY_W'(request_i[grant_i.patch].flits) : '0) -
+            OCCUPANCY_W'(drain_i[engine]);
+        drain_pipe_q[engine] <= (drain_pipe_q[engine] << 1) | CFG.job_stages'(drain_i[engine]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int engine = 0; engine < E; engine++) begin
+      expected_occupancy[engine] = channel_q[engine];
+      for (int stage = 0; stage < CFG.job_stages; stage++) begin
+        expected_occupancy[engine] += OCCUPANCY_W'(drain_pipe_q[engine][stage]);
+      end
+    end
+  end
+
+  // extras of the last grant, checked against its sideband start
+  logic grant_seen_q;
+  logic [E-1:0] grant_engine_q;
+  logic others_waiting_q;
+  iter_t headroom;
+  logic [E-1:0] start;
+  iter_t start_extra;
+
+  assign headroom = (maximum_i > guaranteed_i) ? maximum_i - guaranteed_i : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_seen_q     <= 1'b0;
+      grant_engine_q   <= '0;
+      others_waiting_q <= 1'b0;
+    end else begin
+      grant_seen_q     <= grant_ok;
+      grant_engine_q   <= grant_engine;
+      others_waiting_q <= |(candidate & ~grant_patch);
+    end
+  end
+
+  always_comb begin
+    start_extra = '0;
+    for (int engine = 0; engine < E; engine++) begin
+      start[engine] = engine_o[engine].start;
+      if (grant_engine_q[engine]) begin
+        start_extra = engine_o[engine].extra;
+      end
+    end
+  end
+
+  // the deadline check of an extra grant compares the stamp at placement with the full charge
+  stamp_t grant_stamp_q;
+  stamp_t grant_deadline_q;
+  count_t grant_length_q;
+  logic   extra_fits;
+
+  always_ff @(posedge clk_i) begin
+    if (grant_ok) begin
+      grant_stamp_q    <= stamp_i;
+      grant_deadline_q <= request_i[grant_i.patch].deadline;
+      grant_length_q   <= iteration_length(request_i[grant_i.patch].window);
+    end
+  end
+
+  assign extra_fits = (start_extra == '0) ||
+      (int'(distance_t'(grant_deadline_q - grant_stamp_q)) >= int'(FIXED_CHARGE + WIND_DOWN) +
+       (int'(guaranteed_i) + int'(start_extra)) * int'(grant_length_q));
+
+  // cycles that a lone candidate has waited while an engine was free
+  logic [P-1:0] alone_free;
+  logic [WAIT_W-1:0] wait_q[P];
+
+  always_comb begin
+    for (int patch = 0; patch < P; patch++) begin
+      alone_free[patch] = candidate[patch] && !(|(candidate & ~(P'(1) << patch))) && (|free);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int patch = 0; patch < P; patch++) begin
+        wait_q[patch] <= '0;
+      end
+    end else begin
+      for (int patch = 0; patch < P; patch++) begin
+        if (!alone_free[patch] || grant_patch[patch]) begin
+          wait_q[patch] <= '0;
+        end else if (32'(wait_q[patch]) <= WAIT_BOUND) begin
+          wait_q[patch] <= wait_q[patch] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // proof form, one expression each
+  if (CHECK_SAFETY) begin : g_safety
+    grant_request_p :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !grant_i.valid || (grant_ok && candidate[grant_i.patch]));
+
+    grant_engine_p :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !grant_i.valid || (grant_ok && free[grant_i.engine]));
+
+    start_p :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) start == grant_engine_q);
+
+    extra_headroom_p :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !grant_seen_q || start_extra <= headroom);
+
+    extra_alone_p :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !grant_seen_q || !others_waiting_q || start_extra == '0);
+
+    extra_deadline_p :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !grant_seen_q || extra_fits);
+
+    for (genvar engine = 0; engine < E; engine++) begin : g_engine
+      occupancy_p :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          occupancy_i[engine] == expected_occupancy[engine]);
+    end
+  end
+
+  if (CHECK_WAIT) begin : g_wait
+    for (genvar patch = 0; patch < P; patch++) begin : g_patch
+      wait_p :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(wait_q[patch]) < WAIT_BOUND);
+    end
+  end
+
+`ifndef FORMAL
+  // simulation form
+  grant_request_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_i.valid |-> grant_ok && candidate[grant_i.patch]);
+
+  grant_engine_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_i.valid |-> grant_ok && free[grant_i.engine]);
+
+  one_start_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(start));
+
+  start_after_grant_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_ok |=> engine_o[$past(
+      grant_i.engine
+  )].start);
+
+  no_start_without_grant_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !grant_ok |=> start == '0);
+
+  extra_headroom_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_ok |=> start_extra <= headroom);
+
+  extra_alone_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_ok && |(candidate & ~grant_patch) |=> start_extra == '0);
+
+  extra_deadline_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_ok |=> extra_fits);
+
+  for (genvar engine = 0; engine < E; engine++) begin : g_occupancy
+    occupancy_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        occupancy_i[engine] == expected_occupancy[engine]);
+
+    no_underflow_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        occupancy_i[engine] == '0 && !grant_engine[engine] |=> occupancy_i[engine] != '1);
+  end
+
+  for (genvar patch = 0; patch < P; patch++) begin : g_wait_sim
+    wait_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        alone_free[patch] |-> ##[1:WAIT_BOUND-1] !alone_free[patch]);
+  end
+`endif
+
+endmodule

@@ -1,0 +1,16 @@
+[options]
+mode prove
+depth 6
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL -D SYNTHESIS fbp_pkg.sv fbp_fair_sched.sv fbp_fair_sched_check.sv fbp_fair_sched_proof.sv --top fbp_fair_sched_proof
+prep -top fbp_fair_sched_proof
+
+[files]
+rtl/fbp_pkg.sv
+rtl/fbp_fair_sched.sv
+dv/formal/fbp_fair_sched_check.sv
+dv/formal/fbp_fair_sched_proof.sv
