@@ -80,20 +80,23 @@ module fbp_fair_sched
   distance_t a_slack_q;
   window_t a_window_q;
   logic [JOB_LEN_W-1:0] a_flits_q;
+  stamp_t a_deadline_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      a_valid_q  <= 1'b0;
-      a_patch_q  <= '0;
-      a_slack_q  <= '0;
+      a_valid_q <= 1'b0;
+      a_patch_q <= '0;
+      a_slack_q <= '0;
       a_window_q <= '0;
-      a_flits_q  <= '0;
+      a_flits_q <= '0;
+      a_deadline_q <= '0;
     end else begin
-      a_valid_q  <= best_valid;
-      a_patch_q  <= best_patch;
-      a_slack_q  <= best_slack;
+      a_valid_q <= best_valid;
+      a_patch_q <= best_patch;
+      a_slack_q <= best_slack;
       a_window_q <= request_i[best_patch].window;
-      a_flits_q  <= request_i[best_patch].flits;
+      a_deadline_q <= request_i[best_patch].deadline;
+      a_flits_q <= request_i[best_patch].flits;
     end
   end
 
@@ -138,6 +141,8 @@ module fbp_fair_sched
 
   logic b_valid_q;
   logic [PATCH_INDEX_W-1:0] b_patch_q;
+  stamp_t b_deadline_q;
+  window_t b_window_q;
   logic [JOB_LEN_W-1:0] b_flits_q;
   iter_t b_extra_q;
   logic [CHARGE_W-1:0] b_charge_q;
@@ -148,6 +153,8 @@ module fbp_fair_sched
     if (!rst_ni) begin
       b_valid_q      <= 1'b0;
       b_patch_q      <= '0;
+      b_deadline_q   <= '0;
+      b_window_q     <= '0;
       b_flits_q      <= '0;
       b_extra_q      <= '0;
       b_charge_q     <= '0;
@@ -156,6 +163,8 @@ module fbp_fair_sched
     end else begin
       b_valid_q      <= a_valid_q;
       b_patch_q      <= a_patch_q;
+      b_deadline_q   <= a_deadline_q;
+      b_window_q     <= a_window_q;
       b_flits_q      <= a_flits_q;
       b_extra_q      <= extra;
       b_charge_q     <= CHARGE_W'(FIXED_CHARGE) + guaranteed_time;
@@ -166,9 +175,13 @@ module fbp_fair_sched
 
   // stage c: eligible engine with the lowest occupancy
   stamp_t reserved_q[CFG.engines];
+
+  // an ended reservation stays ended, so an idle spell longer than half the stamp range is harmless
+  logic [CFG.engines-1:0] ended_q;
   logic [CFG.engines-1:0] pending_q;
   logic [CFG.engines-1:0][OCCUPANCY_W-1:0] occupancy_q;
   logic [CFG.engines-1:0] eligible;
+  logic [CFG.engines-1:0] still_running;
   logic engine_found;
   logic [ENGINE_INDEX_W-1:0] engine_pick;
   logic grant;
@@ -176,8 +189,9 @@ module fbp_fair_sched
   always_comb begin
     for (int engine = 0; engine < CFG.engines; engine++) begin
       stamp_t since_reserved;
-      since_reserved   = stamp_i - reserved_q[engine];
-      eligible[engine] = !pending_q[engine] && !since_reserved[STAMP_W-1];
+      since_reserved = stamp_i - reserved_q[engine];
+      still_running[engine] = since_reserved[STAMP_W-1];
+      eligible[engine] = !pending_q[engine] && (ended_q[engine] || !still_running[engine]);
     end
   end
 
@@ -193,7 +207,13 @@ module fbp_fair_sched
     end
   end
 
-  assign grant = b_valid_q && engine_found && request_i[b_patch_q].valid && !granted_q[b_patch_q];
+  // the staged charge belongs to the request only while its deadline and window are unchanged
+  logic staged_current;
+
+  assign staged_current = (request_i[b_patch_q].deadline == b_deadline_q) &&
+      (request_i[b_patch_q].window == b_window_q) && (request_i[b_patch_q].flits == b_flits_q);
+  assign grant = b_valid_q && engine_found && request_i[b_patch_q].valid &&
+      !granted_q[b_patch_q] && staged_current;
 
   // extras are refused while another job waits in the cycle of placement
   iter_t grant_extra;
@@ -264,11 +284,15 @@ module fbp_fair_sched
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         reserved_q[engine]  <= '0;
+        ended_q[engine]     <= 1'b1;
         pending_q[engine]   <= 1'b0;
         occupancy_q[engine] <= '0;
       end else begin
         if (engine_grant) begin
           reserved_q[engine] <= stamp_i + stamp_t'(grant_charge);
+          ended_q[engine]    <= 1'b0;
+        end else if (!still_running[engine]) begin
+          ended_q[engine] <= 1'b1;
         end
         if (engine_grant) begin
           pending_q[engine] <= 1'b1;

@@ -50,6 +50,8 @@ module tb_fair_sched;
   int unsigned cycle;
   int unsigned seed;
   int unsigned grants;
+  bit requests_on;
+  int unsigned first_grant_cycle;
   int unsigned extras_granted;
   int reserved_until[E];
   bit pending[E];
@@ -123,13 +125,12 @@ module tb_fair_sched;
               drop_at[p],
               cycle
           );
-        if (pending[e] || distance(stamp, stamp_t'(reserved_until[e])) < 0) begin
+        if (pending[e] || int'(cycle) < reserved_until[e]) begin
           $fatal(1, "grant to engine %0d before its reservation ends", e);
         end
         for (int other = 0; other < E; other++) begin
-          if (!pending[other] && distance(
-                  stamp, stamp_t'(reserved_until[other])
-              ) >= 0 && model_occupancy[other] < best_free_occupancy) begin
+          if (!pending[other] && int'(cycle) >= reserved_until[other] &&
+              model_occupancy[other] < best_free_occupancy) begin
             best_free_occupancy = model_occupancy[other];
           end
         end
@@ -151,6 +152,7 @@ module tb_fair_sched;
             end
           end
         end
+        if (first_grant_cycle == 0) first_grant_cycle = cycle;
         last_grant_patch = p;
         last_grant_engine = e;
         last_grant_cycle = cycle;
@@ -205,7 +207,7 @@ module tb_fair_sched;
                 last_grant_others, dut.credit_q[p]);
           end
           credit[p] = available - x;
-          reserved_until[e] = int'(stamp) - 1 + charge(last_grant_window, x);
+          reserved_until[e] = int'(cycle) - 1 + charge(last_grant_window, x);
           extras_granted += x;
           busy_left[e] = $urandom_range(charge(last_grant_window, x) - 20, 10);
         end
@@ -243,7 +245,9 @@ module tb_fair_sched;
           drop_at[p] = cycle + 3;
         end else if (granted[p] && cycle >= drop_at[p]) begin
           granted[p] = 1'b0;
-        end else if (!granted[p] && !request[p].valid && $urandom_range(400) == 0) begin
+        end else if (!granted[p] && !request[p].valid && requests_on && $urandom_range(
+                400
+            ) == 0) begin
           automatic int window = $urandom_range(8, 2);
           request[p].valid <= 1'b1;
           request[p].window <= window_t'(window);
@@ -288,6 +292,8 @@ module tb_fair_sched;
     process::self().srandom(seed);
     grants = 0;
     extras_granted = 0;
+    requests_on = 1'b1;
+    first_grant_cycle = 1;
     guaranteed = iter_t'(12);
     maximum = iter_t'(32);
     for (int p = 0; p < P; p++) weight[p] = iter_t'($urandom_range(6));
@@ -306,6 +312,22 @@ module tb_fair_sched;
     guaranteed = iter_t'(4);
     maximum = iter_t'(12);
     repeat (60_000) @(posedge clk);
+
+    // an engine idle for longer than half the stamp range is still free
+    requests_on = 1'b0;
+    repeat (40_000) @(posedge clk);
+    first_grant_cycle = 0;
+    begin
+      int unsigned raised;
+      raised = cycle;
+      requests_on = 1'b1;
+      while (first_grant_cycle == 0 && cycle < raised + 5_000) @(posedge clk);
+      if (first_grant_cycle == 0 || first_grant_cycle > raised + 1_000) begin
+        $fatal(1, "no grant after a long idle spell (raised %0d, granted %0d)", raised,
+               first_grant_cycle);
+      end
+    end
+    repeat (2_000) @(posedge clk);
 
     if (grants < 200) $fatal(1, "only %0d grants", grants);
     if (extras_granted == 0) $fatal(1, "no extra iteration was ever reserved");
