@@ -1,0 +1,427 @@
+module fbp_tb_scoreboard
+  import fbp_pkg::*;
+  import fbp_tb_pkg::*;
+#(
+    parameter int unsigned Patches = 8,
+    parameter int unsigned Guaranteed = 12
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                   syn_tvalid_i,
+    input logic                   syn_tready_i,
+    input logic [AXIS_DATA_W-1:0] syn_tdata_i,
+    input logic [ SYN_USER_W-1:0] syn_tuser_i,
+    input logic                   syn_tlast_i,
+
+    input logic                   frm_tvalid_i,
+    input logic                   frm_tready_i,
+    input logic [AXIS_DATA_W-1:0] frm_tdata_i,
+    input logic                   frm_tlast_i,
+
+    input logic                  psel_i,
+    input logic                  penable_i,
+    input logic                  pwrite_i,
+    input logic [APB_ADDR_W-1:0] paddr_i,
+    input logic [APB_DATA_W-1:0] pwdata_i,
+    input logic                  pready_i,
+    input logic [APB_DATA_W-1:0] prdata_i,
+    input logic                  pslverr_i
+);
+
+  localparam int unsigned MaxPatches = MAX_PATCHES;
+
+  longint now = 0;
+
+  // interface state of each patch, from the port rules
+  patch_state_e state[MaxPatches];
+  int unsigned expected_round[MaxPatches];
+  int unsigned end_round[MaxPatches];
+  bit end_seen[MaxPatches];
+  int experiment[MaxPatches];
+  int record_experiment[MaxPatches];
+  bit enable[MaxPatches];
+  int unsigned window[MaxPatches];
+  int unsigned commit[MaxPatches];
+  bit ctrl_enable;
+  longint arrival[MaxPatches][longint];
+
+  // counters of the register map
+  int unsigned rounds_count[MaxPatches];
+  int unsigned drops_count[MaxPatches];
+  int unsigned repeats_count[MaxPatches];
+  int unsigned faults_count[MaxPatches];
+  int unsigned commits_count[MaxPatches];
+  int unsigned failures_count[MaxPatches];
+  int unsigned late_count[MaxPatches];
+  int unsigned max_latency[MaxPatches];
+  bit faulted_since_flush[MaxPatches];
+  int unsigned malformed_count;
+
+  // faults and records
+  bit fault_due[MaxPatches];
+  int unsigned fault_cause[MaxPatches];
+  int unsigned fault_round[MaxPatches];
+  bit fault_reported[MaxPatches];
+  int unsigned next_round[MaxPatches];
+  bit sequence_open[MaxPatches];
+  expect_t expected[MaxPatches][$];
+  observed_t observed[MaxPatches][$];
+  bit extras[MaxPatches];
+  bit diverged[MaxPatches];
+  int unsigned compared[MaxPatches];
+
+  // latency statistics over the test
+  int unsigned latency_max = 0;
+  longint latency_sum = 0;
+  int unsigned latency_records = 0;
+  int unsigned late_records = 0;
+  int unsigned deadline = DEADLINE_CYCLES;
+
+  // stamp counter alignment
+  bit time_known = 0;
+  longint time_offset;
+
+  function automatic void reset_model();
+    for (int p = 0; p < MaxPatches; p++) begin
+      state[p] = ST_DISABLED;
+      expected_round[p] = 0;
+      end_seen[p] = 0;
+      experiment[p] = -1;
+      record_experiment[p] = 0;
+      enable[p] = 0;
+      window[p] = 8;
+      commit[p] = 4;
+      arrival[p].delete();
+      clear_counters(p);
+      fault_due[p] = 0;
+      fault_reported[p] = 0;
+      sequence_open[p] = 0;
+      diverged[p] = 0;
+    end
+    ctrl_enable = 1;
+    malformed_count = 0;
+    time_known = 0;
+  endfunction
+
+  function automatic void clear_counters(int p);
+    rounds_count[p] = 0;
+    drops_count[p] = 0;
+    repeats_count[p] = 0;
+    faults_count[p] = 0;
+    commits_count[p] = 0;
+    failures_count[p] = 0;
+    late_count[p] = 0;
+    max_latency[p] = 0;
+    faulted_since_flush[p] = 0;
+  endfunction
+
+  function automatic void clear_expected();
+    for (int p = 0; p < MaxPatches; p++) begin
+      expected[p].delete();
+      observed[p].delete();
+      extras[p] = 0;
+      compared[p] = 0;
+    end
+    latency_max = 0;
+    latency_sum = 0;
+    latency_records = 0;
+    late_records = 0;
+  endfunction
+
+  initial begin
+    reset_model();
+    clear_expected();
+  end
+
+  function automatic void add_expected(expect_t e);
+    expected[e.patch].push_back(e);
+  endfunction
+
+  function automatic int unsigned outstanding();
+    int unsigned total = 0;
+    for (int p = 0; p < MaxPatches; p++) total += expected[p].size() + fault_due[p];
+    return total;
+  endfunction
+
+  function automatic void fail_fault(int p, int unsigned cause);
+    state[p] = ST_FAULTED;
+    fault_due[p] = 1;
+    fault_cause[p] = cause;
+    fault_round[p] = expected_round[p];
+    faults_count[p]++;
+    faulted_since_flush[p] = 1;
+  endfunction
+
+  // ingress rules, applied when a packet ends
+  function automatic void judge_packet(logic [23:0] user, bit malformed, longint stamp);
+    int p = int'(user[3:0]);
+    int unsigned round = user[19:4];
+    bit start = user[20];
+    bit last_round = user[21];
+    int unsigned ahead;
+    if (p >= int'(Patches)) begin
+      malformed_count++;
+      return;
+    end
+    if (malformed) begin
+      drops_count[p]++;
+      return;
+    end
+    if (!ctrl_enable) begin
+      drops_count[p]++;
+      return;
+    end
+    case (state[p])
+      ST_ARMED, ST_ENDING: begin
+        if (!start) begin
+          drops_count[p]++;
+          return;
+        end
+        experiment[p]++;
+        expected_round[p] = (round + 1) & 16'hFFFF;
+        end_seen[p] = last_round;
+        end_round[p] = round;
+        state[p] = last_round ? ST_ENDING : ST_RUNNING;
+        rounds_count[p]++;
+        arrival[p][round_key(experiment[p], round)] = stamp;
+      end
+      ST_RUNNING: begin
+        if (start) begin
+          drops_count[p]++;
+          return;
+        end
+        ahead = (round - expected_round[p]) & 16'hFFFF;
+        if (ahead == 0) begin
+          expected_round[p] = (round + 1) & 16'hFFFF;
+          rounds_count[p]++;
+          arrival[p][round_key(experiment[p], round)] = stamp;
+          if (last_round) begin
+            state[p] = ST_ENDING;
+            end_seen[p] = 1;
+            end_round[p] = round;
+          end
+        end else if (ahead <= 32768) begin
+          fail_fault(p, FAULT_MISSING);
+        end else begin
+          repeats_count[p]++;
+          drops_count[p]++;
+        end
+      end
+      default: drops_count[p]++;
+    endcase
+  endfunction
+
+  // register writes that change the port rules
+  function automatic void apb_write(logic [15:0] addr, logic [31:0] data);
+    if (addr == REG_CTRL) ctrl_enable = data[0];
+    if (addr >= REG_PATCH_BASE && addr < REG_PATCH_BASE + REG_PATCH_STRIDE * 16'(Patches)) begin
+      int p = int'((addr - REG_PATCH_BASE) / REG_PATCH_STRIDE);
+      logic [15:0] offset = (addr - REG_PATCH_BASE) % REG_PATCH_STRIDE;
+      if (offset == P_CTRL) begin
+        window[p] = data[7:4];
+        commit[p] = data[11:8];
+        if (data[16]) begin
+          state[p] = ST_FLUSHING;
+          enable[p] = data[0];
+          return;
+        end
+        if (data[0] && !enable[p] && state[p] == ST_DISABLED) state[p] = ST_ARMED;
+        if (!data[0] && enable[p] && state[p] inside {ST_ARMED, ST_RUNNING, ST_ENDING}) begin
+          state[p] = ST_DISABLED;
+          clear_counters(p);
+        end
+        enable[p] = data[0];
+      end
+    end
+  endfunction
+
+  function automatic void apb_read(logic [15:0] addr, logic [31:0] data, longint cycle);
+    if (addr == REG_TIME) begin
+      if (!time_known) begin
+        time_known = 1;
+        time_offset = cycle - longint'(data[15:0]);
+      end else if (16'(cycle - time_offset) != data[15:0])
+        $fatal(1, "sb: TIME read %0d in cycle %0d, expected %0d from an earlier read", data[15:0],
+               cycle, 16'(cycle - time_offset));
+    end
+    if (addr >= REG_PATCH_BASE && addr < REG_PATCH_BASE + REG_PATCH_STRIDE * 16'(Patches)) begin
+      int p = int'((addr - REG_PATCH_BASE) / REG_PATCH_STRIDE);
+      logic [15:0] offset = (addr - REG_PATCH_BASE) % REG_PATCH_STRIDE;
+      if (offset == P_CTRL && state[p] == ST_FLUSHING && !data[16]) begin
+        state[p] = enable[p] ? ST_ARMED : ST_DISABLED;
+        clear_counters(p);
+        fault_due[p] = 0;
+        fault_reported[p] = 0;
+        sequence_open[p] = 0;
+        end_seen[p] = 0;
+        record_experiment[p] = experiment[p] + 1;
+      end
+    end
+  endfunction
+
+  // records of the faulted experiment that never come
+  function automatic void drop_experiment(int p, int e);
+    while (expected[p].size() != 0 && int'(expected[p][0].experiment) <= e) void'(expected[p].pop_front());
+  endfunction
+
+  function automatic longint round_key(int e, int unsigned round);
+    return longint'(e) * 65536 + longint'(round);
+  endfunction
+
+  function automatic void check_record(logic [63:0] data, longint offered);
+    int p = int'(data[3:0]);
+    int unsigned first = data[19:4];
+    int unsigned rounds = data[23:20];
+    int unsigned latency = data[53:38];
+    int unsigned last;
+    longint measured;
+    observed_t o;
+    string text = record_text(data);
+
+    if (data[63:57] != 0 || data[37:36] != 0) $fatal(1, "sb: reserved bits set: %s", text);
+    if (p >= int'(Patches)) $fatal(1, "sb: record of patch %0d: %s", p, text);
+    o.data = data;
+    o.offered = offered;
+    o.latency = latency;
+    observed[p].push_back(o);
+
+    // fault record
+    if (data[29]) begin
+      if (!fault_due[p]) $fatal(1, "sb: fault record with no fault of the patch: %s", text);
+      if (data[56:54] != 3'(fault_cause[p]) || first != fault_round[p] || rounds != 0)
+        $fatal(1, "sb: fault record %s, expected cause %0d round %04h rounds 0", text, fault_cause[p],
+               fault_round[p]);
+      fault_due[p] = 0;
+      fault_reported[p] = 1;
+      drop_experiment(p, experiment[p]);
+      sequence_open[p] = 0;
+      $display("[%0d] sb: %s", now, text);
+      return;
+    end
+    if (fault_reported[p]) $fatal(1, "sb: record after the patch's fault record: %s", text);
+    if (data[56:54] != 0) $fatal(1, "sb: fault cause in a decision record: %s", text);
+
+    // rounds committed once and in order
+    if (!sequence_open[p]) begin
+      if (!arrival[p].exists(round_key(record_experiment[p], first)))
+        $fatal(1, "sb: record starts at a round the patch never accepted: %s", text);
+      sequence_open[p] = 1;
+      next_round[p] = first;
+    end
+    if (first != next_round[p]) $fatal(1, "sb: record %s, expected first round %04h", text, next_round[p]);
+    if (rounds == 0 || rounds > window[p]) $fatal(1, "sb: rounds out of range (W %0d): %s", window[p], text);
+    if (!data[28] && rounds != commit[p]) $fatal(1, "sb: normal record commits %0d, C is %0d", rounds, commit[p]);
+    next_round[p] = (first + rounds) & 16'hFFFF;
+    last = (first + (data[28] ? rounds : window[p]) - 1) & 16'hFFFF;
+    if (!arrival[p].exists(round_key(record_experiment[p], last))) $fatal(1, "sb: window's last round %04h not accepted: %s", last, text);
+    if (data[28]) begin
+      if (!(end_seen[p] || state[p] == ST_ENDING || record_experiment[p] < experiment[p]))
+        $fatal(1, "sb: final record before the end round: %s", text);
+    end
+
+    // latency against the stamp of the window's last round
+    measured = offered - arrival[p][round_key(record_experiment[p], last)];
+    if (latency != int'(measured % 65536))
+      $fatal(1, "sb: latency field %0d, measured %0d cycles: %s", latency, measured, text);
+    if (data[27] != (latency > deadline)) $fatal(1, "sb: late flag wrong: %s", text);
+    latency_records++;
+    latency_sum += measured;
+    if (measured > longint'(latency_max)) latency_max = int'(measured);
+    if (data[27]) late_records++;
+
+    commits_count[p]++;
+    if (data[26]) failures_count[p]++;
+    if (data[27]) late_count[p]++;
+    if (latency > max_latency[p]) max_latency[p] = latency;
+
+    // contents against the reference model
+    if (expected[p].size() == 0) $fatal(1, "sb: unexpected record: %s", text);
+    begin
+      expect_t e = expected[p][0];
+      bit same = e.first_round == first && e.rounds == rounds && e.observables == data[25:24] &&
+          e.failed == data[26] && e.iterations == data[35:30] && e.final_job == data[28];
+      bit frame = e.first_round == first && e.rounds == rounds && e.final_job == data[28];
+      if (!frame) $fatal(1, "sb: record %s, model %s", text, expect_text(e));
+      if (!same) begin
+        if (extras[p] && (data[35:30] > Guaranteed || diverged[p])) begin
+          if (!diverged[p])
+            $display("[%0d] sb: patch %0d ran extra iterations, contents no longer compared: %s", now, p, text);
+          diverged[p] = 1;
+        end else begin
+          $fatal(1, "sb: record %s, model %s", text, expect_text(e));
+        end
+      end else if (!diverged[p]) begin
+        compared[p]++;
+      end
+      void'(expected[p].pop_front());
+    end
+
+    if (data[28]) begin
+      sequence_open[p] = 0;
+      if (state[p] == ST_ENDING && record_experiment[p] == experiment[p]) state[p] = ST_ARMED;
+      record_experiment[p]++;
+      end_seen[p] = 0;
+    end
+  endfunction
+
+  // monitors sample between the driving edge and the capturing edge
+  logic [63:0] syn_user_first;
+  int unsigned syn_beats = 0;
+  bit syn_malformed = 0;
+  bit frm_offered = 0;
+  longint frm_offer_cycle;
+  logic [63:0] frm_held;
+
+  initial begin
+    forever begin
+      @(negedge clk_i);
+      #1;
+      now++;
+      if (!rst_ni) begin
+        syn_beats = 0;
+        syn_malformed = 0;
+        frm_offered = 0;
+        continue;
+      end
+
+      // syndrome stream
+      if (syn_tvalid_i && syn_tready_i) begin
+        if (syn_beats == 0) begin
+          syn_user_first = 64'(syn_tuser_i);
+          syn_malformed = 0;
+        end else if (syn_tuser_i != syn_user_first[23:0]) begin
+          syn_malformed = 1;
+        end
+        syn_beats++;
+        if (syn_tlast_i != (syn_beats == ROUND_BEATS)) syn_malformed = 1;
+        if (syn_tlast_i) begin
+          judge_packet(syn_user_first[23:0], syn_malformed || syn_beats != ROUND_BEATS, now);
+          syn_beats = 0;
+          syn_malformed = 0;
+        end
+      end
+
+      // register port
+      if (psel_i && penable_i && pready_i && !pslverr_i) begin
+        if (pwrite_i) apb_write(paddr_i, pwdata_i);
+        else apb_read(paddr_i, prdata_i, now);
+      end
+
+      // frame-update stream
+      if (frm_offered && !frm_tvalid_i) $fatal(1, "sb: tvalid fell before tready");
+      if (frm_offered && frm_tdata_i != frm_held) $fatal(1, "sb: tdata changed under backpressure");
+      if (frm_tvalid_i && !frm_offered) begin
+        frm_offered = 1;
+        frm_offer_cycle = now;
+        frm_held = frm_tdata_i;
+      end
+      if (frm_tvalid_i && !frm_tlast_i) $fatal(1, "sb: record without tlast");
+      if (frm_tvalid_i && frm_tready_i) begin
+        check_record(frm_tdata_i, frm_offer_cycle);
+        frm_offered = 0;
+      end
+    end
+  end
+
+endmodule
