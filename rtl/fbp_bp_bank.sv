@@ -12,15 +12,15 @@ module fbp_bp_bank #(
     output logic signed [  PostW-1:0] read_post_o,
     output logic                      read_history_o,
 
-    input logic                     write_i,
-    input logic        [EntryW-1:0] write_entry_i,
-    input logic signed [DeltaW-1:0] write_delta_i,
-    output logic                    flip_o,
+    input  logic                     write_i,
+    input  logic        [EntryW-1:0] write_entry_i,
+    input  logic signed [DeltaW-1:0] write_delta_i,
+    output logic                     flip_o,
 
-    input logic [Entries-1:0]                   init_i,
-    input logic [Entries-1:0][PostW-1:0]        init_post_i,
-    input logic                                 blend_i,
-    input logic [fbp_pkg::GAMMA_W-1:0]          gamma_i,
+    input logic [         Entries-1:0]            init_i,
+    input logic [         Entries-1:0][PostW-1:0] init_post_i,
+    input logic                                   blend_i,
+    input logic [fbp_pkg::GAMMA_W-1:0]            gamma_i,
 
     input  logic               snapshot_i,
     output logic [Entries-1:0] decision_o
@@ -70,7 +70,7 @@ module fbp_bp_bank #(
     logic signed [BlendW-1:0] prior;
     logic signed [BlendW-1:0] scaled;
     logic signed [BlendW-1:0] blended;
-    logic signed [PostW-1:0] restart;
+    logic signed [ PostW-1:0] restart;
 
     assign prior = BlendW'($signed(init_post_i[e]));
     assign scaled = (BlendW'(post_q[e]) - prior) * BlendW'({1'b0, gamma_i});
@@ -97,5 +97,12 @@ module fbp_bp_bank #(
   end
 
   assign decision_o = decision_q;
+
+`ifndef SYNTHESIS
+  write_entry_a :
+  assert property (@(posedge clk_i) write_i |-> 32'(write_entry_i) < Entries);
+  init_write_a :
+  assert property (@(posedge clk_i) (init_i != '0) |-> !write_i);
+`endif
 
 endmodule

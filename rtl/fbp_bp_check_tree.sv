@@ -73,10 +73,13 @@ module fbp_bp_check_tree #(
   end
 
   // segmented prefix and suffix scans
+  // the scan arrays are levelled by step, so the loop that lint reports is not a real one
+  /* verilator lint_off UNOPTFLAT */
   partial_t prefix[Steps+1][Lanes];
   partial_t suffix[Steps+1][Lanes];
-  logic [Steps:0][Lanes-1:0] prefix_done;
-  logic [Steps:0][Lanes-1:0] suffix_done;
+  /* verilator lint_on UNOPTFLAT */
+  logic [Steps-1:0][Lanes-1:0] prefix_done;
+  logic [Steps-1:0][Lanes-1:0] suffix_done;
 
   for (genvar l = 0; l < Lanes; l++) begin : g_scan_in
     assign prefix[0][l] = own[l];
@@ -89,33 +92,43 @@ module fbp_bp_check_tree #(
     for (genvar l = 0; l < Lanes; l++) begin : g_lane
       if (l < (1 << k)) begin : g_prefix_edge
         assign prefix[k+1][l] = prefix[k][l];
-        assign prefix_done[k+1][l] = 1'b1;
+        if (k + 1 < Steps) begin : g_done
+          assign prefix_done[k+1][l] = 1'b1;
+        end
       end else begin : g_prefix
-        assign prefix[k+1][l] = prefix_done[k][l] ? prefix[k][l]
-                                                  : combine(prefix[k][l-(1<<k)], prefix[k][l]);
-        assign prefix_done[k+1][l] = prefix_done[k][l] || prefix_done[k][l-(1<<k)];
+        assign prefix[k+1][l] = prefix_done[k][l] ? prefix[k][l] : combine(
+            prefix[k][l-(1<<k)], prefix[k][l]
+        );
+        if (k + 1 < Steps) begin : g_done
+          assign prefix_done[k+1][l] = prefix_done[k][l] || prefix_done[k][l-(1<<k)];
+        end
       end
       if (l + (1 << k) >= Lanes) begin : g_suffix_edge
         assign suffix[k+1][l] = suffix[k][l];
-        assign suffix_done[k+1][l] = 1'b1;
+        if (k + 1 < Steps) begin : g_done
+          assign suffix_done[k+1][l] = 1'b1;
+        end
       end else begin : g_suffix
-        assign suffix[k+1][l] = suffix_done[k][l] ? suffix[k][l]
-                                                  : combine(suffix[k][l], suffix[k][l+(1<<k)]);
-        assign suffix_done[k+1][l] = suffix_done[k][l] || suffix_done[k][l+(1<<k)];
+        assign suffix[k+1][l] = suffix_done[k][l] ? suffix[k][l] : combine(
+            suffix[k][l], suffix[k][l+(1<<k)]
+        );
+        if (k + 1 < Steps) begin : g_done
+          assign suffix_done[k+1][l] = suffix_done[k][l] || suffix_done[k][l+(1<<k)];
+        end
       end
     end
   end
 
   partial_t prefix_q[Lanes];
   partial_t suffix_q[Lanes];
-  logic [Lanes-1:0] tail_q;
+  logic [Lanes-2:0] tail_q;
 
   always_ff @(posedge clk_i) begin
     for (int l = 0; l < Lanes; l++) begin
       prefix_q[l] <= prefix[Steps][l];
       suffix_q[l] <= suffix[Steps][l];
     end
-    tail_q <= tail;
+    tail_q <= tail[Lanes-2:0];
   end
 
   // whole check at every lane
@@ -145,5 +158,11 @@ module fbp_bp_check_tree #(
       enable_o[l]          <= total[l].enable;
     end
   end
+
+`ifndef SYNTHESIS
+  // lane layout of the profile: a valid beat starts a check at lane 0
+  lane_zero_first_a :
+  assert property (@(posedge clk_i) valid_i[0] |-> first_i[0]);
+`endif
 
 endmodule

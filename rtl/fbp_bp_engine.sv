@@ -13,33 +13,33 @@ module fbp_bp_engine #(
     input logic rst_ni,
 
     // beat from the walker
-    input logic                                      slot_valid_i,
-    input logic                                      beat_valid_i,
-    input logic                 [        RowW-1:0]   beat_row_i,
-    input logic                 [fbp_pkg::ALPHA_W-1:0] beat_alpha_i,
-    input logic                                      beat_iter_start_i,
-    input logic                                      beat_parity_i,
-    input logic                                      beat_leg_first_i,
-    input logic                                      beat_leg_end_i,
-    input logic                 [       Lanes-1:0]   lane_valid_i,
-    input logic                 [       Lanes-1:0]   lane_first_i,
-    input logic                 [       Lanes-1:0]   lane_active_i,
-    input logic                 [       Lanes-1:0]   lane_history_i,
-    input logic                 [       Lanes-1:0]   lane_syndrome_i,
-    input logic                 [       Lanes-1:0]   lane_enable_i,
-    input logic                 [Lanes-1:0][BankW-1:0] lane_bank_i,
-    input logic                 [Lanes-1:0][EntryW-1:0] lane_entry_i,
+    input logic                                    slot_valid_i,
+    input logic                                    beat_valid_i,
+    input logic [            RowW-1:0]             beat_row_i,
+    input logic [fbp_pkg::ALPHA_W-1:0]             beat_alpha_i,
+    input logic                                    beat_iter_start_i,
+    input logic                                    beat_parity_i,
+    input logic                                    beat_leg_first_i,
+    input logic                                    beat_leg_end_i,
+    input logic [           Lanes-1:0]             lane_valid_i,
+    input logic [           Lanes-1:0]             lane_first_i,
+    input logic [           Lanes-1:0]             lane_active_i,
+    input logic [           Lanes-1:0]             lane_history_i,
+    input logic [           Lanes-1:0]             lane_syndrome_i,
+    input logic [           Lanes-1:0]             lane_enable_i,
+    input logic [           Lanes-1:0][ BankW-1:0] lane_bank_i,
+    input logic [           Lanes-1:0][EntryW-1:0] lane_entry_i,
 
     input logic squash_i,
 
     // posterior initialisation, one window slot per cycle
-    input logic                                          init_i,
-    input logic [fbp_pkg::WINDOW_W-2:0]                  init_slot_i,
-    input logic [Mechs-1:0][fbp_pkg::PRIOR_W-1:0]        init_priors_i,
-    input logic [15:0]                                   init_mechs_i,
-    input logic                                          blend_i,
-    input logic [fbp_pkg::GAMMA_W-1:0]                   gamma_i,
-    input logic [HistoryBits-1:0]                        history_i,
+    input logic                                               init_i,
+    input logic [fbp_pkg::WINDOW_W-2:0]                       init_slot_i,
+    input logic [            Mechs-1:0][fbp_pkg::PRIOR_W-1:0] init_priors_i,
+    input logic [                 15:0]                       init_mechs_i,
+    input logic                                               blend_i,
+    input logic [ fbp_pkg::GAMMA_W-1:0]                       gamma_i,
+    input logic [      HistoryBits-1:0]                       history_i,
 
     // convergence observations
     output logic read_mark_o,
@@ -72,14 +72,14 @@ module fbp_bp_engine #(
   localparam logic signed [PostW:0] MsgMax = (PostW + 1)'((1 << (MsgW - 1)) - 1);
 
   typedef struct packed {
-    logic            slot_valid;
-    logic            beat_valid;
-    logic [RowW-1:0] row;
+    logic                        slot_valid;
+    logic                        beat_valid;
+    logic [RowW-1:0]             row;
     logic [fbp_pkg::ALPHA_W-1:0] alpha;
-    logic            iter_start;
-    logic            parity;
-    logic            leg_first;
-    logic            leg_end;
+    logic                        iter_start;
+    logic                        parity;
+    logic                        leg_first;
+    logic                        leg_end;
   } flags_t;
 
   typedef struct packed {
@@ -93,7 +93,7 @@ module fbp_bp_engine #(
 
   // beat flags, index k is valid in cycle R + k after the posterior read at R
   flags_t flags_d;
-  flags_t flags_q[Depth];
+  flags_t flags_q [Depth];
 
   always_comb begin
     flags_d.slot_valid = slot_valid_i && !squash_i;
@@ -128,15 +128,22 @@ module fbp_bp_engine #(
   logic [Lanes-1:0][BankW-1:0] bank_lane_d;
   logic [Lanes-1:0] bank_write_d;
 
+  logic [Lanes-1:0] bank_used;
+  logic bank_conflict;
+
   always_comb begin
     bank_entry_d = '0;
-    bank_lane_d  = '0;
+    bank_lane_d = '0;
     bank_write_d = '0;
+    bank_used = '0;
+    bank_conflict = 1'b0;
     for (int l = 0; l < Lanes; l++) begin
       for (int b = 0; b < Lanes; b++) begin
         if ((lane_active_i[l] || lane_history_i[l]) && lane_bank_i[l] == BankW'(b)) begin
+          bank_conflict = bank_conflict || bank_used[b];
+          bank_used[b] = 1'b1;
           bank_entry_d[b] = bank_entry_d[b] | lane_entry_i[l];
-          bank_lane_d[b]  = bank_lane_d[b] | BankW'(l);
+          bank_lane_d[b] = bank_lane_d[b] | BankW'(l);
           bank_write_d[b] = bank_write_d[b] | lane_active_i[l];
         end
       end
@@ -435,5 +442,16 @@ module fbp_bp_engine #(
   assign write_leg_end_o = flags_q[WriteStage].leg_end;
   assign write_parity_o = flags_q[WriteStage].parity;
   assign flip_o = |bank_flip;
+
+`ifndef SYNTHESIS
+  // the profile places the edges of a beat in distinct banks
+  bank_conflict_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_valid_i |-> !bank_conflict);
+  entry_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beat_valid_i && slot_valid_i |-> (lane_active_i & ~lane_valid_i) == '0);
+  squash_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) squash_i |=> !flags_q[0].slot_valid);
+`endif
 
 endmodule

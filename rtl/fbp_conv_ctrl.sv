@@ -27,25 +27,25 @@ module fbp_conv_ctrl #(
     output result_flit_t result_flit_o,
 
     // window to the walker
-    output logic                               load_o,
-    output fbp_pkg::fbp_slot_tag_t [Slots-1:0] tags_o,
-    output fbp_pkg::window_t                   window_rounds_o,
-    output logic [WindowDets-1:0]              syndrome_o,
-    output logic [WindowDets-1:0]              enable_o,
-    input  logic [Slots-1:0][15:0]             slot_mechs_i,
-    output logic                               prior_read_o,
-    output logic [SlotW-1:0]                   prior_slot_o,
-    output logic                               start_o,
-    output logic                               stop_o,
-    output fbp_pkg::iter_t                     guaranteed_o,
-    output logic                               resume_o,
+    output logic                                          load_o,
+    output fbp_pkg::fbp_slot_tag_t [     Slots-1:0]       tags_o,
+    output fbp_pkg::window_t                              window_rounds_o,
+    output logic                   [WindowDets-1:0]       syndrome_o,
+    output logic                   [WindowDets-1:0]       enable_o,
+    input  logic                   [     Slots-1:0][15:0] slot_mechs_i,
+    output logic                                          prior_read_o,
+    output logic                   [     SlotW-1:0]       prior_slot_o,
+    output logic                                          start_o,
+    output logic                                          stop_o,
+    output fbp_pkg::iter_t                                guaranteed_o,
+    output logic                                          resume_o,
 
     // posterior initialisation
-    output logic                     init_o,
-    output logic [SlotW-1:0]         init_slot_o,
-    output logic [15:0]              init_mechs_o,
-    output logic                     blend_o,
-    output logic [HistoryBits-1:0]   history_o,
+    output logic                   init_o,
+    output logic [      SlotW-1:0] init_slot_o,
+    output logic [           15:0] init_mechs_o,
+    output logic                   blend_o,
+    output logic [HistoryBits-1:0] history_o,
 
     // observations of the check-node pipeline
     input logic read_mark_i,
@@ -61,15 +61,14 @@ module fbp_conv_ctrl #(
     input logic flip_i,
 
     // decisions
-    output logic                            snapshot_o,
-    output logic [fbp_pkg::ENTRY_W-1:0]     decision_row_o,
-    input  logic [Lanes-1:0]                decision_i
+    output logic                        snapshot_o,
+    output logic [fbp_pkg::ENTRY_W-1:0] decision_row_o,
+    input  logic [           Lanes-1:0] decision_i
 );
 
   import fbp_pkg::*;
 
   localparam int unsigned FlitW = FLIT_W;
-  localparam int unsigned HistoryFlitBits = HISTORY_FLITS * FlitW;
   localparam int unsigned DetFlits = WindowDets / FlitW;
   localparam int unsigned FlitCountW = JOB_LEN_W;
   localparam int unsigned RowsW = ENTRY_W;
@@ -97,11 +96,14 @@ module fbp_conv_ctrl #(
   // job packet reception
   logic job_fire;
   logic [FlitCountW-1:0] flit_q;
+  // reserved bits of the header flits and the pad of the last history flit are never read
+  /* verilator lint_off UNUSEDSIGNAL */
   fbp_job_header_t header_q;
   fbp_job_tags_t tags_q;
+  logic [HISTORY_FLITS-1:0][FlitW-1:0] history_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [DetFlits-1:0][FlitW-1:0] syndrome_q;
   logic [DetFlits-1:0][FlitW-1:0] enable_q;
-  logic [HISTORY_FLITS-1:0][FlitW-1:0] history_q;
   logic [FlitCountW-1:0] det_flits;
   logic [FlitCountW-1:0] flit_index;
   logic packet_done;
@@ -130,17 +132,17 @@ module fbp_conv_ctrl #(
   always_ff @(posedge clk_i) begin
     if (job_fire) begin
       if (flit_index == 0) begin
-        header_q <= fbp_job_header_t'(job_flit_i.data);
+        header_q   <= fbp_job_header_t'(job_flit_i.data);
         syndrome_q <= '0;
-        enable_q <= '0;
-        history_q <= '0;
+        enable_q   <= '0;
+        history_q  <= '0;
       end else if (flit_index == 1) begin
         tags_q <= fbp_job_tags_t'(job_flit_i.data);
       end else if (flit_index < 2 + det_flits) begin
         syndrome_q[flit_index-2] <= job_flit_i.data;
       end else if (flit_index < 2 + 2 * det_flits) begin
         enable_q[flit_index-2-det_flits] <= job_flit_i.data;
-      end else if (flit_index < 2 + 2 * det_flits + HISTORY_FLITS) begin
+      end else if (32'(flit_index) < 32'(2 + 2 * det_flits) + HISTORY_FLITS) begin
         history_q[flit_index-2-2*det_flits] <= job_flit_i.data;
       end
     end
@@ -226,7 +228,7 @@ module fbp_conv_ctrl #(
         guaranteed_q <= guaranteed_pending_q;
       end
       if (sched_i.start) begin
-        extras_q <= '0;
+        extras_q <= (ITER_W + 1)'(sched_i.extra);
         revoke_q <= 1'b0;
       end else begin
         if (sched_i.grant_extra && extras_q != '1) begin
@@ -344,7 +346,6 @@ module fbp_conv_ctrl #(
 
   // result of the finished job
   fbp_result_header_t result_header_q;
-  window_t result_rounds_q;
   logic [RowsW-1:0] result_row_count_q;
   logic [LinearW-1:0] result_bits_q;
 
@@ -366,7 +367,6 @@ module fbp_conv_ctrl #(
       for (int s = 0; s < Slots; s++) begin
         result_header_q.profile_phase[s] <= {tags_q.tags[s].profile, tags_q.tags[s].phase};
       end
-      result_rounds_q <= header_q.commit_rounds;
       result_bits_q <= bits;
       result_row_count_q <= RowsW'((bits + LinearW'(FlitW - 1)) >> $clog2(FlitW));
     end
@@ -422,8 +422,8 @@ module fbp_conv_ctrl #(
   always_ff @(posedge clk_i) begin
     if (unload_state_q == UNLOAD_BUSY && out_free) begin
       result_flit_o.source <= engine_t'(ENGINE_ID);
-      result_flit_o.last <= unload_last;
-      result_flit_o.data <= (unload_flit_q == '0) ? FlitW'(result_header_q) : row_data;
+      result_flit_o.last   <= unload_last;
+      result_flit_o.data   <= (unload_flit_q == '0) ? FlitW'(result_header_q) : row_data;
     end
   end
 
@@ -445,5 +445,34 @@ module fbp_conv_ctrl #(
       sched_o.patch <= header_q.patch;
     end
   end
+
+`ifndef SYNTHESIS
+  initial begin
+    if (CFG.window_rounds > MAX_WINDOW || CFG.msg_width < 5 || CFG.msg_width > 8) begin
+      $fatal(1, "fbp_conv_ctrl: configuration out of range");
+    end
+  end
+
+  job_dest_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_valid_i |-> job_flit_i.dest == engine_t'(ENGINE_ID));
+  job_length_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_fire |-> 32'(flit_index) < MAX_JOB_FLITS);
+  guaranteed_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_i.start |-> sched_i.guaranteed != '0);
+  result_hold_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      result_valid_o && !result_ready_i |=> result_valid_o && $stable(
+      result_flit_o
+  ));
+  result_length_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      unload_state_q == UNLOAD_BUSY |-> 32'(unload_flit_q) < MAX_RESULT_FLITS);
+  decode_idle_unload_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_state_q == JOB_DECODING |-> unload_state_q == UNLOAD_IDLE);
+`endif
 
 endmodule

@@ -13,47 +13,47 @@ module fbp_graph_walker #(
     input logic rst_ni,
 
     // table replica
-    input  logic                             table_valid_i,
-    output logic                             table_ready_o,
-    input  table_flit_t                      table_flit_i,
-    output logic                             fence_ack_o,
+    input  logic        table_valid_i,
+    output logic        table_ready_o,
+    input  table_flit_t table_flit_i,
+    output logic        fence_ack_o,
 
     // window of the job
-    input logic                               load_i,
-    input fbp_pkg::fbp_slot_tag_t [Slots-1:0] tags_i,
-    input fbp_pkg::window_t                   window_rounds_i,
-    input logic [WindowDets-1:0]              syndrome_i,
-    input logic [WindowDets-1:0]              enable_i,
-    output logic [Slots-1:0][15:0]            slot_mechs_o,
+    input  logic                                          load_i,
+    input  fbp_pkg::fbp_slot_tag_t [     Slots-1:0]       tags_i,
+    input  fbp_pkg::window_t                              window_rounds_i,
+    input  logic                   [WindowDets-1:0]       syndrome_i,
+    input  logic                   [WindowDets-1:0]       enable_i,
+    output logic                   [     Slots-1:0][15:0] slot_mechs_o,
 
     // priors of one window slot, one cycle after the request
-    input  logic                                     prior_read_i,
-    input  logic [SlotW-1:0]                         prior_slot_i,
-    output logic [Mechs-1:0][fbp_pkg::PRIOR_W-1:0]   priors_o,
+    input  logic                                   prior_read_i,
+    input  logic [SlotW-1:0]                       prior_slot_i,
+    output logic [Mechs-1:0][fbp_pkg::PRIOR_W-1:0] priors_o,
 
     // beat sequence
-    input  logic                   start_i,
-    input  logic                   stop_i,
-    input  fbp_pkg::iter_t         guaranteed_i,
-    input  logic                   resume_i,
-    output logic [fbp_pkg::GAMMA_W-1:0] gamma_o,
+    input  logic                                  start_i,
+    input  logic                                  stop_i,
+    input  fbp_pkg::iter_t                        guaranteed_i,
+    input  logic                                  resume_i,
+    output logic           [fbp_pkg::GAMMA_W-1:0] gamma_o,
 
-    output logic                                       slot_valid_o,
-    output logic                                       beat_valid_o,
-    output logic [RowW-1:0]                            beat_row_o,
-    output logic [fbp_pkg::ALPHA_W-1:0]                beat_alpha_o,
-    output logic                                       beat_iter_start_o,
-    output logic                                       beat_parity_o,
-    output logic                                       beat_leg_first_o,
-    output logic                                       beat_leg_end_o,
-    output logic [Lanes-1:0]                           lane_valid_o,
-    output logic [Lanes-1:0]                           lane_first_o,
-    output logic [Lanes-1:0]                           lane_active_o,
-    output logic [Lanes-1:0]                           lane_history_o,
-    output logic [Lanes-1:0]                           lane_syndrome_o,
-    output logic [Lanes-1:0]                           lane_enable_o,
-    output logic [Lanes-1:0][fbp_pkg::BANK_W-1:0]      lane_bank_o,
-    output logic [Lanes-1:0][fbp_pkg::ENTRY_W-1:0]     lane_entry_o
+    output logic                                              slot_valid_o,
+    output logic                                              beat_valid_o,
+    output logic [            RowW-1:0]                       beat_row_o,
+    output logic [fbp_pkg::ALPHA_W-1:0]                       beat_alpha_o,
+    output logic                                              beat_iter_start_o,
+    output logic                                              beat_parity_o,
+    output logic                                              beat_leg_first_o,
+    output logic                                              beat_leg_end_o,
+    output logic [           Lanes-1:0]                       lane_valid_o,
+    output logic [           Lanes-1:0]                       lane_first_o,
+    output logic [           Lanes-1:0]                       lane_active_o,
+    output logic [           Lanes-1:0]                       lane_history_o,
+    output logic [           Lanes-1:0]                       lane_syndrome_o,
+    output logic [           Lanes-1:0]                       lane_enable_o,
+    output logic [           Lanes-1:0][ fbp_pkg::BANK_W-1:0] lane_bank_o,
+    output logic [           Lanes-1:0][fbp_pkg::ENTRY_W-1:0] lane_entry_o
 );
 
   import fbp_pkg::*;
@@ -65,7 +65,6 @@ module fbp_graph_walker #(
   localparam int unsigned PriorAddrW = PROFILE_W + PHASE_W;
   localparam int unsigned PriorWordW = PRIORS_PER_WORD * PRIOR_W;
   localparam int unsigned LaneStoreW = LANE_STORE_W;
-  localparam int unsigned MechW = MECH_W;
   localparam int unsigned LinearW = $clog2(Slots * Mechs);
 
   typedef struct packed {
@@ -77,8 +76,11 @@ module fbp_graph_walker #(
     logic [MECH_W-1:0]     mech;
   } lane_store_t;
 
+  // the reserved bits of a lane word are not stored
   function automatic lane_store_t pack_lane(logic [LANE_WORD_W-1:0] word);
-    fbp_lane_t lane;
+    /* verilator lint_off UNUSEDSIGNAL */
+    fbp_lane_t   lane;
+    /* verilator lint_on UNUSEDSIGNAL */
     lane_store_t stored;
     lane = fbp_lane_t'(word);
     stored.det = lane.det;
@@ -99,7 +101,7 @@ module fbp_graph_walker #(
 
   assign table_kind = table_flit_i.kind;
   assign table_fire = table_valid_i && ready_q;
-  assign phase_ok = 32'(table_flit_i.phase) < Phases;
+  assign phase_ok   = 32'(table_flit_i.phase) < Phases;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -113,6 +115,16 @@ module fbp_graph_walker #(
 
   assign table_ready_o = ready_q;
   assign fence_ack_o   = fence_q;
+
+  // the engine takes only the mechanism and beat counts of a phase header
+  /* verilator lint_off UNUSEDSIGNAL */
+  fbp_phase_header_t table_header;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [BEAT_W:0] header_beats;
+
+  assign table_header = fbp_phase_header_t'(table_flit_i.data);
+  assign header_beats = (table_header.beats > 8'(BEATS_PER_SLICE)) ? (BEAT_W + 1)'(BEATS_PER_SLICE)
+                                                                   : table_header.beats[BEAT_W:0];
 
   fbp_slot_header_t slot_header_q[Profiles];
   logic [15:0] phase_mechs_q[Profiles][Phases];
@@ -132,12 +144,8 @@ module fbp_graph_walker #(
         slot_header_q[table_flit_i.profile] <= fbp_slot_header_t'(table_flit_i.data);
       end
       if (table_kind == TABLE_PHASE_HEADER && phase_ok) begin
-        fbp_phase_header_t header;
-        header = fbp_phase_header_t'(table_flit_i.data);
-        phase_mechs_q[table_flit_i.profile][table_flit_i.phase] <= header.mechanisms;
-        phase_beats_q[table_flit_i.profile][table_flit_i.phase] <=
-            (header.beats > 8'(BEATS_PER_SLICE)) ? (BEAT_W + 1)'(BEATS_PER_SLICE)
-                                                 : header.beats[BEAT_W:0];
+        phase_mechs_q[table_flit_i.profile][table_flit_i.phase] <= table_header.mechanisms;
+        phase_beats_q[table_flit_i.profile][table_flit_i.phase] <= header_beats;
       end
     end
   end
@@ -151,21 +159,26 @@ module fbp_graph_walker #(
     logic write;
     assign write = table_fire && table_kind == TABLE_BEATS && phase_ok
         && table_flit_i.index < TABLE_INDEX_W'(BEATS_PER_SLICE * BeatWords)
-        && 32'(table_flit_i.index[$clog2(BeatWords)-1:0]) == c;
+        && 32'(table_flit_i.index[$clog2(
+        BeatWords
+    )-1:0]) == c;
 
     fbp_ram_1r1w #(
         .WIDTH(2 * LaneStoreW),
         .DEPTH(1 << BeatAddrW)
     ) u_ram (
-        .clk_i       (clk_i),
-        .write_i     (write),
-        .write_addr_i({table_flit_i.profile, table_flit_i.phase,
-                       table_flit_i.index[$clog2(BeatWords)+:BEAT_W]}),
-        .write_data_i({pack_lane(table_flit_i.data[2*LANE_WORD_W-1:LANE_WORD_W]),
-                       pack_lane(table_flit_i.data[LANE_WORD_W-1:0])}),
-        .read_i      (beat_read),
-        .read_addr_i (beat_read_addr),
-        .read_data_o (beat_words[c])
+        .clk_i(clk_i),
+        .write_i(write),
+        .write_addr_i({
+          table_flit_i.profile, table_flit_i.phase, table_flit_i.index[$clog2(BeatWords)+:BEAT_W]
+        }),
+        .write_data_i({
+          pack_lane(table_flit_i.data[2*LANE_WORD_W-1:LANE_WORD_W]),
+          pack_lane(table_flit_i.data[LANE_WORD_W-1:0])
+        }),
+        .read_i(beat_read),
+        .read_addr_i(beat_read_addr),
+        .read_data_o(beat_words[c])
     );
   end
 
@@ -229,7 +242,7 @@ module fbp_graph_walker #(
   always_ff @(posedge clk_i) begin
     if (load_i) begin
       for (int s = 0; s < Slots; s++) begin
-        slot_end_q[s] <= slot_end_d[s];
+        slot_end_q[s]   <= slot_end_d[s];
         slot_start_q[s] <= slot_end_d[s] - (RowW + 1)'(slot_beats_d[s]);
         slot_mechs_q[s] <= slot_mechs_d[s];
         slot_alpha_q[s] <= slot_header_q[tags_i[s].profile].alpha;
@@ -245,10 +258,9 @@ module fbp_graph_walker #(
   // slot counter of the running iteration and the restart legs
   localparam int unsigned LegW = $clog2(RESTART_LEGS);
 
-  fbp_slot_header_t leg_header;
+  fbp_leg_t [RESTART_LEGS-1:1] legs;
   logic running_q;
   logic bubble_q;
-  logic paused_q;
   logic [RowW:0] position_q;
   logic parity_q;
   logic leg_first_q;
@@ -259,17 +271,16 @@ module fbp_graph_walker #(
   logic [LegW-1:0] next_leg;
   logic switch_leg;
 
-  assign leg_header = slot_header_q[tags_i[0].profile];
+  assign legs = slot_header_q[tags_i[0].profile].legs;
   assign wrap = running_q && position_q == iteration_slots_q - 1'b1;
   assign next_leg = leg_q + 1'b1;
   assign switch_leg = !legs_done_q && leg_left_q == iter_t'(1) && leg_q != LegW'(RESTART_LEGS - 1)
-      && leg_header.legs[next_leg].iterations != '0;
+      && legs[next_leg].iterations != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       running_q   <= 1'b0;
       bubble_q    <= 1'b0;
-      paused_q    <= 1'b0;
       position_q  <= '0;
       parity_q    <= 1'b0;
       leg_first_q <= 1'b0;
@@ -279,7 +290,6 @@ module fbp_graph_walker #(
     end else if (stop_i) begin
       running_q <= 1'b0;
       bubble_q  <= 1'b0;
-      paused_q  <= 1'b0;
     end else if (start_i) begin
       running_q   <= 1'b1;
       position_q  <= '0;
@@ -290,12 +300,10 @@ module fbp_graph_walker #(
       legs_done_q <= 1'b0;
     end else if (resume_i) begin
       running_q   <= 1'b1;
-      paused_q    <= 1'b0;
       position_q  <= '0;
       leg_first_q <= 1'b1;
     end else if (bubble_q) begin
       bubble_q <= 1'b0;
-      paused_q <= 1'b1;
     end else if (running_q) begin
       if (wrap) begin
         position_q  <= '0;
@@ -305,7 +313,7 @@ module fbp_graph_walker #(
           running_q  <= 1'b0;
           bubble_q   <= 1'b1;
           leg_q      <= next_leg;
-          leg_left_q <= leg_header.legs[next_leg].iterations;
+          leg_left_q <= legs[next_leg].iterations;
         end else if (leg_left_q == iter_t'(1)) begin
           legs_done_q <= 1'b1;
         end else if (!legs_done_q) begin
@@ -317,13 +325,13 @@ module fbp_graph_walker #(
     end
   end
 
-  assign gamma_o  = leg_header.legs[leg_q].gamma;
+  assign gamma_o = legs[leg_q].gamma;
 
   // issue: slot and beat of the position
   logic issue_beat;
   logic issue_slot_valid;
   logic [SlotW-1:0] issue_slot;
-  logic [RowW:0] issue_beat_index;
+  logic [BEAT_W-1:0] issue_beat_index;
 
   always_comb begin
     logic [SlotW:0] count;
@@ -336,22 +344,21 @@ module fbp_graph_walker #(
     issue_slot = count[SlotW-1:0];
     issue_beat = running_q && !stop_i && position_q < window_beats_q;
     issue_slot_valid = (running_q || bubble_q) && !stop_i;
-    issue_beat_index = position_q - slot_start_q[issue_slot];
+    issue_beat_index = BEAT_W'(position_q - slot_start_q[issue_slot]);
   end
 
   assign beat_read = issue_beat;
-  assign beat_read_addr = {tags_i[issue_slot].profile, tags_i[issue_slot].phase,
-                           issue_beat_index[BEAT_W-1:0]};
+  assign beat_read_addr = {tags_i[issue_slot].profile, tags_i[issue_slot].phase, issue_beat_index};
 
   typedef struct packed {
-    logic                 slot_valid;
-    logic                 beat_valid;
-    logic [SlotW-1:0]     slot;
-    logic [RowW-1:0]      row;
-    logic                 iter_start;
-    logic                 parity;
-    logic                 leg_first;
-    logic                 leg_end;
+    logic             slot_valid;
+    logic             beat_valid;
+    logic [SlotW-1:0] slot;
+    logic [RowW-1:0]  row;
+    logic             iter_start;
+    logic             parity;
+    logic             leg_first;
+    logic             leg_end;
   } issue_t;
 
   issue_t issue_q;
@@ -372,11 +379,13 @@ module fbp_graph_walker #(
   end
 
   // lane classes, banks and entries
-  fbp_slot_tag_t beat_tag;
+  logic [SINCE_W-1:0] beat_since_start;
+  logic [SINCE_W-1:0] beat_since_swap;
   logic [DETS_PER_ROUND-1:0] slot_syndrome;
   logic [DETS_PER_ROUND-1:0] slot_enable;
 
-  assign beat_tag = tags_i[issue_q.slot];
+  assign beat_since_start = tags_i[issue_q.slot].since_start;
+  assign beat_since_swap = tags_i[issue_q.slot].since_swap;
   assign slot_syndrome = syndrome_i[DETS_PER_ROUND*issue_q.slot+:DETS_PER_ROUND];
   assign slot_enable = enable_i[DETS_PER_ROUND*issue_q.slot+:DETS_PER_ROUND];
 
@@ -400,8 +409,8 @@ module fbp_graph_walker #(
       lane = lane_store_t'(beat_words[l/2][(l%2)*LaneStoreW+:LaneStoreW]);
       target = issue_q.slot - SlotW'(lane.back);
       before_window = 32'(lane.back) > 32'(issue_q.slot);
-      masked = lane.back > beat_tag.since_start
-          || (lane.back > beat_tag.since_swap && !lane.keep)
+      masked = lane.back > beat_since_start
+          || (lane.back > beat_since_swap && !lane.keep)
           || 32'(lane.mech) >= Mechs
           || (!before_window && 16'(lane.mech) >= slot_mechs_q[target]);
       linear = LinearW'(target) * LinearW'(Mechs) + LinearW'(lane.mech);
@@ -443,5 +452,22 @@ module fbp_graph_walker #(
     lane_bank_o <= lane_bank_d;
     lane_entry_o <= lane_entry_d;
   end
+
+`ifndef SYNTHESIS
+  initial begin
+    if (CFG.window_rounds > MAX_WINDOW || CFG.window_rounds < 2) begin
+      $fatal(1, "fbp_graph_walker: window length out of range");
+    end
+  end
+
+  beat_index_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      table_fire && table_kind == TABLE_BEATS |-> table_flit_i.index < 11'(BEATS_PER_SLICE * BeatWords));
+  window_beats_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      running_q |-> window_beats_q <= (RowW + 1)'(Rows));
+  start_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !running_q && !bubble_q);
+`endif
 
 endmodule

@@ -6,4 +6,5 @@ rtl/fbp_bp_engine.sv
 rtl/fbp_graph_walker.sv
 rtl/fbp_conv_ctrl.sv
 rtl/fbp_engine.sv
+dv/unit/engine/lint.vlt
 dv/unit/engine/tb_engine.sv

@@ -117,7 +117,7 @@ module tb_engine #(
     int det_order[Dets];
     int next_det;
     ph_mechs[p][f] = chance(20) ? range(60, 288) : range(250, 288);
-    ph_dets[p][f] = chance(20) ? range(20, 96) : 96;
+    ph_dets[p][f]  = chance(20) ? range(20, 96) : 96;
     ph_beats[p][f] = chance(30) ? range(1, 8) : range(6, 8);
     for (int m = 0; m < Mechs; m++) begin
       prior[p][f][m] = chance(10) ? range(0, 3) : range(0, 31);
@@ -133,7 +133,7 @@ module tb_engine #(
     end
     next_det = 0;
     for (int b = 0; b < BEATS_PER_SLICE; b++) begin
-      bit used[LANES];
+      bit used  [LANES];
       int lanes;
       int lane;
       for (int l = 0; l < LANES; l++) begin
@@ -177,10 +177,10 @@ module tb_engine #(
           end else begin
             ln_mech[p][f][b][lane+k] = base + (chance(50) ? 128 : 0);
           end
-          ln_back[p][f][b][lane+k] = back;
-          ln_det[p][f][b][lane+k] = det;
+          ln_back[p][f][b][lane+k]  = back;
+          ln_det[p][f][b][lane+k]   = det;
           ln_first[p][f][b][lane+k] = (k == 0);
-          ln_keep[p][f][b][lane+k] = chance(50);
+          ln_keep[p][f][b][lane+k]  = chance(50);
           ln_valid[p][f][b][lane+k] = 1;
         end
         lane = lane + size;
@@ -190,7 +190,7 @@ module tb_engine #(
 
   function automatic void make_profile(int p, int fill_percent);
     prof_phases[p] = range(1, PHASES);
-    prof_alpha[p] = chance(20) ? range(0, 15) : range(10, 15);
+    prof_alpha[p]  = chance(20) ? range(0, 15) : range(10, 15);
     for (int f = 0; f < PHASES; f++) begin
       make_phase(p, f, fill_percent);
     end
@@ -238,8 +238,8 @@ module tb_engine #(
       send_table(TABLE_PHASE_HEADER, p, f, 0, 64'(header));
       for (int b = 0; b < ph_beats[p][f]; b++) begin
         for (int w = 0; w < LANES / 2; w++) begin
-          send_table(TABLE_BEATS, p, f, 64 * b + w,
-                     {lane_word(p, f, b, 2 * w + 1), lane_word(p, f, b, 2 * w)});
+          send_table(TABLE_BEATS, p, f, 64 * b + w, {
+                     lane_word(p, f, b, 2 * w + 1), lane_word(p, f, b, 2 * w)});
         end
       end
       for (int w = 0; w < PRIOR_WORDS; w++) begin
@@ -264,6 +264,10 @@ module tb_engine #(
     int window_start;
     int deadline;
     int guaranteed;
+    int extras;
+    bit grants_on_start;
+    bit revoke_test;
+    int revoke_pulses;
     int profile[MAX_WINDOW];
     int phase[MAX_WINDOW];
     int since_start[MAX_WINDOW];
@@ -299,13 +303,23 @@ module tb_engine #(
 
   always @(posedge clk) begin
     if (trace_index == 343 && u_dut.u_bp.g_bank[87].u_bank.write_i && u_dut.u_bp.g_bank[87].u_bank.write_entry_i == 2) begin
-      $display("rtl cycle %0d: %0d + %0d", cycle, u_dut.u_bp.g_bank[87].u_bank.old_post, u_dut.u_bp.g_bank[87].u_bank.write_delta_i);
+      $display("rtl cycle %0d: %0d + %0d", cycle, u_dut.u_bp.g_bank[87].u_bank.old_post,
+               u_dut.u_bp.g_bank[87].u_bank.write_delta_i);
     end
     if (trace_index == 343 && u_dut.u_bp.g_bank[87].u_bank.init_i[2]) begin
-      $display("rtl cycle %0d: init %0d blend %0d", cycle, u_dut.u_bp.g_bank[87].u_bank.init_post_i[2], u_dut.u_bp.g_bank[87].u_bank.blend_i);
+      $display("rtl cycle %0d: init %0d blend %0d", cycle,
+               u_dut.u_bp.g_bank[87].u_bank.init_post_i[2], u_dut.u_bp.g_bank[87].u_bank.blend_i);
     end
-    if (trace_index == 343 && u_dut.u_conv.start) $display("rtl cycle %0d: start %0d", cycle, u_dut.u_walker.guaranteed_i);
-    if (trace_index == 343 && u_dut.u_walker.wrap) $display("rtl cycle %0d: wrap left %0d done %0d switch %0d", cycle, u_dut.u_walker.leg_left_q, u_dut.u_walker.legs_done_q, u_dut.u_walker.switch_leg);
+    if (trace_index == 343 && u_dut.u_conv.start)
+      $display("rtl cycle %0d: start %0d", cycle, u_dut.u_walker.guaranteed_i);
+    if (trace_index == 343 && u_dut.u_walker.wrap)
+      $display(
+          "rtl cycle %0d: wrap left %0d done %0d switch %0d",
+          cycle,
+          u_dut.u_walker.leg_left_q,
+          u_dut.u_walker.legs_done_q,
+          u_dut.u_walker.switch_leg
+      );
     if (trace_index == 343 && u_dut.u_conv.complete) $display("rtl cycle %0d: complete", cycle);
   end
 
@@ -326,13 +340,15 @@ module tb_engine #(
     total = 0;
     for (int s = 0; s < job.w; s++) begin
       for (int b = 0; b < slot_beats(job, s); b++) begin
-        beat_slot[total] = s;
+        beat_slot[total]  = s;
         beat_index[total] = b;
         total++;
       end
     end
     length = (total > Depth) ? total : Depth;
-    limit = job.guaranteed < 1 ? 1 : job.guaranteed;
+    limit  = job.guaranteed + job.extras;
+    if (limit < 1) limit = 1;
+    if (limit > 63) limit = 63;
     flipped = new[(limit + 2) * length + Depth];
     unsatisfied = new[limit + 3];
     for (int g = 0; g < MAX_WINDOW * Mechs; g++) begin
@@ -355,7 +371,10 @@ module tb_engine #(
           int updated;
           old = post[pending_index[k][e]];
           updated = sat(old + pending_delta[k][e], PostMax);
-          if (trace_index == pending_index[k][e]) $display("model slot %0d: %0d + %0d -> %0d", slot - Depth, old, pending_delta[k][e], updated);
+          if (trace_index == pending_index[k][e])
+            $display(
+                "model slot %0d: %0d + %0d -> %0d", slot - Depth, old, pending_delta[k][e], updated
+            );
           if ((old < 0) != (updated < 0)) flipped[slot-Depth] = 1;
           post[pending_index[k][e]] = updated;
         end
@@ -373,7 +392,7 @@ module tb_engine #(
           end
           if (conv || done >= limit) begin
             job.iterations = done;
-            job.converged = conv;
+            job.converged  = conv;
             for (int g = 0; g < MAX_WINDOW * Mechs; g++) begin
               job.decision[g] = (g < job.n * Mechs) && (post[g] < 0);
             end
@@ -383,7 +402,7 @@ module tb_engine #(
       end
       // beat of this slot
       iteration = slot / length + 1;
-      position = slot % length;
+      position  = slot % length;
       if (position < total) begin
         int s;
         int p;
@@ -429,11 +448,13 @@ module tb_engine #(
             int back;
             int mech;
             int target;
-            back = ln_back[p][f][b][l];
-            mech = ln_mech[p][f][b][l];
+            back   = ln_back[p][f][b][l];
+            mech   = ln_mech[p][f][b][l];
             target = s - back;
             if (back > job.since_start[s] || (back > job.since_swap[s] && !ln_keep[p][f][b][l])
-                || (target >= 0 && mech >= slot_mechs(job, target))) begin
+                || (target >= 0 && mech >= slot_mechs(
+                    job, target
+                ))) begin
               edge_class[l] = 0;
             end else if (target < 0) begin
               edge_class[l] = 1;
@@ -447,8 +468,8 @@ module tb_engine #(
               magnitude = v2c[l] < 0 ? -v2c[l] : v2c[l];
               decision_parity ^= post[edge_index[l]] < 0;
               if (magnitude < min1) begin
-                min2 = min1;
-                min1 = magnitude;
+                min2  = min1;
+                min1  = magnitude;
                 index = l;
               end else if (magnitude < min2) begin
                 min2 = magnitude;
@@ -490,7 +511,9 @@ module tb_engine #(
   int job_gap_percent;
 
   task automatic send_flit(logic [FLIT_W-1:0] data, bit last);
-    while (chance(job_gap_percent)) begin
+    while (chance(
+        job_gap_percent
+    )) begin
       @(posedge clk);
       #1;
     end
@@ -504,9 +527,10 @@ module tb_engine #(
     job_valid = 1'b0;
   endtask
 
-  task automatic sched_start(int guaranteed);
+  task automatic sched_start(int guaranteed, int extra);
     sched_to_engine.start = 1'b1;
     sched_to_engine.guaranteed = iter_t'(guaranteed);
+    sched_to_engine.extra = iter_t'(extra);
     @(posedge clk);
     #1;
     sched_to_engine.start = 1'b0;
@@ -541,15 +565,23 @@ module tb_engine #(
     int words;
     logic [FLIT_W-1:0] data;
     words = (Dets * job.w + FLIT_W - 1) / FLIT_W;
-    if (!first_cycle) sched_start(job.guaranteed);
+    if (!first_cycle) sched_start(job.guaranteed, job.grants_on_start ? job.extras : 0);
+    for (int k = 0; k < (job.grants_on_start ? 0 : job.extras); k++) begin
+      sched_to_engine.grant_extra = 1'b1;
+      @(posedge clk);
+      #1;
+      sched_to_engine.grant_extra = 1'b0;
+    end
     send_flit(header_flit(job), 0);
     send_flit(tags_flit(job), 0);
     for (int k = 0; k < words; k++) begin
-      for (int i = 0; i < FLIT_W; i++) data[i] = (FLIT_W * k + i < Dets * job.w) && job.syndrome[FLIT_W*k+i];
+      for (int i = 0; i < FLIT_W; i++)
+      data[i] = (FLIT_W * k + i < Dets * job.w) && job.syndrome[FLIT_W*k+i];
       send_flit(data, 0);
     end
     for (int k = 0; k < words; k++) begin
-      for (int i = 0; i < FLIT_W; i++) data[i] = (FLIT_W * k + i < Dets * job.w) && job.enable[FLIT_W*k+i];
+      for (int i = 0; i < FLIT_W; i++)
+      data[i] = (FLIT_W * k + i < Dets * job.w) && job.enable[FLIT_W*k+i];
       send_flit(data, 0);
     end
     for (int k = 0; k < HISTORY_FLITS; k++) begin
@@ -563,9 +595,9 @@ module tb_engine #(
   // random job of the loaded profiles
   function automatic job_c random_job(int w, int syndrome_percent, int history_percent);
     job_c job;
-    int p;
-    int f;
-    int swap;
+    int   p;
+    int   f;
+    int   swap;
     job = new;
     job.w = w;
     job.final_job = chance(20);
@@ -584,18 +616,18 @@ module tb_engine #(
         f = range(0, prof_phases[p] - 1);
       end
       job.profile[s] = (s < w) ? p : 0;
-      job.phase[s] = (s < w) ? f : 0;
+      job.phase[s]   = (s < w) ? f : 0;
       if (chance(20)) begin
         job.since_start[s] = range(0, 7);
-        job.since_swap[s] = range(0, 7);
+        job.since_swap[s]  = range(0, 7);
       end else begin
         job.since_start[s] = 7;
-        job.since_swap[s] = (s >= swap) ? s - swap : 7;
+        job.since_swap[s]  = (s >= swap) ? s - swap : 7;
       end
       f = (f + 1) % prof_phases[p];
     end
     for (int d = 0; d < MAX_WINDOW * Dets; d++) begin
-      job.enable[d] = (d < Dets * w) && !chance(5);
+      job.enable[d]   = (d < Dets * w) && !chance(5);
       job.syndrome[d] = (d < Dets * w) && job.enable[d] && chance(syndrome_percent);
     end
     for (int h = 0; h < HISTORY_ROUNDS * Mechs; h++) job.history[h] = chance(history_percent);
@@ -616,6 +648,7 @@ module tb_engine #(
   end
 
   logic [FLIT_W-1:0] packet[$];
+  int revokes_checked;
 
   function automatic void check_packet();
     job_c job;
@@ -624,6 +657,20 @@ module tb_engine #(
     if (expected.size() == 0) $fatal(1, "result packet without a job");
     job = expected.pop_front();
     header = fbp_result_header_t'(packet[0]);
+    // a revoked job reports its last completed iteration
+    if (job.revoke_test && header.revoked) begin
+      int low;
+      low = (job.revoke_pulses == 0) ? 1 : job.revoke_pulses;
+      if (int'(header.iterations) < low || int'(header.iterations) > job.revoke_pulses + 1) begin
+        $fatal(1, "revoked after %0d iterations, reported %0d", job.revoke_pulses,
+               header.iterations);
+      end
+      job.guaranteed = int'(header.iterations);
+      job.extras = 0;
+      model_decode(job);
+      if (job.converged) $fatal(1, "revoked job had converged");
+      revokes_checked++;
+    end
     rows = (Mechs * job.n + FLIT_W - 1) / FLIT_W;
     if (packet.size() != rows + 1) begin
       $fatal(1, "result of %0d flits, expected %0d", packet.size(), rows + 1);
@@ -632,7 +679,7 @@ module tb_engine #(
         || header.window_start != round_t'(job.window_start)
         || header.commit_rounds != window_t'(job.n) || header.final_job != job.final_job
         || header.engine != engine_t'(EngineId) || header.deadline != stamp_t'(job.deadline)
-        || header.revoked) begin
+        || (header.revoked && !job.revoke_test)) begin
       $fatal(1, "result header fields differ: %h", packet[0]);
     end
     for (int s = 0; s < MAX_WINDOW; s++) begin
@@ -666,7 +713,7 @@ module tb_engine #(
 
   always @(posedge clk) begin
     if (rst_n && result_valid && result_ready && vector_mode) begin
-      logic [FLIT_W:0] flit;
+      logic [  FLIT_W:0] flit;
       logic [FLIT_W-1:0] mask;
       if (vector_expected.size() == 0) $fatal(1, "result flit beyond the vectors");
       flit = vector_expected.pop_front();
@@ -678,7 +725,6 @@ module tb_engine #(
       if (result_flit.last) begin
         vector_packets++;
         results_checked++;
-        last_result_cycle = cycle;
       end
     end
   end
@@ -690,18 +736,21 @@ module tb_engine #(
       if (result_flit.last) begin
         check_packet();
         packet.delete();
-        last_result_cycle = cycle;
       end
     end
   end
 
   always @(posedge clk) begin
     if (progress && (u_dut.u_conv.start || u_dut.u_conv.stop || u_dut.u_conv.complete)) begin
-      $display("cycle %0d start %0d stop %0d complete %0d completed %0d conv %0d flip %b unsat %b", cycle,
-               u_dut.u_conv.start, u_dut.u_conv.stop, u_dut.u_conv.complete,
+      $display("cycle %0d start %0d stop %0d complete %0d completed %0d conv %0d flip %b unsat %b",
+               cycle, u_dut.u_conv.start, u_dut.u_conv.stop, u_dut.u_conv.complete,
                u_dut.u_conv.completed_q, u_dut.u_conv.converged, u_dut.u_conv.flip_seen_q,
                u_dut.u_conv.unsatisfied_q);
     end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && result_valid && result_ready && result_flit.last) last_result_cycle <= cycle;
   end
 
   // sideband checks
@@ -733,7 +782,15 @@ module tb_engine #(
 
   task automatic run_job(job_c job);
     model_decode(job);
-    if (progress) $display("cycle %0d job W %0d n %0d expects %0d iterations converged %0d", cycle, job.w, job.n, job.iterations, job.converged);
+    if (progress)
+      $display(
+          "cycle %0d job W %0d n %0d expects %0d iterations converged %0d",
+          cycle,
+          job.w,
+          job.n,
+          job.iterations,
+          job.converged
+      );
     dispatch(job);
   endtask
 
@@ -758,7 +815,8 @@ module tb_engine #(
   // tests
   task automatic test_random(int jobs);
     for (int k = 0; k < jobs; k++) begin
-      run_job(random_job(range(2, MAX_WINDOW), chance(50) ? range(1, 10) : range(0, 50), range(0, 30)));
+      run_job(random_job(
+              range(2, MAX_WINDOW), chance(50) ? range(1, 10) : range(0, 50), range(0, 30)));
     end
     wait_results();
   endtask
@@ -768,7 +826,8 @@ module tb_engine #(
       job_c job;
       job = random_job(range(2, MAX_WINDOW), 0, 0);
       model_decode(job);
-      if (job.iterations != 1 || !job.converged) $fatal(1, "model: zero syndrome took %0d", job.iterations);
+      if (job.iterations != 1 || !job.converged)
+        $fatal(1, "model: zero syndrome took %0d", job.iterations);
       dispatch(job);
     end
     wait_results();
@@ -795,7 +854,7 @@ module tb_engine #(
       job = random_job(range(2, MAX_WINDOW), 0, 40);
       for (int s = 0; s < job.w; s++) begin
         job.since_start[s] = 7;
-        job.since_swap[s] = 7;
+        job.since_swap[s]  = 7;
       end
       for (int d = 0; d < MAX_WINDOW * Dets; d++) job.syndrome[d] = 0;
       for (int s = 0; s < job.w; s++) begin
@@ -847,10 +906,10 @@ module tb_engine #(
       int b;
       bit used[LANES];
       row = int'(u_dut.u_walker.beat_row_o);
-      s = bank_slot_of_row[row];
-      p = bank_job.profile[s];
-      f = bank_job.phase[s];
-      b = bank_beat_of_row[row];
+      s   = bank_slot_of_row[row];
+      p   = bank_job.profile[s];
+      f   = bank_job.phase[s];
+      b   = bank_beat_of_row[row];
       for (int l = 0; l < LANES; l++) used[l] = 0;
       for (int l = 0; l < LANES; l++) begin
         if (u_dut.u_walker.lane_active_o[l] || u_dut.u_walker.lane_history_o[l]) begin
@@ -861,8 +920,8 @@ module tb_engine #(
           if (u_dut.u_walker.lane_active_o[l] != (target >= 0)) $fatal(1, "lane %0d class", l);
           if (int'(u_dut.u_walker.lane_bank_o[l]) != linear % LANES
               || int'(u_dut.u_walker.lane_entry_o[l]) != linear / LANES) begin
-            $fatal(1, "slot %0d beat %0d lane %0d at bank %0d entry %0d, expected %0d and %0d",
-                   s, b, l, u_dut.u_walker.lane_bank_o[l], u_dut.u_walker.lane_entry_o[l],
+            $fatal(1, "slot %0d beat %0d lane %0d at bank %0d entry %0d, expected %0d and %0d", s,
+                   b, l, u_dut.u_walker.lane_bank_o[l], u_dut.u_walker.lane_entry_o[l],
                    linear % LANES, linear / LANES);
           end
           if (used[linear%LANES]) $fatal(1, "bank %0d used twice", linear % LANES);
@@ -878,7 +937,7 @@ module tb_engine #(
     for (int p = 0; p < PROFILES; p++) begin
       for (int start = 0; start < prof_phases[p]; start++) begin
         job_c job;
-        int row;
+        int   row;
         job = random_job(MAX_WINDOW, 5, 20);
         for (int s = 0; s < MAX_WINDOW; s++) begin
           job.profile[s] = p;
@@ -906,7 +965,7 @@ module tb_engine #(
 
   task automatic test_table_writes();
     job_c job;
-    int spare;
+    int   spare;
     spare = PROFILES - 1;
     for (int k = 0; k < 4; k++) begin
       job = random_job(range(2, MAX_WINDOW), range(2, 20), 10);
@@ -923,7 +982,7 @@ module tb_engine #(
       job = random_job(range(2, MAX_WINDOW), range(2, 20), 10);
       for (int s = 0; s < MAX_WINDOW; s++) begin
         job.profile[s] = spare;
-        job.phase[s] = (s < job.w) ? s % prof_phases[spare] : 0;
+        job.phase[s]   = (s < job.w) ? s % prof_phases[spare] : 0;
       end
       run_job(job);
       wait_results();
@@ -932,7 +991,7 @@ module tb_engine #(
 
   task automatic test_reset_mid_job();
     job_c job;
-    int wait_cycles;
+    int   wait_cycles;
     job = random_job(MAX_WINDOW, 30, 10);
     job.guaranteed = 12;
     model_decode(job);
@@ -958,6 +1017,7 @@ module tb_engine #(
     expected.push_back(job);
     sched_to_engine.start = 1'b1;
     sched_to_engine.guaranteed = iter_t'(job.guaranteed);
+    sched_to_engine.extra = '0;
     job_gap_percent = 0;
     rst_n = 1'b1;
     fork
@@ -989,12 +1049,13 @@ module tb_engine #(
     for (int beats = 56; beats <= 64; beats += 8) begin
       int p;
       p = 0;
+      prof_phases[p] = PHASES;
       for (int f = 0; f < PHASES; f++) ph_beats[p][f] = (beats == 64 || f % 2 == 0) ? 8 : 6;
       load_profile(p);
       job = random_job(MAX_WINDOW, 45, 30);
       for (int s = 0; s < MAX_WINDOW; s++) begin
         job.profile[s] = p;
-        job.phase[s] = s % prof_phases[p];
+        job.phase[s]   = s % prof_phases[p];
       end
       job.guaranteed = 12;
       total = 0;
@@ -1003,14 +1064,15 @@ module tb_engine #(
       expected.push_back(job);
       iteration_pulses = 0;
       begin_cycle = cycle;
-      sched_start(job.guaranteed);
+      sched_start(job.guaranteed, 0);
       first_flit_cycle = cycle;
       send_job(job, 1);
       wait_results();
-      $display("occupancy: W 8, %0d beats, L %0d, %0d iterations (%0d pulses), %0d cycles of iterations, %0d cycles from the first job flit to the last result flit (budget: 12 iterations in 650 to 780, about 800 a job)",
-               total, (total > Depth) ? total : Depth, job.iterations, iteration_pulses,
-               job.iterations * ((total > Depth) ? total : Depth),
-               last_result_cycle - first_flit_cycle + 1);
+      $display(
+          "occupancy: W 8, %0d beats, L %0d, %0d iterations (%0d pulses), %0d cycles of iterations, %0d cycles from the first job flit to the last result flit (budget: 12 iterations in 650 to 780, about 800 a job)",
+          total, (total > Depth) ? total : Depth, job.iterations, iteration_pulses,
+          job.iterations * ((total > Depth) ? total : Depth),
+          last_result_cycle - first_flit_cycle + 1);
       if (begin_cycle > cycle) $fatal(1, "time ran backwards");
     end
     job_gap_percent = saved_gap;
@@ -1022,10 +1084,10 @@ module tb_engine #(
     case (kind)
       0: begin
         prof_phases[p] = int'(word[3:0]);
-        prof_alpha[p] = int'(word[11:8]);
+        prof_alpha[p]  = int'(word[11:8]);
       end
       1: begin
-        ph_dets[p][f] = int'(word[31:16]);
+        ph_dets[p][f]  = int'(word[31:16]);
         ph_mechs[p][f] = int'(word[47:32]);
         ph_beats[p][f] = int'(word[55:48]);
       end
@@ -1080,7 +1142,7 @@ module tb_engine #(
     words = (Dets * job.w + FLIT_W - 1) / FLIT_W;
     for (int d = 0; d < MAX_WINDOW * Dets; d++) begin
       job.syndrome[d] = (d < FLIT_W * words) && flits[2+d/FLIT_W][d%FLIT_W];
-      job.enable[d] = (d < FLIT_W * words) && flits[2+words+d/FLIT_W][d%FLIT_W];
+      job.enable[d]   = (d < FLIT_W * words) && flits[2+words+d/FLIT_W][d%FLIT_W];
     end
     for (int h = 0; h < HISTORY_ROUNDS * Mechs; h++) begin
       job.history[h] = flits[2+2*words+h/FLIT_W][h%FLIT_W];
@@ -1108,22 +1170,30 @@ module tb_engine #(
     jobs = 0;
     file = $fopen({dir, "/config.txt"}, "r");
     if (file == 0) $fatal(1, "cannot open %s/config.txt", dir);
-    while ($fgets(line, file) > 0) begin
+    while ($fgets(
+        line, file
+    ) > 0) begin
       if (line.substr(0, 0) == "#") continue;
       for (int i = 0; i + 1 < line.len(); i++) begin
-        if (line.substr(i, i + 10) == "guaranteed ") count = $sscanf(line.substr(i + 11, line.len() - 1), "%d", guaranteed);
-        if (line.substr(i, i + 5) == "extra ") count = $sscanf(line.substr(i + 6, line.len() - 1), "%d", extra);
-        if (line.substr(i, i + 4) == "jobs ") count = $sscanf(line.substr(i + 5, line.len() - 1), "%d", jobs);
+        if (line.substr(i, i + 10) == "guaranteed ")
+          count = $sscanf(line.substr(i + 11, line.len() - 1), "%d", guaranteed);
+        if (line.substr(i, i + 5) == "extra ")
+          count = $sscanf(line.substr(i + 6, line.len() - 1), "%d", extra);
+        if (line.substr(i, i + 4) == "jobs ")
+          count = $sscanf(line.substr(i + 5, line.len() - 1), "%d", jobs);
       end
     end
     $fclose(file);
     // profile image through the table port, an activate word becomes a fence
     file = $fopen({dir, "/profile.txt"}, "r");
     if (file == 0) $fatal(1, "cannot open %s/profile.txt", dir);
-    while ($fgets(line, file) > 0) begin
+    while ($fgets(
+        line, file
+    ) > 0) begin
       if (line.substr(0, 0) == "#") continue;
       if ($sscanf(line, "%h %h", address, word) != 2) continue;
-      image_word(int'(address[21:20]), int'(address[19:17]), int'(address[16:14]), int'(address[13:3]), word);
+      image_word(int'(address[21:20]), int'(address[19:17]), int'(address[16:14]),
+                 int'(address[13:3]), word);
       if (address[16:14] == 3'd7) begin
         send_table(TABLE_FENCE, int'(address[21:20]), 7, 0, '0);
       end else begin
@@ -1134,7 +1204,9 @@ module tb_engine #(
     $fclose(file);
     file = $fopen({dir, "/results.txt"}, "r");
     if (file == 0) $fatal(1, "cannot open %s/results.txt", dir);
-    while ($fgets(line, file) > 0) begin
+    while ($fgets(
+        line, file
+    ) > 0) begin
       if (line.substr(0, 0) == "#") continue;
       if ($sscanf(line, "%d %h %h", last, data, mask) != 3) continue;
       vector_expected.push_back({last[0], data});
@@ -1144,7 +1216,9 @@ module tb_engine #(
     $fclose(file);
     file = $fopen({dir, "/jobs.txt"}, "r");
     if (file == 0) $fatal(1, "cannot open %s/jobs.txt", dir);
-    while ($fgets(line, file) > 0) begin
+    while ($fgets(
+        line, file
+    ) > 0) begin
       if (line.substr(0, 0) == "#") continue;
       if ($sscanf(line, "%d %h", last, data) != 2) continue;
       packets.push_back({last[0], data});
@@ -1161,24 +1235,18 @@ module tb_engine #(
         if (vector_packets == sent && engine_to_sched.idle) break;
         if (vector_packets + 1 == sent && engine_to_sched.ending) break;
       end
-      sched_start(guaranteed);
-      for (int k = 0; k < extra; k++) begin
-        sched_to_engine.grant_extra = 1'b1;
-        @(posedge clk);
-        #1;
-        sched_to_engine.grant_extra = 1'b0;
-      end
+      sched_start(guaranteed, extra);
       begin
-        logic [FLIT_W:0] job_flits[$];
+        logic [FLIT_W:0] packet_flits[$];
         job_c job;
         int index;
         do begin
           flit = packets.pop_front();
-          job_flits.push_back(flit);
+          packet_flits.push_back(flit);
         end while (!flit[FLIT_W]);
         // cross-check of the two models where no extra iteration is granted
         if (extra == 0) begin
-          job = vector_job(job_flits, guaranteed);
+          job = vector_job(packet_flits, guaranteed);
           trace_index = (sent == 8 && $test$plusargs("trace")) ? 343 : -1;
           model_decode(job);
           index = 0;
@@ -1200,14 +1268,53 @@ module tb_engine #(
             end
           end
         end
-        foreach (job_flits[k]) send_flit(job_flits[k][FLIT_W-1:0], job_flits[k][FLIT_W]);
+        foreach (packet_flits[k]) send_flit(packet_flits[k][FLIT_W-1:0], packet_flits[k][FLIT_W]);
       end
       sent++;
     end
     while (vector_packets != sent) @(posedge clk);
     vector_mode = 0;
-    if (jobs != 0 && sent != jobs) $fatal(1, "%0d jobs in the vectors, %0d in the config", sent, jobs);
+    if (jobs != 0 && sent != jobs)
+      $fatal(1, "%0d jobs in the vectors, %0d in the config", sent, jobs);
     $display("vectors %s: %0d jobs matched", dir, sent);
+  endtask
+
+  task automatic test_extras_revoke();
+    for (int k = 0; k < 6; k++) begin
+      job_c job;
+      job = random_job(range(2, MAX_WINDOW), range(1, 30), 10);
+      job.guaranteed = range(1, 12);
+      job.extras = range(1, 12);
+      job.grants_on_start = chance(50);
+      run_job(job);
+    end
+    wait_results();
+    revokes_checked = 0;
+    for (int k = 0; k < 8; k++) begin
+      job_c job;
+      int   delay;
+      job = random_job(range(2, MAX_WINDOW), 50, 30);
+      job.guaranteed = 2;
+      job.extras = 40;
+      job.grants_on_start = 1;
+      job.revoke_test = 1;
+      model_decode(job);
+      wait_eligible();
+      expected.push_back(job);
+      send_job(job, 0);
+      iteration_pulses = 0;
+      delay = range(0, 600);
+      repeat (delay) @(posedge clk);
+      #1;
+      job.revoke_pulses = iteration_pulses;
+      sched_to_engine.revoke = 1'b1;
+      @(posedge clk);
+      #1;
+      sched_to_engine.revoke = 1'b0;
+      wait_results();
+    end
+    if (revokes_checked == 0) $fatal(1, "no job was revoked");
+    $display("%0d revoked jobs checked", revokes_checked);
   endtask
 
   // main sequence
@@ -1248,6 +1355,7 @@ module tb_engine #(
       result_ready_percent = 70;
     end
     if (test_name == "all" || test_name == "table_writes") test_table_writes();
+    if (test_name == "all" || test_name == "extras_revoke") test_extras_revoke();
     if (test_name == "all" || test_name == "reset_mid_job") test_reset_mid_job();
     if (test_name == "all" || test_name == "occupancy") test_occupancy();
     if ($value$plusargs("vectors=%s", vector_dir)) test_vectors(vector_dir);

@@ -1,0 +1,182 @@
+Engine
+======
+
+An engine decodes one job at a time. ``fbp_engine`` joins three units: the
+graph walker (``fbp_graph_walker``) holds the engine's replica of the profile
+tables and issues one beat per cycle, the check-node datapath
+(``fbp_bp_engine``) holds the posteriors and messages and applies the
+min-sum update of every beat, and the convergence control (``fbp_conv_ctrl``)
+receives the job packet, counts iterations, tests convergence, ends the job
+and sends the result packet. The datapath is split into the posterior bank
+(``fbp_bp_bank``, 128 instances) and the segmented min1/min2 tree
+(``fbp_bp_check_tree``).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - type
+     - description
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - logic
+     - clock and asynchronous active-low reset
+   * - ``job_valid_i``, ``job_ready_o``, ``job_flit_i``
+     - in, out, in
+     - ``job_flit_t``
+     - job packets of this engine
+   * - ``table_valid_i``, ``table_ready_o``, ``table_flit_i``
+     - in, out, in
+     - ``table_flit_t``
+     - table writes to the replica
+   * - ``fence_ack_o``
+     - out
+     - logic
+     - one-cycle pulse once a fence and every earlier table flit are written
+   * - ``sched_i``
+     - in
+     - ``fbp_sched_to_engine_t``
+     - ``start`` with ``guaranteed`` and ``extra``, ``grant_extra`` and ``revoke`` pulses
+   * - ``sched_o``
+     - out
+     - ``fbp_engine_to_sched_t``
+     - ``idle``, ``ending``, ``iteration_done``, ``iterations`` and ``patch``, registered
+   * - ``result_valid_o``, ``result_ready_i``, ``result_flit_o``
+     - out, in, out
+     - ``result_flit_t``
+     - result packet with ``source`` equal to ``ENGINE_ID``
+
+The parameters are ``CFG``, ``ENGINE_ID`` and the flit types ``job_flit_t``,
+``table_flit_t`` and ``result_flit_t``, which default to the package types.
+
+Table replica
+-------------
+
+The walker keeps the slot headers and the phase headers (mechanism and beat
+counts) in flops. Beats and priors are held in RAMs behind ``fbp_ram_1r1w``.
+Because the RAMs have no write mask, the beats are stored in 64 RAMs of two
+lanes each (256 words of 44 bits, addressed by profile, phase and beat) and
+the priors in 24 RAMs of one image word each (32 words of 60 bits, addressed
+by profile and phase). A lane is stored in 22 bits without its reserved bits.
+Table writes use the write ports only and the walker and the initialisation
+use the read ports only, so a table write never waits for the decoder and
+``table_ready_o`` is high in every cycle after reset. The engine takes the
+slot header, phase header, beat and prior kinds and ignores the others. A
+fence is acknowledged in the cycle after it is accepted.
+
+Job reception and initialisation
+--------------------------------
+
+The packet is stored flit by flit: header, tags, ``N`` syndrome flits, ``N``
+enable flits and 14 history flits, with ``N`` taken from the header's W. The
+cycle after the tags arrive, the walker latches the beat and mechanism counts
+and ``alpha`` of every slot, and the posteriors are initialised one window
+slot per cycle from that slot's 288 priors (one read of the prior RAMs). Each
+bank entry has a fixed slot and mechanism, so initialisation needs no
+crossbar and ends nine cycles after the tags. Decoding starts when the packet
+is complete, the initialisation is done and the previous result has left the
+engine. ``job_ready_o`` is high while no packet is stored or decoded, which
+includes the unload of the previous job.
+
+Pipeline
+--------
+
+The walker runs a slot counter from 0 to ``L - 1`` with ``L = max(B_total,
+16)``. Position ``j`` below ``B_total`` issues beat ``j`` of the window, whose
+slot is the number of slots that end at or before ``j``. In the next cycle the
+beat RAM returns 128 lanes and every lane gets its class, its linear index
+``g = 288 t + mech`` with ``t = (s - back) mod 8``, its bank ``g mod 128`` and
+entry ``g div 128``, and, for the first lane of a check, the syndrome and
+enable bits of its detector. A history edge (``s < back``) gets the same bank
+as an active edge would and an entry in the history bits, which are stored as
+if they were window slots 2 to 7 of a window eight slots earlier, so that
+history bit ``288 h + m`` sits at ``g = 576 + 288 h + m``.
+
+The cycles of a beat, counted from the posterior read ``R``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - step
+   * - ``R - 3``
+     - slot counter, beat RAM read
+   * - ``R - 2``
+     - lane classes, banks and entries, syndrome lookup
+   * - ``R - 1``
+     - bank addresses from the lanes (one-hot select per bank)
+   * - ``R``
+     - posterior and history read in every bank
+   * - ``R + 1``
+     - read crossbar, message row read
+   * - ``R + 2``
+     - ``V = sat_M(P - C_old)``, sign, magnitude and parity inputs
+   * - ``R + 3``
+     - segmented prefix and suffix scans of four steps over the lanes
+   * - ``R + 4``
+     - min1, min2, index and parities of each check at every lane
+   * - ``R + 5``
+     - ``floor(alpha min / 16)``, new message, delta, unsatisfied checks
+   * - ``R + 6``
+     - message row write, write crossbar
+   * - ``R + 7`` to ``R + 14``
+     - delay registers
+   * - ``R + 15``
+     - ``P = sat_Q(P + delta)`` in the bank, sign change detection
+
+A beat's update lands 15 cycles after its read, so a beat issued at slot
+``n`` sees the updates of every beat up to ``n - 16`` and no later, which is
+the slot rule with ``D = 16``. Invalid lanes and the first lane of a check
+bound the segments of the scans, and a masked or history lane enters the tree
+with the magnitude ``M + 1`` so that it never becomes ``min1``. Messages of
+the first iteration of a leg are read as zero, so the message RAM is never
+cleared.
+
+Convergence and the end of a job
+--------------------------------
+
+Each slot carries its iteration's parity and an iteration-start mark through
+the pipeline. Two sign-change flags, one per parity, restart when the first
+beat of an iteration is read and collect every sign change of a bank update
+after that. Two unsatisfied flags, one per parity, collect the enabled checks
+whose posterior signs do not match the folded syndrome. When the start mark of
+iteration ``i + 1`` reaches the update stage, every update of iteration ``i``
+has landed and none of ``i + 1``. In that cycle iteration ``i`` completes, every
+bank copies its signs into its decision bits, and the job ends when iteration
+``i`` converged, its budget is reached, or a revoke is pending. The walker runs
+ahead into iteration ``i + 1``, and that work is squashed when the job ends.
+A revoke ends the job at once once an iteration has completed, and at the
+first completion otherwise. The budget is ``guaranteed`` plus ``extra`` from
+the start sideband plus one per ``grant_extra`` pulse. An extra iteration counts
+only when it is granted before the previous iteration completes.
+
+Restart legs follow the slot header of window slot 0. After the last
+iteration of a leg the walker issues one empty slot that carries the start
+mark, and stops. When that mark completes the iteration and the job goes on,
+every posterior is replaced by ``sat_Q(prior + floor(gamma (P - prior) / 16))``
+in its bank, one window slot per cycle, and the walker restarts its slot
+count with messages read as zero. A switch takes 30 cycles from the last slot
+of a leg to the first slot of the next.
+
+Result packet
+-------------
+
+The result header is latched when the job ends, so the next packet can be
+stored during the unload. The unload sends the header and then
+``ceil(288 n / 128)`` rows, where row ``k`` is entry ``k`` of the decision
+bits of all banks, with bits at or beyond ``288 n`` cleared. Decisions of
+mechanisms beyond a phase's count are zero because their posteriors start and
+stay at zero. The output register holds the flit until ``result_ready_i``.
+
+Cycle counts
+------------
+
+A job of W = 8 with 64 beats and 12 iterations takes 768 cycles of
+iterations and about 825 cycles from its first job flit to its last result
+flit without backpressure. A job of 56 beats takes 672 cycles of iterations.
+``sched_o.ending`` rises one cycle after the job ends, so the scheduler can
+send the next packet during the unload of about 20 cycles.
