@@ -32,7 +32,7 @@ Proofs
        flits in the channel plus the drain events in the pipe
    * - ``sched_wait``
      - as ``sched_safety``
-     - k-induction, depth 6, unbounded
+     - bounded model check, depth 40
      - a waiting request with no other request waiting and a free engine is
        granted within 3 cycles
    * - ``commit_order``
@@ -129,13 +129,16 @@ unless the previous record was final or the patch was flushed since.
 Results
 -------
 
-``sched_safety`` passes. ``sched_wait`` fails: a reservation that ended more
-than 32,767 cycles ago reads as not yet ended, because eligibility takes the
-sign of the 16-bit difference between the stamp and ``R_e``. An engine that
-receives no job for that long is ineligible for the next 32,768 cycles, so a
-job can wait far beyond its deadline after an idle spell. The induction
-counterexample shows this state. The trace from reset is 32,768 cycles deep,
-beyond the bounded check, and was reproduced in simulation.
+``sched_safety`` passes. ``sched_wait`` first failed: a reservation that
+ended more than 32,767 cycles ago read as not yet ended, because eligibility
+took the sign of the 16-bit difference between the stamp and ``R_e``, so an
+engine that received no job for that long was ineligible for the next 32,768
+cycles. The scheduler now keeps an ended reservation ended until the next
+placement, and the scheduler's unit test idles for 40,000 cycles to show it.
+With that change the property holds to depth 40 from reset. Its unbounded
+form (k-induction at depths 6 and 20) stays undecided, because the induction
+step reaches unreachable states of the timetable, so only the bounded result
+is claimed.
 
 ``commit_order`` passes to its depth. Depth 26 holds two jobs of one patch
 in sequence when both commit one round and neither output stalls, so the
