@@ -13,6 +13,7 @@ PYTHON ?= python3
 CI_TOOLS := $(VERILATOR) $(SLANG) $(PYTHON) g++ make shuf timeout
 
 include tools/tools.mk
+-include dv/tb/tb.mk
 
 # lint and elaboration builds
 LINT_TOPS ?= $(shell scripts/rtl_tops.sh $(RTL_LIST) 2>/dev/null)
@@ -143,6 +144,12 @@ test:
 	  $(MAKE) --no-print-directory test-model || true; \
 	  results="$$results $(BUILD)/test/model/result.txt"; \
 	fi; \
+	if [ -f dv/tb/tb.mk ]; then \
+	  echo "test top"; \
+	  $(MAKE) --no-print-directory test-top >$(BUILD)/test/top.log 2>&1 || true; \
+	  grep -E '^  (PASS|FAIL)|^        ' $(BUILD)/test/top.log || true; \
+	  results="$$results $(TOPTB_BUILD)/result.txt"; \
+	fi; \
 	$(PYTHON) scripts/test_summary.py $(KNOWN_FAILURES) $$results
 
 test-model:
@@ -231,4 +238,4 @@ coverage:
 	$(PYTHON) scripts/coverage_summary.py $(BUILD)/coverage/merged.info rtl/ $(COVERAGE_GOAL) $(RTL_LIST)
 
 clean:
-	rm -rf $(addprefix $(BUILD)/,lists lint elab test formal mutants synth pnr eqcheck coverage)
+	rm -rf $(addprefix $(BUILD)/,lists lint elab test toptb formal mutants synth pnr eqcheck coverage)

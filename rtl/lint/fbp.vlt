@@ -8,3 +8,5 @@ lint_off -rule UNUSEDPARAM -file "*rtl/fbp_pkg.sv"
 lint_off -rule SYNCASYNCNET -file "*rtl/*.sv" -match "*'rst_ni'*"
 // a testbench reports the same warning on its own reset net, which drives rst_ni
 lint_off -rule SYNCASYNCNET -file "*dv/*.sv" -match "*rst_n*"
+// the same for the top's synchronised reset, which Verilator names by one of its aliases
+lint_off -rule SYNCASYNCNET -file "*rtl/fbp_top.sv" -match "*'s_axis_syn_tready'*"
