@@ -12,6 +12,14 @@ SBY ?= sby
 PYTHON ?= python3
 CI_TOOLS := $(VERILATOR) $(SLANG) $(PYTHON) g++ make shuf timeout
 
+# compiler cache for every Verilator build, when installed
+ifneq ($(shell command -v ccache),)
+  export OBJCACHE := ccache
+  export CCACHE_DIR ?= $(CURDIR)/build/ccache
+  export CCACHE_BASEDIR ?= $(CURDIR)
+  export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
 include tools/tools.mk
 -include dv/tb/tb.mk
 
