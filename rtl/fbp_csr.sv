@@ -377,17 +377,17 @@ module fbp_csr
   end
 
   // global registers
-  logic store_error_seen_q;
+  fbp_slot_state_e [PROFILES-1:0] slot_state_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      global_enable_q    <= 1'b1;
-      guaranteed_q       <= iter_t'(12);
-      maximum_q          <= iter_t'(32);
-      irq_enable_q       <= '0;
-      malformed_q        <= '0;
-      stale_q            <= '0;
-      store_error_seen_q <= 1'b0;
+      global_enable_q <= 1'b1;
+      guaranteed_q    <= iter_t'(12);
+      maximum_q       <= iter_t'(32);
+      irq_enable_q    <= '0;
+      malformed_q     <= '0;
+      stale_q         <= '0;
+      slot_state_q    <= {PROFILES{SLOT_EMPTY}};
     end else begin
       if (write_taken && global_space) begin
         unique case (global_offset)
@@ -406,7 +406,7 @@ module fbp_csr
       if (count_stale_i && (stale_q != '1)) begin
         stale_q <= stale_q + 1'b1;
       end
-      store_error_seen_q <= store_error_i != '0;
+      slot_state_q <= slot_state_i;
     end
   end
 
@@ -562,7 +562,15 @@ module fbp_csr
 
   assign irq_raise[IRQ_FAULT] = |fault_new;
   assign irq_raise[IRQ_LATE]  = |count_late_i;
-  assign irq_raise[IRQ_STORE] = (store_error_i != '0) && !store_error_seen_q;
+  // a failed activation returns its slot from checking to loading
+  always_comb begin
+    irq_raise[IRQ_STORE] = 1'b0;
+    for (int slot = 0; slot < PROFILES; slot++) begin
+      if ((slot_state_q[slot] == SLOT_CHECKING) && (slot_state_i[slot] == SLOT_LOADING)) begin
+        irq_raise[IRQ_STORE] = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
