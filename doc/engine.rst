@@ -149,10 +149,14 @@ has landed and none of ``i + 1``. In that cycle iteration ``i`` completes, every
 bank copies its signs into its decision bits, and the job ends when iteration
 ``i`` converged, its budget is reached, or a revoke is pending. The walker runs
 ahead into iteration ``i + 1``, and that work is squashed when the job ends.
-A revoke ends the job at once once an iteration has completed, and at the
+A revoke ends the job at once when an iteration has completed, and at the
 first completion otherwise. The budget is ``guaranteed`` plus ``extra`` from
-the start sideband plus one per ``grant_extra`` pulse. An extra iteration counts
-only when it is granted before the previous iteration completes.
+the start sideband plus one per ``grant_extra`` pulse, saturating at 63. The
+values of ``start`` are held for the next job and taken when it starts
+decoding. A ``grant_extra`` or ``revoke`` counts for the job in decoding, or for
+the next job when none is decoding, and ``start`` clears those of the next
+job. An extra iteration counts only when it is granted before the previous
+iteration completes, because the walker has already issued part of it.
 
 Restart legs follow the slot header of window slot 0. After the last
 iteration of a leg the walker issues one empty slot that carries the start
@@ -175,8 +179,12 @@ stay at zero. The output register holds the flit until ``result_ready_i``.
 Cycle counts
 ------------
 
-A job of W = 8 with 64 beats and 12 iterations takes 768 cycles of
-iterations and about 825 cycles from its first job flit to its last result
-flit without backpressure. A job of 56 beats takes 672 cycles of iterations.
-``sched_o.ending`` rises one cycle after the job ends, so the scheduler can
-send the next packet during the unload of about 20 cycles.
+An iteration takes ``L`` cycles and iterations follow one another without a
+gap, so 12 iterations take 672 cycles at 56 beats and 768 cycles at 64 beats.
+Measured from the first flit of a 28-flit job packet to the last flit of the
+result, a job of 12 iterations takes 731 to 740 cycles at 56 beats and 827 to
+836 cycles at 64 beats, with a result port that is always ready. The rest is
+the packet (28 cycles), the start of decoding, the drain of the pipeline
+(19 cycles after the last slot) and the unload of 19 flits.
+``sched_o.ending`` is high from the cycle after the job ends until its last
+result flit has left, and the next packet can be received in that time.

@@ -207,8 +207,11 @@ module fbp_conv_ctrl #(
   assign resume_o = resume_q;
   assign init_done = !load_q && !init_busy_q && !init_q;
 
-  // iteration budget, the start sideband may lead the packet
+  // iteration budget: start sets the budget of the next job, which takes it when it starts
+  // decoding, and grants and revokes count for the job in decoding or else for the next one
   iter_t guaranteed_pending_q;
+  logic [ITER_W:0] extras_pending_q;
+  logic revoke_pending_q;
   iter_t guaranteed_q;
   logic [ITER_W:0] extras_q;
   logic revoke_q;
@@ -217,20 +220,29 @@ module fbp_conv_ctrl #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       guaranteed_pending_q <= '0;
+      extras_pending_q <= '0;
+      revoke_pending_q <= 1'b0;
       guaranteed_q <= '0;
       extras_q <= '0;
       revoke_q <= 1'b0;
     end else begin
       if (sched_i.start) begin
         guaranteed_pending_q <= sched_i.guaranteed;
+        extras_pending_q <= (ITER_W + 1)'(sched_i.extra);
+        revoke_pending_q <= 1'b0;
+      end else if (!decoding) begin
+        if (sched_i.grant_extra && extras_pending_q != '1) begin
+          extras_pending_q <= extras_pending_q + 1'b1;
+        end
+        if (sched_i.revoke) begin
+          revoke_pending_q <= 1'b1;
+        end
       end
       if (start) begin
         guaranteed_q <= guaranteed_pending_q;
-      end
-      if (sched_i.start) begin
-        extras_q <= (ITER_W + 1)'(sched_i.extra);
-        revoke_q <= 1'b0;
-      end else begin
+        extras_q <= extras_pending_q;
+        revoke_q <= revoke_pending_q;
+      end else if (decoding) begin
         if (sched_i.grant_extra && extras_q != '1) begin
           extras_q <= extras_q + 1'b1;
         end
@@ -438,8 +450,7 @@ module fbp_conv_ctrl #(
     end else begin
       sched_o.idle <= job_state_q == JOB_EMPTY && unload_state_q == UNLOAD_IDLE
           && !result_valid_o && !stop;
-      sched_o.ending <= (unload_state_q == UNLOAD_BUSY || result_valid_o || stop)
-          && job_state_q != JOB_DECODING;
+      sched_o.ending <= unload_state_q == UNLOAD_BUSY || result_valid_o || stop;
       sched_o.iteration_done <= complete;
       sched_o.iterations <= complete ? completed_next : iteration_count;
       sched_o.patch <= header_q.patch;

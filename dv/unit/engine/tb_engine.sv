@@ -98,6 +98,8 @@ module tb_engine #(
   // profile image held by the testbench
   int prof_phases[PROFILES];
   int prof_alpha[PROFILES];
+  int prof_leg_iterations[PROFILES][RESTART_LEGS];
+  int prof_leg_gamma[PROFILES][RESTART_LEGS];
   int ph_mechs[PROFILES][PHASES];
   int ph_dets[PROFILES][PHASES];
   int ph_beats[PROFILES][PHASES];
@@ -227,6 +229,10 @@ module tb_engine #(
     slot_header = '0;
     slot_header.phases = 4'(prof_phases[p]);
     slot_header.alpha = ALPHA_W'(prof_alpha[p]);
+    for (int k = 1; k < RESTART_LEGS; k++) begin
+      slot_header.legs[k].iterations = ITER_W'(prof_leg_iterations[p][k]);
+      slot_header.legs[k].gamma = GAMMA_W'(prof_leg_gamma[p][k]);
+    end
     send_table(TABLE_SLOT_HEADER, p, 7, 0, 64'(slot_header));
     for (int f = 0; f < PHASES; f++) begin
       fbp_phase_header_t header;
@@ -299,30 +305,6 @@ module tb_engine #(
     return value;
   endfunction
 
-  int trace_index = -1;
-
-  always @(posedge clk) begin
-    if (trace_index == 343 && u_dut.u_bp.g_bank[87].u_bank.write_i && u_dut.u_bp.g_bank[87].u_bank.write_entry_i == 2) begin
-      $display("rtl cycle %0d: %0d + %0d", cycle, u_dut.u_bp.g_bank[87].u_bank.old_post,
-               u_dut.u_bp.g_bank[87].u_bank.write_delta_i);
-    end
-    if (trace_index == 343 && u_dut.u_bp.g_bank[87].u_bank.init_i[2]) begin
-      $display("rtl cycle %0d: init %0d blend %0d", cycle,
-               u_dut.u_bp.g_bank[87].u_bank.init_post_i[2], u_dut.u_bp.g_bank[87].u_bank.blend_i);
-    end
-    if (trace_index == 343 && u_dut.u_conv.start)
-      $display("rtl cycle %0d: start %0d", cycle, u_dut.u_walker.guaranteed_i);
-    if (trace_index == 343 && u_dut.u_walker.wrap)
-      $display(
-          "rtl cycle %0d: wrap left %0d done %0d switch %0d",
-          cycle,
-          u_dut.u_walker.leg_left_q,
-          u_dut.u_walker.legs_done_q,
-          u_dut.u_walker.switch_leg
-      );
-    if (trace_index == 343 && u_dut.u_conv.complete) $display("rtl cycle %0d: complete", cycle);
-  end
-
   // behavioural decoder, slot by slot as the decoding algorithm states it
   function automatic void model_decode(job_c job);
     int beat_slot[MAX_WINDOW_BEATS];
@@ -337,6 +319,11 @@ module tb_engine #(
     bit flipped[];
     bit unsatisfied[];
     int limit;
+    int start_post[MAX_WINDOW*Mechs];
+    int legs;
+    int leg_length[RESTART_LEGS];
+    int leg_gamma[RESTART_LEGS];
+    int base;
     total = 0;
     for (int s = 0; s < job.w; s++) begin
       for (int b = 0; b < slot_beats(job, s); b++) begin
@@ -349,161 +336,183 @@ module tb_engine #(
     limit  = job.guaranteed + job.extras;
     if (limit < 1) limit = 1;
     if (limit > 63) limit = 63;
-    flipped = new[(limit + 2) * length + Depth];
-    unsatisfied = new[limit + 3];
     for (int g = 0; g < MAX_WINDOW * Mechs; g++) begin
       int s;
       int m;
       s = g / Mechs;
       m = g % Mechs;
-      post[g] = (s < job.w && m < slot_mechs(job, s)) ? prior[job.profile[s]][job.phase[s]][m] : 0;
+      start_post[g] = (s < job.w && m < slot_mechs(job, s)) ?
+          prior[job.profile[s]][job.phase[s]][m] : 0;
+      post[g] = start_post[g];
     end
-    for (int k = 0; k < Depth; k++) pending_count[k] = 0;
-    for (int slot = 0;; slot++) begin
-      int iteration;
-      int position;
-      // updates of the beat issued D slots earlier
-      if (slot >= Depth) begin
-        int k;
-        k = slot % Depth;
-        for (int e = 0; e < pending_count[k]; e++) begin
-          int old;
-          int updated;
-          old = post[pending_index[k][e]];
-          updated = sat(old + pending_delta[k][e], PostMax);
-          if (trace_index == pending_index[k][e])
-            $display(
-                "model slot %0d: %0d + %0d -> %0d", slot - Depth, old, pending_delta[k][e], updated
-            );
-          if ((old < 0) != (updated < 0)) flipped[slot-Depth] = 1;
-          post[pending_index[k][e]] = updated;
-        end
-        pending_count[k] = 0;
-        // an iteration whose last update has just landed
-        if ((slot - Depth + 1) % length == 0) begin
-          int done;
-          int first_slot;
-          bit conv;
-          done = (slot - Depth + 1) / length;
-          first_slot = (done - 1) * length;
-          conv = !unsatisfied[done];
-          for (int t = first_slot - Depth + 1; t <= first_slot + length - 1; t++) begin
-            if (t >= 0 && flipped[t]) conv = 0;
-          end
-          if (conv || done >= limit) begin
-            job.iterations = done;
-            job.converged  = conv;
-            for (int g = 0; g < MAX_WINDOW * Mechs; g++) begin
-              job.decision[g] = (g < job.n * Mechs) && (post[g] < 0);
-            end
-            return;
-          end
+    // leg plan from window slot 0, the last leg runs on
+    legs = 1;
+    leg_length[0] = job.guaranteed < 1 ? 1 : job.guaranteed;
+    for (int k = 1; k < RESTART_LEGS; k++) begin
+      if (tables_reset || prof_leg_iterations[job.profile[0]][k] == 0) break;
+      leg_length[legs] = prof_leg_iterations[job.profile[0]][k];
+      leg_gamma[legs]  = prof_leg_gamma[job.profile[0]][k];
+      legs++;
+    end
+    leg_length[legs-1] = limit + 1;
+    base = 0;
+    for (int leg = 0; leg < legs; leg++) begin
+      if (leg > 0) begin
+        for (int g = 0; g < MAX_WINDOW * Mechs; g++) begin
+          int scaled;
+          scaled  = leg_gamma[leg] * (post[g] - start_post[g]);
+          // floor division by 16 towards minus infinity
+          scaled  = (scaled >= 0) ? scaled / 16 : -((-scaled + 15) / 16);
+          post[g] = sat(start_post[g] + scaled, PostMax);
         end
       end
-      // beat of this slot
-      iteration = slot / length + 1;
-      position  = slot % length;
-      if (position < total) begin
-        int s;
-        int p;
-        int f;
-        int b;
-        int lane;
-        s = beat_slot[position];
-        p = job.profile[s];
-        f = job.phase[s];
-        b = beat_index[position];
-        lane = 0;
-        while (lane < LANES) begin
-          int last;
-          int det;
-          bit enabled;
-          bit folded;
-          bit decision_parity;
-          int min1;
-          int min2;
-          int index;
-          int actives;
-          int edge_class[LANES];
-          int edge_index[LANES];
-          int v2c[LANES];
-          int old[LANES];
-          if (!ln_valid[p][f][b][lane]) begin
-            lane++;
-            continue;
+      flipped = new[(limit + 2) * length + Depth];
+      unsatisfied = new[limit + 3];
+      for (int k = 0; k < Depth; k++) pending_count[k] = 0;
+      for (int slot = 0;; slot++) begin
+        int iteration;
+        int position;
+        // updates of the beat issued D slots earlier
+        if (slot >= Depth) begin
+          int k;
+          k = slot % Depth;
+          for (int e = 0; e < pending_count[k]; e++) begin
+            int old;
+            int updated;
+            old = post[pending_index[k][e]];
+            updated = sat(old + pending_delta[k][e], PostMax);
+            if ((old < 0) != (updated < 0)) flipped[slot-Depth] = 1;
+            post[pending_index[k][e]] = updated;
           end
-          last = lane;
-          while (last + 1 < LANES && ln_valid[p][f][b][last+1] && !ln_first[p][f][b][last+1]) begin
-            last++;
+          pending_count[k] = 0;
+          // an iteration whose last update has just landed
+          if ((slot - Depth + 1) % length == 0) begin
+            int done;
+            int first_slot;
+            bit conv;
+            done = (slot - Depth + 1) / length;
+            first_slot = (done - 1) * length;
+            conv = !unsatisfied[done];
+            for (int t = first_slot - Depth + 1; t <= first_slot + length - 1; t++) begin
+              if (t >= 0 && flipped[t]) conv = 0;
+            end
+            if (conv || base + done >= limit) begin
+              job.iterations = base + done;
+              job.converged  = conv;
+              for (int g = 0; g < MAX_WINDOW * Mechs; g++) begin
+                job.decision[g] = (g < job.n * Mechs) && (post[g] < 0);
+              end
+              return;
+            end
+            if (done == leg_length[leg]) break;
           end
-          det = ln_det[p][f][b][lane];
-          enabled = job.enable[Dets*s+det];
-          folded = enabled && job.syndrome[Dets*s+det];
-          decision_parity = 0;
-          min1 = MsgMax + 1;
-          min2 = MsgMax + 1;
-          index = -1;
-          actives = 0;
-          for (int l = lane; l <= last; l++) begin
-            int back;
-            int mech;
-            int target;
-            back   = ln_back[p][f][b][l];
-            mech   = ln_mech[p][f][b][l];
-            target = s - back;
-            if (back > job.since_start[s] || (back > job.since_swap[s] && !ln_keep[p][f][b][l])
+        end
+        // beat of this slot
+        iteration = slot / length + 1;
+        position  = slot % length;
+        if (position < total && iteration <= leg_length[leg]) begin
+          int s;
+          int p;
+          int f;
+          int b;
+          int lane;
+          s = beat_slot[position];
+          p = job.profile[s];
+          f = job.phase[s];
+          b = beat_index[position];
+          lane = 0;
+          while (lane < LANES) begin
+            int last;
+            int det;
+            bit enabled;
+            bit folded;
+            bit decision_parity;
+            int min1;
+            int min2;
+            int index;
+            int actives;
+            int edge_class[LANES];
+            int edge_index[LANES];
+            int v2c[LANES];
+            int old[LANES];
+            if (!ln_valid[p][f][b][lane]) begin
+              lane++;
+              continue;
+            end
+            last = lane;
+            while (last + 1 < LANES && ln_valid[p][f][b][last+1] && !ln_first[p][f][b][last+1]) begin
+              last++;
+            end
+            det = ln_det[p][f][b][lane];
+            enabled = job.enable[Dets*s+det];
+            folded = enabled && job.syndrome[Dets*s+det];
+            decision_parity = 0;
+            min1 = MsgMax + 1;
+            min2 = MsgMax + 1;
+            index = -1;
+            actives = 0;
+            for (int l = lane; l <= last; l++) begin
+              int back;
+              int mech;
+              int target;
+              back   = ln_back[p][f][b][l];
+              mech   = ln_mech[p][f][b][l];
+              target = s - back;
+              if (back > job.since_start[s] || (back > job.since_swap[s] && !ln_keep[p][f][b][l])
                 || (target >= 0 && mech >= slot_mechs(
-                    job, target
-                ))) begin
-              edge_class[l] = 0;
-            end else if (target < 0) begin
-              edge_class[l] = 1;
-              folded ^= job.history[Mechs*(target+6)+mech];
-            end else begin
-              int magnitude;
-              edge_class[l] = 2;
-              edge_index[l] = Mechs * target + mech;
-              old[l] = (iteration == 1) ? 0 : message[position][l];
-              v2c[l] = sat(post[edge_index[l]] - old[l], MsgMax);
-              magnitude = v2c[l] < 0 ? -v2c[l] : v2c[l];
-              decision_parity ^= post[edge_index[l]] < 0;
-              if (magnitude < min1) begin
-                min2  = min1;
-                min1  = magnitude;
-                index = l;
-              end else if (magnitude < min2) begin
-                min2 = magnitude;
-              end
-              actives++;
-            end
-          end
-          if (actives == 1) min2 = MsgMax;
-          if (enabled && (decision_parity ^ folded)) unsatisfied[iteration] = 1;
-          if (actives > 0) begin
-            bit parity;
-            parity = folded;
-            for (int l = lane; l <= last; l++) begin
-              if (edge_class[l] == 2) parity ^= v2c[l] < 0;
-            end
-            for (int l = lane; l <= last; l++) begin
-              if (edge_class[l] == 2) begin
+                      job, target
+                  ))) begin
+                edge_class[l] = 0;
+              end else if (target < 0) begin
+                edge_class[l] = 1;
+                folded ^= job.history[Mechs*(target+6)+mech];
+              end else begin
                 int magnitude;
-                int c2v;
-                int k;
-                magnitude = (prof_alpha[job.profile[s]] * ((l == index) ? min2 : min1)) / 16;
-                c2v = (parity ^ (v2c[l] < 0)) ? -magnitude : magnitude;
-                if (!enabled) c2v = 0;
-                message[position][l] = c2v;
-                k = slot % Depth;
-                pending_index[k][pending_count[k]] = edge_index[l];
-                pending_delta[k][pending_count[k]] = c2v - old[l];
-                pending_count[k]++;
+                edge_class[l] = 2;
+                edge_index[l] = Mechs * target + mech;
+                old[l] = (iteration == 1) ? 0 : message[position][l];
+                v2c[l] = sat(post[edge_index[l]] - old[l], MsgMax);
+                magnitude = v2c[l] < 0 ? -v2c[l] : v2c[l];
+                decision_parity ^= post[edge_index[l]] < 0;
+                if (magnitude < min1) begin
+                  min2  = min1;
+                  min1  = magnitude;
+                  index = l;
+                end else if (magnitude < min2) begin
+                  min2 = magnitude;
+                end
+                actives++;
               end
             end
+            if (actives == 1) min2 = MsgMax;
+            if (enabled && (decision_parity ^ folded)) unsatisfied[iteration] = 1;
+            if (actives > 0) begin
+              bit parity;
+              parity = folded;
+              for (int l = lane; l <= last; l++) begin
+                if (edge_class[l] == 2) parity ^= v2c[l] < 0;
+              end
+              for (int l = lane; l <= last; l++) begin
+                if (edge_class[l] == 2) begin
+                  int magnitude;
+                  int c2v;
+                  int k;
+                  magnitude = (prof_alpha[job.profile[s]] * ((l == index) ? min2 : min1)) / 16;
+                  c2v = (parity ^ (v2c[l] < 0)) ? -magnitude : magnitude;
+                  if (!enabled) c2v = 0;
+                  message[position][l] = c2v;
+                  k = slot % Depth;
+                  pending_index[k][pending_count[k]] = edge_index[l];
+                  pending_delta[k][pending_count[k]] = c2v - old[l];
+                  pending_count[k]++;
+                end
+              end
+            end
+            lane = last + 1;
           end
-          lane = last + 1;
         end
       end
+      base += leg_length[leg];
     end
   endfunction
 
@@ -564,6 +573,7 @@ module tb_engine #(
   task automatic send_job(job_c job, bit first_cycle);
     int words;
     logic [FLIT_W-1:0] data;
+    jobs_sent++;
     words = (Dets * job.w + FLIT_W - 1) / FLIT_W;
     if (!first_cycle) sched_start(job.guaranteed, job.grants_on_start ? job.extras : 0);
     for (int k = 0; k < (job.grants_on_start ? 0 : job.extras); k++) begin
@@ -607,6 +617,8 @@ module tb_engine #(
     job.window_start = range(0, 65535);
     job.deadline = range(0, 65535);
     job.guaranteed = chance(70) ? 12 : range(1, 12);
+    job.extras = chance(30) ? range(1, 8) : 0;
+    job.grants_on_start = chance(50);
     p = range(0, PROFILES - 1);
     f = range(0, prof_phases[p] - 1);
     swap = chance(25) ? range(1, w - 1) : w;
@@ -665,8 +677,7 @@ module tb_engine #(
         $fatal(1, "revoked after %0d iterations, reported %0d", job.revoke_pulses,
                header.iterations);
       end
-      job.guaranteed = int'(header.iterations);
-      job.extras = 0;
+      job.extras = int'(header.iterations) - job.guaranteed;
       model_decode(job);
       if (job.converged) $fatal(1, "revoked job had converged");
       revokes_checked++;
@@ -753,8 +764,20 @@ module tb_engine #(
     if (rst_n && result_valid && result_ready && result_flit.last) last_result_cycle <= cycle;
   end
 
-  // sideband checks
-  int iteration_pulses;
+  // sideband checks, each job raises ending once when its decoding ends
+  int   iteration_pulses;
+  int   jobs_sent;
+  int   jobs_ended;
+  logic ending_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ending_q <= 1'b0;
+    end else begin
+      ending_q <= engine_to_sched.ending;
+      if (engine_to_sched.ending && !ending_q) jobs_ended <= jobs_ended + 1;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && engine_to_sched.iteration_done) iteration_pulses++;
@@ -769,8 +792,7 @@ module tb_engine #(
   task automatic wait_eligible();
     forever begin
       @(negedge clk);
-      if (expected.size() == 0 && engine_to_sched.idle) break;
-      if (expected.size() == 1 && engine_to_sched.ending) break;
+      if (jobs_sent == jobs_ended && (engine_to_sched.idle || engine_to_sched.ending)) break;
     end
   endtask
 
@@ -1006,6 +1028,8 @@ module tb_engine #(
     table_valid = 1'b0;
     sched_to_engine = '0;
     expected.delete();
+    jobs_sent  = 0;
+    jobs_ended = 0;
     packet.delete();
     repeat (2) @(posedge clk);
     #1;
@@ -1013,6 +1037,7 @@ module tb_engine #(
     // the first job after reset, offered in the first cycle, meets an empty replica
     job = random_job(range(2, MAX_WINDOW), 20, 10);
     job.guaranteed = 12;
+    job.extras = 0;
     model_decode(job);
     expected.push_back(job);
     sched_to_engine.start = 1'b1;
@@ -1058,6 +1083,7 @@ module tb_engine #(
         job.phase[s]   = s % prof_phases[p];
       end
       job.guaranteed = 12;
+      job.extras = 0;
       total = 0;
       for (int s = 0; s < MAX_WINDOW; s++) total += ph_beats[p][job.phase[s]];
       model_decode(job);
@@ -1085,6 +1111,10 @@ module tb_engine #(
       0: begin
         prof_phases[p] = int'(word[3:0]);
         prof_alpha[p]  = int'(word[11:8]);
+        for (int k = 1; k < RESTART_LEGS; k++) begin
+          prof_leg_iterations[p][k] = int'(word[16*k+:6]);
+          prof_leg_gamma[p][k] = int'(word[16*k+8+:4]);
+        end
       end
       1: begin
         ph_dets[p][f]  = int'(word[31:16]);
@@ -1230,24 +1260,21 @@ module tb_engine #(
     while (packets.size() != 0) begin
       logic [FLIT_W:0] flit;
       // one job at a time as the scheduler would dispatch it
-      forever begin
-        @(negedge clk);
-        if (vector_packets == sent && engine_to_sched.idle) break;
-        if (vector_packets + 1 == sent && engine_to_sched.ending) break;
-      end
+      wait_eligible();
       sched_start(guaranteed, extra);
       begin
         logic [FLIT_W:0] packet_flits[$];
         job_c job;
         int index;
+        jobs_sent++;
         do begin
           flit = packets.pop_front();
           packet_flits.push_back(flit);
         end while (!flit[FLIT_W]);
-        // cross-check of the two models where no extra iteration is granted
-        if (extra == 0) begin
+        // cross-check of the testbench model against the reference model
+        begin
           job = vector_job(packet_flits, guaranteed);
-          trace_index = (sent == 8 && $test$plusargs("trace")) ? 343 : -1;
+          job.extras = extra;
           model_decode(job);
           index = 0;
           for (int k = 0; k < sent; k++) begin
@@ -1258,12 +1285,12 @@ module tb_engine #(
             fbp_result_header_t header;
             header = vector_expected_all[index][FLIT_W-1:0];
             if (header.iterations != iter_t'(job.iterations) || header.converged != job.converged) begin
-              $display("model differs from the vectors in job %0d: %0d %0d against %0d %0d", sent,
-                       job.iterations, job.converged, header.iterations, header.converged);
+              $fatal(1, "model differs from the vectors in job %0d: %0d %0d against %0d %0d", sent,
+                     job.iterations, job.converged, header.iterations, header.converged);
             end
             for (int g = 0; g < Mechs * job.n; g++) begin
               if (vector_expected_all[index+1+g/FLIT_W][g%FLIT_W] != job.decision[g]) begin
-                $display("model differs from the vectors in job %0d at bit %0d", sent, g);
+                $fatal(1, "model differs from the vectors in job %0d at bit %0d", sent, g);
               end
             end
           end
@@ -1324,6 +1351,8 @@ module tb_engine #(
 
   initial begin
     cycle = 0;
+    jobs_sent = 0;
+    jobs_ended = 0;
     results_checked = 0;
     bank_beats_checked = 0;
     bank_check_on = 0;
