@@ -227,6 +227,16 @@ module tb_top;
     end
   end
 
+  // register and status mismatches are counted so that one run shows them all
+  int unsigned errors = 0;
+  int unsigned max_errors = 20;
+
+  function automatic void tb_error(string message);
+    errors++;
+    $display("[%0d] ERROR: %s", cycle, message);
+    if (errors >= max_errors) $fatal(1, "%0d errors", errors);
+  endfunction
+
   // registers
   string test_name;
   string vector_dir;
@@ -240,6 +250,7 @@ module tb_top;
   } apb_request_t;
 
   apb_request_t apb_requests[$];
+  bit apb_trace = 0;
   logic [32:0] apb_results[int unsigned];
   int unsigned apb_issued = 0;
   int unsigned apb_done = 0;
@@ -252,6 +263,9 @@ module tb_top;
       wait (apb_issued != apb_done);
       request = apb_requests[0];
       u_apb.access(request.write, request.addr, request.data, request.strb, rdata, error);
+      if (apb_trace)
+        $display("[%0d] apb: %s %04h %08h pslverr %0d irq %0d", cycle, request.write ? "write" : "read ",
+                 request.addr, request.write ? request.data : rdata, error, irq);
       apb_results[apb_done] = {error, rdata};
       void'(apb_requests.pop_front());
       apb_done++;
@@ -284,8 +298,8 @@ module tb_top;
     logic [31:0] unused;
     bit error;
     apb(1, addr, data, strb, unused, error);
-    if (error != expect_error) $fatal(1, "apb: write %08h to %04h (%s): pslverr %0d, expected %0d", data, addr, what,
-                                      error, expect_error);
+    if (error != expect_error) tb_error($sformatf("apb: write %08h to %04h (%s): pslverr %0d, expected %0d", data, addr, what,
+                                      error, expect_error));
   endtask
 
   task automatic reg_read(logic [15:0] addr, output logic [31:0] data);
@@ -299,7 +313,7 @@ module tb_top;
     logic [31:0] data;
     reg_read(addr, data);
     if ((data & mask) != (expected & mask))
-      $fatal(1, "register %s at %04h: %08h, expected %08h (mask %08h)", what, addr, data, expected, mask);
+      tb_error($sformatf("register %s at %04h: %08h, expected %08h (mask %08h)", what, addr, data, expected, mask));
   endtask
 
   // reset, asserted and released off the clock edges
@@ -379,12 +393,12 @@ module tb_top;
       reg_check(patch_reg(p, P_JOBS), u_sb.commits_count[p], $sformatf("JOBS of patch %0d", p));
     reg_read(patch_reg(p, P_STATUS), status);
     if (status[2:0] != 3'(u_sb.state[p]))
-      $fatal(1, "P_STATUS of patch %0d: state %0d, expected %0d", p, status[2:0], u_sb.state[p]);
+      tb_error($sformatf("P_STATUS of patch %0d: state %0d, expected %0d", p, status[2:0], u_sb.state[p]));
     if (u_sb.state[p] inside {ST_RUNNING, ST_FAULTED} && status[31:16] != 16'(u_sb.expected_round[p]))
-      $fatal(1, "P_STATUS of patch %0d: expected round %04h, model %04h", p, status[31:16],
-             u_sb.expected_round[p]);
+      tb_error($sformatf("P_STATUS of patch %0d: expected round %04h, model %04h", p, status[31:16],
+             u_sb.expected_round[p]));
     if (u_sb.state[p] == ST_FAULTED && status[6:4] != 3'(u_sb.fault_cause[p]))
-      $fatal(1, "P_STATUS of patch %0d: fault cause %0d, expected %0d", p, status[6:4], u_sb.fault_cause[p]);
+      tb_error($sformatf("P_STATUS of patch %0d: fault cause %0d, expected %0d", p, status[6:4], u_sb.fault_cause[p]));
   endtask
 
   // profile images
@@ -461,7 +475,7 @@ module tb_top;
     logic [31:0] status;
     reg_read(REG_STORE_STATUS, status);
     if (status[2*slot+:2] != 2'(expected))
-      $fatal(1, "STORE_STATUS %08h: slot %0d state %0d, expected %0d", status, slot, status[2*slot+:2], expected);
+      tb_error($sformatf("STORE_STATUS %08h: slot %0d state %0d, expected %0d", status, slot, status[2*slot+:2], expected));
   endtask
 
   // scenario files
@@ -647,6 +661,8 @@ module tb_top;
     if (!$value$plusargs("vectors=%s", vector_dir)) vector_dir = "build/toptb/vectors";
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("max_cycles=%d", watchdog_limit));
+    void'($value$plusargs("max_errors=%d", max_errors));
+    apb_trace = $test$plusargs("apb_trace");
     rng_seed(seed);
     $display("tb_top: test %s seed %0d engines %0d", test_name, seed, CFG.engines);
     test_started = 1;

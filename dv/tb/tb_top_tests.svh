@@ -13,7 +13,7 @@
         rst_ni = 1'b1;
       end
     join
-    if (error || data != ID_VALUE) $fatal(1, "first access after reset: ID %08h pslverr %0d", data, error);
+    if (error || data != ID_VALUE) tb_error($sformatf("first access after reset: ID %08h pslverr %0d", data, error));
     $display("first access after reset completed, ports ready %0d edges after release", first_ready_edge);
 
     check_defaults();
@@ -26,7 +26,7 @@
     unmapped.push_back(patch_reg(Patches, P_CTRL));
     foreach (unmapped[k]) begin
       apb(0, unmapped[k], 32'h0, 4'h0, data, error);
-      if (!error) $fatal(1, "read of unmapped %04h answered without pslverr", unmapped[k]);
+      if (!error) tb_error($sformatf("read of unmapped %04h answered without pslverr", unmapped[k]));
       reg_write_error(unmapped[k], 32'hFFFF_FFFF, 1, "unmapped");
     end
 
@@ -197,19 +197,19 @@
       u_axi.wait_idle();
       reg_read(REG_STORE_STATUS, status);
       if (status[3:2] != 2'(SLOT_LOADING) || status[11:8] != 4'(faults[k].code) || status[13:12] != 2'd1)
-        $fatal(1, "STORE_STATUS %08h after %s, expected slot 1 loading with code %0d", status, faults[k].what,
-               faults[k].code);
-      reg_check(REG_IRQ_STATUS, 32'h4, "IRQ_STATUS after a failed activation", 32'h7);
+        tb_error($sformatf("STORE_STATUS %08h after %s, expected slot 1 loading with code %0d", status, faults[k].what,
+               faults[k].code));
+      reg_check(REG_IRQ_STATUS, 32'h4, {"IRQ_STATUS after a failed activation: ", faults[k].what}, 32'h7);
       if (k == 0) begin
-        if (irq) $fatal(1, "irq raised with every cause disabled");
+        if (irq) tb_error($sformatf("irq raised with every cause disabled"));
         reg_write(REG_IRQ_ENABLE, 32'h4);
         wait_cycles(2);
-        if (!irq) $fatal(1, "irq low with the store cause pending and enabled");
+        if (!irq) tb_error($sformatf("irq low with the store cause pending and enabled"));
       end
       reg_write(REG_IRQ_STATUS, 32'h4);
       reg_check(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after the clear", 32'h7);
       wait_cycles(2);
-      if (irq) $fatal(1, "irq still high after the clear");
+      if (irq) tb_error($sformatf("irq still high after the clear"));
       write_word(1, address, good);
       u_axi.wait_idle();
     end
@@ -240,10 +240,10 @@
     reg_check(patch_reg(p, P_FAULTS), u_sb.faults_count[p], $sformatf("FAULTS of patch %0d", p));
     reg_read(patch_reg(p, P_STATUS), status);
     if (status[2:0] != 3'(u_sb.state[p]))
-      $fatal(1, "P_STATUS of patch %0d: state %0d, expected %0d", p, status[2:0], u_sb.state[p]);
+      tb_error($sformatf("P_STATUS of patch %0d: state %0d, expected %0d", p, status[2:0], u_sb.state[p]));
     if (u_sb.state[p] inside {ST_RUNNING, ST_FAULTED} && status[31:16] != 16'(u_sb.expected_round[p]))
-      $fatal(1, "P_STATUS of patch %0d: expected round %04h, model %04h", p, status[31:16],
-             u_sb.expected_round[p]);
+      tb_error($sformatf("P_STATUS of patch %0d: expected round %04h, model %04h", p, status[31:16],
+             u_sb.expected_round[p]));
   endtask
 
   function automatic stream_beat_t beat(int p, int unsigned round, bit start, bit last_round, bit last,
@@ -306,10 +306,10 @@
     wait_cycles(60);
     check_ingress(1);
     reg_check(REG_IRQ_STATUS, 32'h1, "IRQ_STATUS after a fault", 32'h7);
-    if (!irq) $fatal(1, "irq low with the fault cause pending and enabled");
+    if (!irq) tb_error($sformatf("irq low with the fault cause pending and enabled"));
     reg_write(REG_IRQ_STATUS, 32'h1);
     wait_cycles(2);
-    if (irq) $fatal(1, "irq high after the fault cause was cleared");
+    if (irq) tb_error($sformatf("irq high after the fault cause was cleared"));
     for (int k = 0; k < 5000 && !u_sb.fault_reported[1]; k++) @(negedge clk_i);
     if (!u_sb.fault_reported[1]) $fatal(1, "no fault record of patch 1 within 5000 cycles");
 
@@ -346,7 +346,7 @@
       if (u_sb.record_experiment[0] >= 1 && u_sb.record_experiment[2] >= 1 && u_sb.record_experiment[3] >= 1) break;
       @(negedge clk_i);
     end
-    foreach (setting[p]) if (p != 1 && u_sb.record_experiment[p] < 1) $fatal(1, "patch %0d did not finish", p);
+    foreach (setting[p]) if (setting[p].used && p != 1 && u_sb.record_experiment[p] < 1) $fatal(1, "patch %0d did not finish", p);
     wait_cycles(50);
     check_patch(0);
     check_patch(2);
@@ -587,6 +587,7 @@
       if (test_name == `"NAME`") begin \
         test_known = 1; \
         test_``NAME(); \
+        if (errors != 0) $fatal(1, "%0d errors", errors); \
         $display("PASS tb_top %s", test_name); \
         $finish; \
       end \
