@@ -1,0 +1,217 @@
+Schedule store
+==============
+
+``fbp_sched_store`` is the slave of the profile write port. It checks each
+burst, forwards every accepted profile word to the table network, keeps the
+state of the four profile slots, runs the load-time checks when a slot is
+activated and holds the pending profile selection of every patch. For the
+checks it keeps its own copy of the slot headers, phase headers, beat lanes
+and detector terms of every slot.
+
+The module is split in two files. ``fbp_sched_store`` holds the AXI front end,
+the table flit output, the slot states, the write responses and the
+selections. ``fbp_sched_store_check`` holds the table copy and the scan that
+runs the checks.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - type
+     - function
+   * - ``axi_req_i``, ``axi_rsp_o``
+     - in, out
+     - ``axi_req_t``, ``axi_rsp_t``
+     - profile port, AXI4 write channels AW, W and B
+   * - ``table_valid_o``, ``table_ready_i``, ``table_flit_o``
+     - out, in, out
+     - ``logic``, ``logic``, ``fbp_table_flit_t``
+     - accepted profile words and fences, to the table network
+   * - ``fence_ack_i``
+     - in
+     - ``REPLICAS`` bits
+     - one-cycle pulse from each replica when a fence reached it
+   * - ``sel_write_valid_i``, ``sel_write_patch_i``, ``sel_write_profile_i``, ``sel_write_phase_i``, ``sel_write_round_i``
+     - in
+     - ``logic``, ``patch_t``, ``profile_t``, ``phase_t``, ``round_t``
+     - ``P_PROFILE`` write from the register unit
+   * - ``sel_write_done_o``, ``sel_write_ok_o``
+     - out
+     - ``logic``
+     - one cycle after the write, done pulses and ok says it was taken
+   * - ``pending_valid_o``, ``pending_profile_o``, ``pending_phase_o``, ``pending_round_o``
+     - out
+     - per patch
+     - pending selection, to the detector former
+   * - ``select_taken_i``
+     - in
+     - per patch
+     - pulse from the former, the cycle after it applied the pending selection
+   * - ``active_valid_i``, ``active_profile_i``
+     - in
+     - per patch
+     - active selection of the former
+   * - ``slot_busy_i``
+     - in
+     - one bit per slot
+     - a stored round, job or result uses the slot
+   * - ``slot_state_o``, ``error_code_o``, ``error_slot_o``
+     - out
+     - ``fbp_slot_state_e``, 4 bits, ``profile_t``
+     - slot states and the last check failure, for ``STORE_STATUS``
+
+``axi_req_t`` and ``axi_rsp_t`` default to ``fbp_axi_w_req_t`` and
+``fbp_axi_w_rsp_t``. ``REPLICAS`` defaults to ``CFG.engines + 2`` (the
+detector former, every engine and the commit unit). Per-patch ports are packed
+arrays of ``CFG.patches`` entries.
+
+Bursts
+------
+
+An address is taken into a holding register when ``awready`` is high, and the
+address, size and burst checks of the interface chapter are made in that
+cycle. The burst starts when the previous burst has taken its last beat and a
+write response entry is free. In the cycle a burst starts, the slot-in-use
+test is made against the pending selections, the active selections of the
+former and ``slot_busy_i``, and a response entry is allocated. ``awready`` is
+registered, so a new address can be taken every second cycle.
+
+A started burst takes one beat per cycle. A refused burst takes its beats and
+writes nothing. In an accepted burst a beat with ``wstrb`` all ones is written
+and sent as one table flit, and any other beat is dropped and marks the
+response ``SLVERR``. The burst length comes from ``awlen``, and ``wlast`` is
+only checked by an assertion. Table flits leave through a two-entry buffer
+whose ready is registered, so ``wready`` does not depend on ``table_ready_i``
+in the same cycle. The first successful table write moves the slot to
+``LOADING``.
+
+Write responses are held in a queue of four entries in burst order. An entry
+is returned when its burst has taken every beat, and for an activation when
+the activation has finished.
+
+Activation
+----------
+
+An accepted beat of the activate word with bit 0 set moves the slot to
+``CHECKING``. It sends a ``TABLE_FENCE`` flit with the slot in ``profile``,
+phase 7, index 0 and zero data in place of the word, and starts the scan. The
+slot becomes ``ACTIVE``, or ``LOADING`` with the code in ``error_code_o`` and
+the slot in ``error_slot_o``, once the scan is done and every replica has
+pulsed ``fence_ack_i`` since the fence was sent. The response of the activate
+write is ``OKAY`` or ``SLVERR`` accordingly. The error outputs keep the last
+failure, and reset clears them.
+
+A beat with bit 0 clear moves the slot to ``EMPTY`` and forgets its headers,
+so a later activation without new headers fails with code 3. No flit is sent
+for it.
+
+While an activation runs, a burst for its slot and any further activate word
+wait in the holding register before their start, so the scan sees the tables
+as the activate write found them. Bursts for other slots start, write and
+queue their responses behind the activation.
+
+Load-time checks
+----------------
+
+The table copy keeps the phase count of each slot and the four counts of each
+phase header in flops. A header that was not written since reset, or since
+the slot was emptied, reads as zero. Beat lanes and detector terms are kept in
+two RAMs behind ``fbp_ram_1r1w``, with only the fields the checks read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - storage
+     - size
+   * - beat lanes
+     - 12,288 rows of two 21-bit lanes (4 slots, 6 phases, 512 words)
+   * - detector terms
+     - 6,912 rows of four 13-bit terms (4 slots, 6 phases, 288 words)
+   * - headers
+     - 24 x 56 and 4 x 4 bits of flops
+
+The scan first reads the phase count. A count of 0 or above 6 ends the scan
+with code 3. Otherwise a beat count of 0 or above 8 in any phase below the
+count gives code 3, and that phase's beats are skipped. Two pipelined scanners
+then run at once. The lane scanner reads one word, that is two lanes, per
+cycle over every beat below the beat count of every phase. The term scanner
+reads one word of four terms per cycle over words 0 to ``3 d - 1`` of every
+phase, with ``d`` the detector count clamped to 96. A full slot takes about
+3,100 cycles.
+
+Only valid lanes and valid terms are checked. A lane or term that reaches more
+than six rounds back gives code 4 and takes no part in the bank and range
+checks. The phase a lane or term reads is found by subtracting its offset
+modulo the phase count. A 128-bit mask per beat records the banks of the
+valid lanes, and a lane whose bank is already set gives code 1. A beat without
+valid lanes is allowed, and code 5 for lane 0 applies when lane 0 is valid
+without ``first``. When several checks fail, the lowest code is reported. The
+counts in the headers are not checked against 288, 96 and 288, because the
+interface chapter defines no code for them.
+
+Profile selection
+-----------------
+
+A selection write is taken when the patch index is below ``CFG.patches`` and
+the slot is ``ACTIVE`` and not written by a started burst. A burst that
+starts in the same cycle as a selection write for its slot wins, and the
+selection is refused. A selection taken one cycle earlier makes the slot in
+use, so the burst is refused. A taken selection replaces the patch's pending
+selection.
+
+``select_taken_i`` clears the pending selection, except the cycle after a new
+selection was taken for that patch, because the pulse answers the selection
+that the former saw a cycle earlier. A selection written in the same cycle as
+the pulse also stays pending.
+
+Reset
+-----
+
+Reset clears the holding register, the current burst, the response queue,
+the flit buffer, the activation, every slot state (``EMPTY``), the header
+copy and every pending selection. ``awready``, ``wready`` and ``bvalid`` are
+low while ``rst_ni`` is low, and ``awready`` rises in the second cycle after
+it. The RAMs keep their contents, and software must reload a slot before it
+activates it again.
+
+Verification
+------------
+
+The unit test ``dv/unit/sched_store`` drives bursts of random length with
+random gaps on AW and W, random ``bready`` and ``table_ready_i``, and fence
+acknowledges after random delays. A model in the testbench applies every
+burst in order to its own image of the slots and predicts each response,
+table flit, slot state, error code and pending selection. Its load-time check
+is a direct loop over the image.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+   * - ``reset_first_cycle``
+     - an address offered in the first cycle after reset
+   * - ``load_all``
+     - random images that pass, loaded into four slots and activated
+   * - ``refused_bursts``
+     - address bits, byte offset, phase 6, phases that do not fit, table 6, first or last word beyond the table, ``awsize``, FIXED and WRAP
+   * - ``partial_strobe``
+     - partial ``wstrb`` in a data burst and on the activate word
+   * - ``selection``
+     - selection of a slot that is not active and of a patch out of range, slots in use by a pending selection, an active selection and ``slot_busy_i``, ``select_taken_i`` before and after a new selection, activation of an emptied slot
+   * - ``r8_bank_collision``
+     - a collision made only by ``back`` (mech 32 back 1 against mech 0 back 0), its near misses, a full beat of 128 lanes
+   * - ``check_codes``
+     - crafted images for codes 2 to 5, with a near miss for each, and two failing checks at once
+   * - ``late_ack``
+     - one replica acknowledges the fence after the scan has ended, with bursts for another slot and the same slot queued behind
+   * - ``race``
+     - a selection write offered 0 to 7 cycles after a one- or three-beat burst of the same slot was queued
+   * - ``random``
+     - 18 rounds of 40 random bursts with random slots in use, faults, activations and deactivations
+   * - ``reset_mid_burst``
+     - reset asserted between clock edges in a 200-beat burst, then an address in the first cycle after reset

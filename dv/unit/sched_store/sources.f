@@ -1,0 +1,7 @@
+rtl/fbp_pkg.sv
+rtl/fbp_ram_1r1w.sv
+rtl/fbp_sched_store_check.sv
+rtl/fbp_sched_store.sv
+dv/unit/sched_store/lint.vlt
+dv/unit/sched_store/tb_sched_store_pkg.sv
+dv/unit/sched_store/tb_sched_store.sv

@@ -1,0 +1,371 @@
+package tb_sched_store_pkg;
+
+  import fbp_pkg::*;
+
+  localparam int unsigned SLOTS = PROFILES;
+  localparam int unsigned WORD_SPACE = 1 << 19;
+  localparam int unsigned WORDS_PER_BEAT = 64;
+  localparam int unsigned KIND_SLOT_HEADER = 0;
+  localparam int unsigned KIND_PHASE_HEADER = 1;
+  localparam int unsigned KIND_DETECTORS = 2;
+  localparam int unsigned KIND_BEATS = 3;
+  localparam int unsigned KIND_PRIORS = 4;
+  localparam int unsigned KIND_OBSERVABLES = 5;
+  localparam int unsigned KIND_ACTIVATE = 7;
+
+  // one AXI write burst as the drivers send it
+  class axi_burst;
+    logic [AXI_ID_W-1:0] id;
+    logic [31:0] addr;
+    logic [7:0] len;
+    logic [2:0] size;
+    logic [1:0] burst;
+    logic [63:0] data[$];
+    logic [7:0] strb[$];
+  endclass
+
+  // random numbers, xorshift64* seeded from +seed
+  longint unsigned rng_state = 64'h9e37_79b9_7f4a_7c15;
+
+  function automatic void rng_seed(int unsigned seed);
+    rng_state = 64'h9e37_79b9_7f4a_7c15 ^ (longint'(seed) * 64'h2545_f491_4f6c_dd1d);
+    if (rng_state == 0) begin
+      rng_state = 64'h1;
+    end
+  endfunction
+
+  function automatic longint unsigned rnd64();
+    rng_state = rng_state ^ (rng_state >> 12);
+    rng_state = rng_state ^ (rng_state << 25);
+    rng_state = rng_state ^ (rng_state >> 27);
+    return rng_state * 64'h2545_f491_4f6c_dd1d;
+  endfunction
+
+  function automatic int unsigned rnd_range(int unsigned low, int unsigned high);
+    longint unsigned span;
+    span = longint'(high) - longint'(low) + 1;
+    return low + int'(rnd64() % span);
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return rnd_range(0, 99) < percent;
+  endfunction
+
+  // profile words addressed as AXI word addresses (awaddr >> 3)
+  function automatic int unsigned word_addr(int unsigned slot, int unsigned phase,
+                                            int unsigned kind, int unsigned index);
+    return (slot << 17) | (phase << 14) | (kind << 11) | index;
+  endfunction
+
+  function automatic int unsigned table_words(int unsigned kind);
+    case (kind)
+      KIND_SLOT_HEADER, KIND_PHASE_HEADER, KIND_ACTIVATE: return 1;
+      KIND_DETECTORS: return 288;
+      KIND_BEATS: return 512;
+      KIND_PRIORS: return 24;
+      KIND_OBSERVABLES: return 9;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int unsigned table_phase(int unsigned kind, int unsigned phase);
+    return (kind == KIND_SLOT_HEADER || kind == KIND_ACTIVATE) ? 7 : phase;
+  endfunction
+
+  // golden images and the model of the store's own copy
+  logic [63:0] gold[WORD_SPACE];
+  logic [63:0] store[WORD_SPACE];
+  bit slot_header_written[SLOTS];
+  bit phase_header_written[SLOTS][PHASES];
+
+  function automatic logic [31:0] lane_word(int unsigned mech, int unsigned back, bit first,
+                                            bit keep, bit valid, int unsigned det);
+    logic [31:0] word;
+    word = '0;
+    word[8:0] = mech[8:0];
+    word[11:9] = back[2:0];
+    word[12] = first;
+    word[13] = keep;
+    word[14] = valid;
+    word[22:16] = det[6:0];
+    return word;
+  endfunction
+
+  function automatic logic [15:0] term_word(int unsigned check, int unsigned offset, bit start_rule,
+                                            int unsigned swap_rule, bit valid);
+    logic [15:0] word;
+    word = '0;
+    word[8:0] = check[8:0];
+    word[11:9] = offset[2:0];
+    word[12] = start_rule;
+    word[14:13] = swap_rule[1:0];
+    word[15] = valid;
+    return word;
+  endfunction
+
+  function automatic logic [63:0] phase_header_word(int unsigned checks, int unsigned dets,
+                                                    int unsigned mechs, int unsigned beats);
+    return {8'h00, beats[7:0], mechs[15:0], dets[15:0], checks[15:0]};
+  endfunction
+
+  function automatic int unsigned earlier(int unsigned phase, int unsigned steps,
+                                          int unsigned phases);
+    return int'(((int'(phase) - int'(steps)) % int'(phases) + int'(phases)) % int'(phases));
+  endfunction
+
+  function automatic logic [31:0] garbage_lane();
+    logic [31:0] word;
+    word = 32'(rnd64());
+    word[14] = 1'b0;
+    return word;
+  endfunction
+
+  // a golden image that passes every check; counts of zero pick random values
+  function automatic void gen_image(int unsigned slot, int unsigned phases,
+                                    int unsigned checks[PHASES], int unsigned dets[PHASES],
+                                    int unsigned mechs[PHASES], int unsigned beats[PHASES]);
+    int unsigned c[PHASES];
+    int unsigned d[PHASES];
+    int unsigned m[PHASES];
+    int unsigned b[PHASES];
+    logic [63:0] header;
+    if (phases == 0) begin
+      phases = rnd_range(1, PHASES);
+    end
+    for (int p = 0; p < PHASES; p++) begin
+      c[p] = checks[p] != 0 ? checks[p] : rnd_range(1, CHECKS_PER_ROUND);
+      d[p] = dets[p] != 0 ? dets[p] : rnd_range(1, DETS_PER_ROUND);
+      m[p] = mechs[p] != 0 ? mechs[p] : rnd_range(LANES, MECHS_PER_ROUND);
+      b[p] = beats[p] != 0 ? beats[p] : rnd_range(1, BEATS_PER_SLICE);
+    end
+
+    header = rnd64();
+    header[3:0] = phases[3:0];
+    gold[word_addr(slot, 7, KIND_SLOT_HEADER, 0)] = header;
+
+    for (int p = 0; p < PHASES; p++) begin
+      if (p < int'(phases)) begin
+        gold[word_addr(slot, p, KIND_PHASE_HEADER, 0)] = phase_header_word(c[p], d[p], m[p], b[p]);
+      end else begin
+        gold[word_addr(slot, p, KIND_PHASE_HEADER, 0)] = rnd64();
+      end
+      for (int w = 0; w < 24; w++) begin
+        gold[word_addr(slot, p, KIND_PRIORS, w)] = rnd64();
+      end
+      for (int w = 0; w < 9; w++) begin
+        gold[word_addr(slot, p, KIND_OBSERVABLES, w)] = rnd64();
+      end
+
+      // beats: whole checks of 1 to 12 lanes, every valid lane in its own bank
+      for (int beat = 0; beat < BEATS_PER_SLICE; beat++) begin
+        logic [31:0] lanes[LANES];
+        if (p < int'(phases) && beat < int'(b[p])) begin
+          int unsigned banks  [LANES];
+          int unsigned filled;
+          int unsigned count;
+          for (int i = 0; i < LANES; i++) begin
+            banks[i] = i;
+          end
+          for (int i = LANES - 1; i > 0; i--) begin
+            int unsigned j;
+            int unsigned t;
+            j = rnd_range(0, i);
+            t = banks[i];
+            banks[i] = banks[j];
+            banks[j] = t;
+          end
+          count  = chance(10) ? 0 : (chance(20) ? LANES : rnd_range(1, LANES));
+          filled = 0;
+          for (int l = 0; l < LANES; l++) begin
+            lanes[l] = garbage_lane();
+          end
+          while (filled < count) begin
+            int unsigned size;
+            size = rnd_range(1, 12);
+            if (size > count - filled) begin
+              size = count - filled;
+            end
+            for (int i = 0; i < int'(size); i++) begin
+              int unsigned back;
+              int unsigned mech;
+              int unsigned read_mechs;
+              back = rnd_range(0, MAX_LOOKBACK);
+              read_mechs = m[earlier(p, back, phases)];
+              mech = (banks[filled] + 32 * back) % LANES;
+              if (mech + LANES < read_mechs && chance(50)) begin
+                mech += LANES;
+                if (mech + LANES < read_mechs && chance(50)) begin
+                  mech += LANES;
+                end
+              end
+              lanes[filled] =
+                  lane_word(mech, back, i == 0, chance(50), 1'b1, rnd_range(0, d[p] - 1));
+              filled++;
+            end
+          end
+        end else begin
+          for (int l = 0; l < LANES; l++) begin
+            lanes[l] = 32'(rnd64());
+          end
+        end
+        for (int w = 0; w < WORDS_PER_BEAT; w++) begin
+          gold[word_addr(slot, p, KIND_BEATS, WORDS_PER_BEAT*beat+w)] = {lanes[2*w+1], lanes[2*w]};
+        end
+      end
+
+      // detector terms
+      for (int w = 0; w < 288; w++) begin
+        logic [63:0] word;
+        word = rnd64();
+        if (p < int'(phases) && w < 3 * int'(d[p])) begin
+          for (int t = 0; t < TERMS_PER_WORD; t++) begin
+            if (chance(70)) begin
+              int unsigned offset;
+              offset = rnd_range(0, MAX_LOOKBACK);
+              word[16*t+:16] = term_word(
+                  rnd_range(
+                      0, c[earlier(p, offset, phases)] - 1
+                  ),
+                  offset,
+                  chance(
+                      50
+                  ),
+                  rnd_range(
+                      0, 2
+                  ),
+                  1'b1
+              );
+            end else begin
+              word[16*t+15] = 1'b0;
+            end
+          end
+        end
+        gold[word_addr(slot, p, KIND_DETECTORS, w)] = word;
+      end
+    end
+  endfunction
+
+  function automatic void gen_random_image(int unsigned slot);
+    int unsigned zeros[PHASES];
+    for (int p = 0; p < PHASES; p++) begin
+      zeros[p] = 0;
+    end
+    gen_image(slot, 0, zeros, zeros, zeros, zeros);
+  endfunction
+
+  // the load-time checks, straight from the interface chapter
+  function automatic int unsigned model_check(int unsigned slot);
+    bit fault[6];
+    int unsigned phases;
+    int unsigned checks[PHASES];
+    int unsigned dets[PHASES];
+    int unsigned mechs[PHASES];
+    int unsigned beats[PHASES];
+    logic [63:0] header;
+
+    for (int i = 0; i < 6; i++) begin
+      fault[i] = 0;
+    end
+    header = slot_header_written[slot] ? store[word_addr(slot, 7, KIND_SLOT_HEADER, 0)] : '0;
+    phases = 32'(header[3:0]);
+    if (phases < 1 || phases > PHASES) begin
+      return 3;
+    end
+    for (int p = 0; p < PHASES; p++) begin
+      header = phase_header_written[slot][p] ? store[word_addr(slot, p, KIND_PHASE_HEADER, 0)] : '0;
+      checks[p] = 32'(header[15:0]);
+      dets[p] = 32'(header[31:16]);
+      mechs[p] = 32'(header[47:32]);
+      beats[p] = 32'(header[55:48]);
+    end
+
+    for (int p = 0; p < int'(phases); p++) begin
+      int unsigned term_words;
+      if (beats[p] < 1 || beats[p] > BEATS_PER_SLICE) begin
+        fault[3] = 1;
+      end else begin
+        for (int beat = 0; beat < int'(beats[p]); beat++) begin
+          bit used[LANES];
+          bit seen_invalid;
+          int unsigned run;
+          for (int i = 0; i < LANES; i++) begin
+            used[i] = 0;
+          end
+          seen_invalid = 0;
+          run = 0;
+          for (int l = 0; l < LANES; l++) begin
+            logic [63:0] word;
+            logic [31:0] lane;
+            int unsigned mech;
+            int unsigned back;
+            int unsigned det;
+            bit first;
+            bit valid;
+            word  = store[word_addr(slot, p, KIND_BEATS, WORDS_PER_BEAT*beat+l/2)];
+            lane  = (l % 2 == 1) ? word[63:32] : word[31:0];
+            mech  = 32'(lane[8:0]);
+            back  = 32'(lane[11:9]);
+            first = lane[12];
+            valid = lane[14];
+            det   = 32'(lane[22:16]);
+            if (!valid) begin
+              seen_invalid = 1;
+              continue;
+            end
+            if (seen_invalid) begin
+              fault[5] = 1;
+            end
+            if (l == 0 && !first) begin
+              fault[5] = 1;
+            end
+            run = first ? 1 : run + 1;
+            if (run > 12) begin
+              fault[5] = 1;
+            end
+            if (det >= dets[p]) begin
+              fault[2] = 1;
+            end
+            if (back > MAX_LOOKBACK) begin
+              fault[4] = 1;
+            end else begin
+              int bank;
+              if (mech >= mechs[earlier(p, back, phases)]) begin
+                fault[2] = 1;
+              end
+              bank = ((int'(mech) - 32 * int'(back)) % 128 + 128) % 128;
+              if (used[bank]) begin
+                fault[1] = 1;
+              end
+              used[bank] = 1;
+            end
+          end
+        end
+      end
+
+      term_words = dets[p] >= DETS_PER_ROUND ? 288 : 3 * dets[p];
+      for (int w = 0; w < int'(term_words); w++) begin
+        logic [63:0] word;
+        word = store[word_addr(slot, p, KIND_DETECTORS, w)];
+        for (int t = 0; t < TERMS_PER_WORD; t++) begin
+          logic [15:0] term;
+          term = word[16*t+:16];
+          if (term[15]) begin
+            if (term[11:9] > 3'(MAX_LOOKBACK)) begin
+              fault[4] = 1;
+            end else if (32'(term[8:0]) >= checks[earlier(p, 32'(term[11:9]), phases)]) begin
+              fault[2] = 1;
+            end
+          end
+        end
+      end
+    end
+
+    for (int code = 1; code <= 5; code++) begin
+      if (fault[code]) begin
+        return code;
+      end
+    end
+    return 0;
+  endfunction
+
+endpackage
