@@ -270,17 +270,22 @@ module fbp_conv_ctrl #(
   assign start = job_state_q == JOB_STORED && init_done && unload_state_q == UNLOAD_IDLE
       && !result_valid_o;
 
-  always_ff @(posedge clk_i) begin
-    for (int p = 0; p < 2; p++) begin
-      if (read_mark_i && read_parity_i == p[0]) begin
-        flip_seen_q[p] <= flip_i;
-      end else begin
-        flip_seen_q[p] <= flip_seen_q[p] || flip_i;
-      end
-      if (check_mark_i && check_parity_i == p[0]) begin
-        unsatisfied_q[p] <= check_valid_i && check_fail_i;
-      end else if (check_valid_i && check_parity_i == p[0]) begin
-        unsatisfied_q[p] <= unsatisfied_q[p] || check_fail_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flip_seen_q   <= '0;
+      unsatisfied_q <= '0;
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        if (read_mark_i && read_parity_i == p[0]) begin
+          flip_seen_q[p] <= flip_i;
+        end else begin
+          flip_seen_q[p] <= flip_seen_q[p] || flip_i;
+        end
+        if (check_mark_i && check_parity_i == p[0]) begin
+          unsatisfied_q[p] <= check_valid_i && check_fail_i;
+        end else if (check_valid_i && check_parity_i == p[0]) begin
+          unsatisfied_q[p] <= unsatisfied_q[p] || check_fail_i;
+        end
       end
     end
   end
