@@ -62,19 +62,20 @@ module fbp_sched_store
 
   function automatic logic [WORD_COUNT_W-1:0] table_words(logic [2:0] kind);
     unique case (kind)
-      3'd0, 3'd1, 3'd7: return WORD_COUNT_W'(1);
-      3'd2: return WORD_COUNT_W'(DETS_PER_ROUND * WORDS_PER_DET);
-      3'd3: return WORD_COUNT_W'(BEATS_PER_SLICE * LANES / LANES_PER_WORD);
-      3'd4: return WORD_COUNT_W'(PRIOR_WORDS);
-      3'd5: return WORD_COUNT_W'(MASK_WORDS);
+      TABLE_SLOT_HEADER, TABLE_PHASE_HEADER, TABLE_ACTIVATE: return WORD_COUNT_W'(1);
+      TABLE_DETECTORS: return WORD_COUNT_W'(DETS_PER_ROUND * WORDS_PER_DET);
+      TABLE_BEATS: return WORD_COUNT_W'(BEATS_PER_SLICE * LANES / LANES_PER_WORD);
+      TABLE_PRIORS: return WORD_COUNT_W'(PRIOR_WORDS);
+      TABLE_OBSERVABLES: return WORD_COUNT_W'(MASK_WORDS);
       default: return '0;
     endcase
   endfunction
 
   function automatic logic phase_fits(logic [2:0] kind, phase_t phase);
     unique case (kind)
-      3'd0, 3'd7: return phase == SLOT_PHASE;
-      3'd1, 3'd2, 3'd3, 3'd4, 3'd5: return phase < PHASE_W'(PHASES);
+      TABLE_SLOT_HEADER, TABLE_ACTIVATE: return phase == SLOT_PHASE;
+      TABLE_PHASE_HEADER, TABLE_DETECTORS, TABLE_BEATS, TABLE_PRIORS, TABLE_OBSERVABLES:
+      return phase < PHASE_W'(PHASES);
       default: return 1'b0;
     endcase
   endfunction
