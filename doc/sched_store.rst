@@ -212,6 +212,6 @@ is a direct loop over the image.
    * - ``race``
      - a selection write offered 0 to 7 cycles after a one- or three-beat burst of the same slot was queued
    * - ``random``
-     - 18 rounds of 40 random bursts with random slots in use, faults, activations and deactivations
+     - 40 rounds of 40 random bursts with random slots in use, faults, activations and deactivations
    * - ``reset_mid_burst``
      - reset asserted between clock edges in a 200-beat burst, then an address in the first cycle after reset
