@@ -6,6 +6,7 @@ module fbp_bp_bank #(
     localparam int unsigned EntryW = fbp_pkg::ENTRY_W
 ) (
     input logic clk_i,
+    input logic rst_ni,
 
     input  logic        [ EntryW-1:0] read_entry_i,
     input  logic        [Entries-1:0] history_i,
@@ -100,9 +101,9 @@ module fbp_bp_bank #(
 
 `ifndef SYNTHESIS
   write_entry_a :
-  assert property (@(posedge clk_i) write_i |-> 32'(write_entry_i) < Entries);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_i |-> 32'(write_entry_i) < Entries);
   init_write_a :
-  assert property (@(posedge clk_i) (init_i != '0) |-> !write_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (init_i != '0) |-> !write_i);
 `endif
 
 endmodule

@@ -224,6 +224,7 @@ module fbp_bp_engine #(
         .CFG(CFG)
     ) u_bank (
         .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
         .read_entry_i  (bank_entry_q[0][b]),
         .history_i     (history),
         .read_post_o   (bank_post[b]),

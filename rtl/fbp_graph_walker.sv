@@ -466,6 +466,9 @@ module fbp_graph_walker #(
   window_beats_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       running_q |-> window_beats_q <= (RowW + 1)'(Rows));
+  // lane layout of the profile: a valid beat starts a check at lane 0
+  lane_zero_first_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lane_valid_d[0] |-> lane_first_d[0]);
   start_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !running_q && !bubble_q);
 `endif

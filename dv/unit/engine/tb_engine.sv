@@ -1370,6 +1370,9 @@ module tb_engine #(
     void'(rnd());
     job_gap_percent = 20;
     result_ready_percent = 70;
+    // an edge on the reset at time zero, whatever its initial value
+    rst_n = 1'b1;
+    #1;
     reset_dut();
     load_all(chance(50) ? 100 : 60);
 
