@@ -328,7 +328,10 @@ module fbp_tb_scoreboard
     latency_records++;
     latency_sum += measured;
     if (measured > longint'(latency_max)) latency_max = int'(measured);
-    if (data[27]) late_records++;
+    if (data[27]) begin
+      late_records++;
+      $display("[%0d] sb: late record %s", now, text);
+    end
 
     commits_count[p]++;
     if (data[26]) failures_count[p]++;

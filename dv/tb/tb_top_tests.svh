@@ -523,35 +523,41 @@
   task automatic run_pair(string name, int slots);
     int unsigned exact = 0;
     int unsigned worst_permille = 0;
+    int unsigned late_first;
     bring_up(slots);
     u_consumer.ready_percent = 100;
-    run_scenario({name, "_a"}, 600, 5, 1, 60000);
+    run_scenario({name, "_a"}, 600, 5, 0, 60000);
     foreach (first_run[p]) first_run[p] = u_sb.observed[p];
+    late_first = u_sb.late_records;
     bring_up(slots);
     u_consumer.ready_percent = 100;
-    run_scenario({name, "_b"}, 600, 5, 1, 60000);
+    run_scenario({name, "_b"}, 600, 5, 0, 60000);
     for (int p = 1; p < int'(Patches); p++) begin
       if (!setting[p].used) continue;
-      if (u_sb.observed[p].size() != first_run[p].size())
-        $fatal(1, "isolation: patch %0d has %0d records, %0d in the first run", p, u_sb.observed[p].size(),
-               first_run[p].size());
+      if (u_sb.observed[p].size() != first_run[p].size()) begin
+        tb_error($sformatf("isolation: patch %0d has %0d records, %0d in the first run", p, u_sb.observed[p].size(),
+                           first_run[p].size()));
+        continue;
+      end
       for (int k = 0; k < first_run[p].size(); k++) begin
         observed_t a = first_run[p][k];
         observed_t b = u_sb.observed[p][k];
         int unsigned permille;
         if (record_key(a.data) != record_key(b.data))
-          $fatal(1, "isolation: patch %0d record %0d differs\n  first  %s\n  second %s", p, k, record_text(a.data),
-                 record_text(b.data));
+          tb_error($sformatf("isolation: patch %0d record %0d differs\n  first  %s\n  second %s", p, k,
+                             record_text(a.data), record_text(b.data)));
         permille = a.latency ? b.latency * 1000 / a.latency : 1000;
         if (permille > worst_permille) worst_permille = permille;
         if (b.latency == a.latency) exact++;
         if (b.latency * 100 > a.latency * 105)
-          $fatal(1, "isolation: patch %0d record %0d latency %0d, %0d in the first run", p, k, b.latency,
-                 a.latency);
+          tb_error($sformatf("isolation: patch %0d record %0d latency %0d, %0d in the first run", p, k, b.latency,
+                             a.latency));
       end
     end
-    $display("isolation: other patches identical, %0d latencies equal, largest ratio %0d.%03d", exact,
+    $display("isolation: %0d latencies of the other patches equal, largest ratio %0d.%03d", exact,
              worst_permille / 1000, worst_permille % 1000);
+    if (late_first != 0) tb_error($sformatf("%0d late records in the first run", late_first));
+    if (u_sb.late_records != 0) tb_error($sformatf("%0d late records in the second run", u_sb.late_records));
   endtask
 
   task automatic test_early_finish_isolation();
