@@ -416,6 +416,10 @@ Unused and reserved bits must be written as zero. A detector term of round
 a check of round ``r`` is an edge to mechanism ``mech`` of round ``r - back``.
 The valid lanes of a beat are lanes 0 to n - 1, and each check occupies
 contiguous lanes from a lane with ``first`` set, so a check lies in one beat.
+A detector must occupy at most one such segment in its phase. Every beat,
+detector and prior word that the phase headers bring into use must be written
+before activation, because the checks read them and unwritten words hold no
+defined value.
 
 Activation and load-time checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
