@@ -62,7 +62,7 @@ NETLIST ?= $(BUILD)/synth/$(SYNTH_TOP).v
 COVERAGE_GOAL ?= 90
 
 .PHONY: help check-tools ci lint elab test test-model formal mutants mutants-all \
-  mutants-draw mutants-prune synth pnr eqcheck coverage clean tool-versions
+  mutants-draw mutants-prune synth pnr eqcheck coverage clean tool-versions test-engine-vectors
 
 help:
 	@echo "make ci          lint, test, elab and the mutants of joined units"
@@ -151,6 +151,8 @@ test:
 	if [ -d dv/model ]; then \
 	  $(MAKE) --no-print-directory test-model || true; \
 	  results="$$results $(BUILD)/test/model/result.txt"; \
+	  $(MAKE) --no-print-directory test-engine-vectors || true; \
+	  results="$$results $(BUILD)/test/engine_vectors/result.txt"; \
 	fi; \
 	if [ -f dv/tb/tb.mk ]; then \
 	  echo "test top"; \
@@ -174,6 +176,38 @@ test-model:
 	  echo "  FAIL  model (exit $$status, $${ran:-no} tests, see $$log)"; \
 	  tail -n 15 $$log | sed 's/^/        /'; exit 1; \
 	fi
+
+# the engine testbench against the reference model's job and result packets
+ENGINE_VECTORS := $(BUILD)/test/engine_vectors
+test-engine-vectors:
+	@mkdir -p $(ENGINE_VECTORS); \
+	result=$(ENGINE_VECTORS)/result.txt; : >$$result; \
+	echo "test engine vectors"; \
+	binary=$(BUILD)/test/engine/obj/Vtb_engine; \
+	if [ ! -x $$binary ]; then \
+	  TEST_BUILD=$(BUILD)/test scripts/unit_test.sh engine >/dev/null 2>&1 || true; \
+	fi; \
+	status=0; \
+	for code in honeycomb color; do \
+	  $(PYTHON) dv/model/gen_vectors.py engine --code $$code --out $(ENGINE_VECTORS)/cases --seed 1 \
+	    >$(ENGINE_VECTORS)/$$code.gen.log 2>&1 </dev/null || status=1; \
+	done; \
+	cases=$$(ls -d $(ENGINE_VECTORS)/cases/*/ 2>/dev/null); \
+	if [ $$status -ne 0 ] || [ -z "$$cases" ] || [ ! -x $$binary ]; then \
+	  echo "engine_vectors - fail (no vectors or no engine build)" >$$result; \
+	  echo "  FAIL  engine vectors (no vectors or no engine build)"; exit 1; \
+	fi; \
+	for dir in $$cases; do \
+	  name=$$(basename $$dir); log=$(ENGINE_VECTORS)/$$name.log; rc=0; \
+	  timeout --kill-after=10 $(TEST_TIMEOUT) $$binary +test=none +vectors=$$dir +seed=1 \
+	    +verilator+seed+1 </dev/null >$$log 2>&1 || rc=$$?; \
+	  if [ $$rc -eq 0 ] && [ "$$(grep -cx 'PASS tb_engine' $$log)" -eq 1 ] && grep -q 'jobs matched' $$log; then \
+	    echo "engine_vectors $$name pass" >>$$result; echo "  PASS  engine vectors $$name"; \
+	  else \
+	    echo "engine_vectors $$name fail (exit $$rc, see $$log)" >>$$result; \
+	    echo "  FAIL  engine vectors $$name (exit $$rc)"; grep -m 3 -E '%(Error|Fatal)' $$log | sed 's/^/        /'; \
+	  fi; \
+	done
 
 test-%:
 	@mkdir -p $(BUILD)/test; \
