@@ -62,7 +62,7 @@ NETLIST ?= $(BUILD)/synth/$(SYNTH_TOP).v
 COVERAGE_GOAL ?= 90
 
 .PHONY: help check-tools ci lint elab test test-model formal mutants mutants-all \
-  mutants-draw mutants-prune synth pnr eqcheck coverage clean tool-versions test-engine-vectors
+  mutants-draw mutants-prune synth pnr eqcheck coverage clean tool-versions test-engine-vectors accuracy
 
 help:
 	@echo "make ci          lint, test, elab and the mutants of joined units"
@@ -78,6 +78,7 @@ help:
 	@echo "make pnr         layout of the synthesized netlist with $(PNR_CONFIG)"
 	@echo "make eqcheck     synthesized netlist against the RTL"
 	@echo "make coverage    line and branch coverage of the unit tests"
+	@echo "make accuracy    fixed-point against floating-point failure rate of the model"
 
 check-tools:
 	@status=0; \
@@ -176,6 +177,12 @@ test-model:
 	  echo "  FAIL  model (exit $$status, $${ran:-no} tests, see $$log)"; \
 	  tail -n 15 $$log | sed 's/^/        /'; exit 1; \
 	fi
+
+# logical failure rate of the fixed-point model against floating point, outside CI
+accuracy:
+	@for code in honeycomb color; do \
+	  $(PYTHON) dv/model/gen_vectors.py accuracy --code $$code --experiments 3000 --q 0.01 </dev/null || exit 1; \
+	done
 
 # the engine testbench against the reference model's job and result packets
 ENGINE_VECTORS := $(BUILD)/test/engine_vectors
