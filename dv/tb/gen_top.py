@@ -17,7 +17,8 @@ import numpy as np
 
 DEFAULT_MODEL = pathlib.Path(__file__).resolve().parents[1] / "model"
 
-SIZE = (9, 12)
+SIZE = (6, 6)
+P = 0.001
 Q = 0.004
 ALPHA = 12
 GUARANTEED = 12
@@ -43,8 +44,8 @@ class Builder:
         from fbp_model import codes, compiler, detectors, noise, window
         self.detectors, self.noise, self.window = detectors, noise, window
         self.schedule = codes.honeycomb(*SIZE)
-        self.models = {0: noise.build_error_model(self.schedule, 0.0, Q),
-                       1: noise.build_error_model(self.schedule, 0.0, 3 * Q)}
+        self.models = {0: noise.build_error_model(self.schedule, P, Q),
+                       1: noise.build_error_model(self.schedule, P, 3 * Q)}
         compiled = {0: compiler.compile_profile(self.models[0], alpha=ALPHA, seed=seed),
                     1: compiler.compile_profile(self.models[1], alpha=ALPHA + 1, legs=[(4, 8), (4, 4), (0, 0)],
                                                 seed=seed)}

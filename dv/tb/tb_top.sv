@@ -595,6 +595,7 @@ module tb_top;
   task automatic start_streams(int unsigned period, int unsigned stagger, int unsigned offset = 50);
     foreach (setting[p]) begin
       if (!setting[p].used) continue;
+      reg_write(patch_reg(p, P_PERIOD), period);
       u_source.period[p] = period;
       u_source.begin_stream(p, offset + p * stagger);
     end

@@ -471,7 +471,8 @@
     if (CFG.engines != 1) $fatal(1, "eight_patches_one_engine needs the one-engine build (ENGINES=1)");
     bring_up(1);
     u_consumer.ready_percent = 100;
-    run_scenario("eight_patches_one_engine", 3000, 375, 1, 120000);
+    // jobs of the eight patches spread evenly over the four rounds of a window step
+    run_scenario("eight_patches_one_engine", 3000, 1500, 1, 150000);
   endtask
 
   task automatic test_four_engines_full_load();
@@ -505,7 +506,11 @@
     u_source.period[0] = 150;
     u_source.period[1] = 300;
     u_source.period[3] = 150;
-    foreach (setting[p]) if (setting[p].used) u_source.begin_stream(p, 50 + 37 * p);
+    foreach (setting[p]) begin
+      if (!setting[p].used) continue;
+      reg_write(patch_reg(p, P_PERIOD), u_source.period[p]);
+      u_source.begin_stream(p, 50 + 37 * p);
+    end
     wait_streams(60000);
     check_all_patches();
     report_latency(0);
