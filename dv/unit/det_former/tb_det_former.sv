@@ -721,6 +721,25 @@ module tb_det_former;
     $display("swap_rules: keep, drop and disable checked over 12 rounds after the swap");
   endtask
 
+  // a selection whose effective round lies far ahead must wait for it
+  task automatic swap_far_ahead();
+    int unsigned p;
+    round_t first;
+    p = 6;
+    set_pending(p, 0, 0, '0);
+    first = round_t'($urandom);
+    send_round(p, first, 1'b1, 1'b0, random_checks(), 5);
+    drain(2000);
+    set_pending(p, 1, 0, first + round_t'(20_000));
+    for (int unsigned i = 1; i < 8; i++) begin
+      send_round(p, first + round_t'(i), 1'b0, 1'b0, random_checks(), 5);
+    end
+    drain(2000);
+    if (active_profile[p] != 0) $fatal(1, "swap_far_ahead: swapped 20,000 rounds early");
+    observed.delete();
+    $display("swap_far_ahead: a selection 20,000 rounds ahead was not taken");
+  endtask
+
   // phase sequence for every phase count, with and without a starting phase
   task automatic phase_wrap();
     for (int unsigned phases = 1; phases <= PHASES; phases++) begin
@@ -1009,6 +1028,7 @@ module tb_det_former;
     end
     if (only == "" || only == "r10_start_boundary") r10_start_boundary();
     if (only == "" || only == "swap_rules") swap_rules();
+    if (only == "" || only == "swap_far_ahead") swap_far_ahead();
     if (only == "" || only == "phase_wrap") phase_wrap();
     if (only == "" || only == "flush_mid_traffic") flush_mid_traffic();
     if (only == "" || only == "table_while_forming") table_while_forming();
