@@ -60,6 +60,8 @@ module tb_fair_sched;
   int valid_since[P];
   int drains_left[E];
   int busy_left[E];
+  int stuck_engine;
+  int stuck_grants;
   bit granted[P];
   int drain_due[E][$];
   int last_grant_patch;
@@ -153,6 +155,7 @@ module tb_fair_sched;
           end
         end
         if (first_grant_cycle == 0) first_grant_cycle = cycle;
+        if (e == stuck_engine) stuck_grants++;
         last_grant_patch = p;
         last_grant_engine = e;
         last_grant_cycle = cycle;
@@ -209,7 +212,9 @@ module tb_fair_sched;
           credit[p] = available - x;
           reserved_until[e] = int'(cycle) - 1 + charge(last_grant_window, x);
           extras_granted += x;
-          busy_left[e] = $urandom_range(charge(last_grant_window, x) - 20, 10);
+          // a stuck engine never takes its job, so its job stays pending
+          if (e != stuck_engine)
+            busy_left[e] = $urandom_range(charge(last_grant_window, x) - 20, 10);
         end
       end
     end
@@ -294,6 +299,8 @@ module tb_fair_sched;
     extras_granted = 0;
     requests_on = 1'b1;
     first_grant_cycle = 1;
+    stuck_engine = -1;
+    stuck_grants = 0;
     guaranteed = iter_t'(12);
     maximum = iter_t'(32);
     for (int p = 0; p < P; p++) weight[p] = iter_t'($urandom_range(6));
@@ -328,6 +335,13 @@ module tb_fair_sched;
       end
     end
     repeat (2_000) @(posedge clk);
+
+    // an engine that never starts its job gets no second one
+    stuck_engine = 0;
+    stuck_grants = 0;
+    repeat (20_000) @(posedge clk);
+    if (stuck_grants > 1) $fatal(1, "a stuck engine got %0d jobs", stuck_grants);
+    stuck_engine = -1;
 
     if (grants < 200) $fatal(1, "only %0d grants", grants);
     if (extras_granted == 0) $fatal(1, "no extra iteration was ever reserved");
