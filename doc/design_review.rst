@@ -5,8 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in it,
 working concrete cases through it. A second set of cases was raised later
 against the plan and the requirements. Each finding that held is listed with
 the failing case, its severity, the change made and the test or run that
-covers it. A test marked "not built" is in the test plan and does not exist
-yet.
+covers it.
 
 .. list-table::
    :header-rows: 1
@@ -26,7 +25,7 @@ yet.
      - With W = 2, C = 1, a slow job let two more rounds arrive, leaving three rounds for a final job with two slots.
      - high
      - Normal windows are issued while more than W uncommitted rounds remain, and only the last job, of at most W rounds, commits everything.
-     - ``window_mgr`` test ``r2_final_flush``
+     - ``window_mgr`` test ``r2_final_flush``, top-level test ``final_flush``
    * - R3
      - A result of a faulted patch landed after a flush re-armed it, and a flush in mid-packet left an engine waiting for flits.
      - high
@@ -41,12 +40,12 @@ yet.
      - Deadlines counted from a stamp taken up to 265 cycles after arrival, and admission left out the result wait and the commit, so a record was 29 cycles late.
      - high
      - Rounds are stamped at the ingress, and admission counts the iteration, the leg switch, the unload, the result wait and the commit as one constant.
-     - ``syn_ingress`` test ``r5_ingress_stamp``, scheduler admission not built
+     - ``syn_ingress`` test ``r5_ingress_stamp``, ``fair_sched`` unit test and proof ``sched_safety`` (extras fit the deadline)
    * - R6
      - A noisy patch's extras made another patch's output differ, and an unpredicted final job waited for a whole pass.
      - high
      - Engines running a lower-credit patch's extras count as free, revocation ends a job at its last completed iteration, and the final pass is gone.
-     - not built (top-level isolation test)
+     - top-level tests ``noisy_patch_isolation`` (fails, listed as a known issue) and ``profile_swap_isolation``
    * - R7
      - Occupancy updates chained a four-way minimum and an add in one cycle, and the count was decremented from the far end of a long channel.
      - high
@@ -61,7 +60,7 @@ yet.
      - Restart-leg switches appeared in no cycle count.
      - medium
      - A switch costs at most 32 cycles and is counted by the budget and the admission test. The guaranteed iterations contain no switch.
-     - not built (engine restart tests)
+     - ``engine`` restart-leg tests and the model's ``legs`` vectors (``make test-engine-vectors``)
    * - R10
      - A swap formed detectors from new definitions over old outcomes, so about half of them fired without noise. Reading rounds before the start as zero had the same flaw.
      - high
@@ -76,7 +75,7 @@ yet.
      - Patch A converging early let a waiting job start sooner, so patch B was granted an extra iteration in one run and refused in the other, and the waiting job's latency changed by half.
      - high
      - Dispatch and extras follow a timetable that charges each job its worst-case guaranteed time and its reserved extras, whatever it uses.
-     - not built (top-level test ``early_finish_isolation``)
+     - top-level test ``early_finish_isolation``
    * - S2
      - A swap to the same code with new priors dropped or disabled a detector that compares a plaquette across the swap, so errors went unseen or the detector fired at random.
      - high
@@ -91,14 +90,14 @@ yet.
      - A flush overtook a result that had passed its epoch check, which then freed slots of the new experiment.
      - high
      - A flush also waits until the commit unit holds no checked result of the patch, including the transfer to the window manager.
-     - ``commit`` unit test (``holding_o``), top-level flush test not built
+     - ``commit`` unit test (``holding_o``) and its proof ``commit_order``, top-level ``ingress_events`` (fault, flush and restart)
    * - S5
      - All patches ending one round after an aligned window needed two regular and two final jobs per engine, and the last commit came about 235 cycles late.
      - high
      - No restart leg inside the guaranteed iterations, job loading overlapped with unloading, and the final jobs counted in the budget.
-     - not built (top-level test ``aligned_final_flush``), budget in the scheduling chapter
+     - top-level test ``aligned_final_flush``, budget in the scheduling chapter
    * - S6
      - A final job of eight rounds needs 18 decision rows and 19 result flits, but the plan allowed 9 and 10, and the wind-down assumed 10-flit packets.
      - high
      - Unload, result packet and buffers sized for eight rounds, and the wind-down recomputed for 19-flit packets.
-     - ``commit`` unit test (eight-round results), engine test not built
+     - ``commit`` unit test (eight-round results), ``engine`` tests with final jobs of eight rounds
