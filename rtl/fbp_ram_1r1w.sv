@@ -29,10 +29,18 @@ module fbp_ram_1r1w #(
   end
 
 `ifndef SYNTHESIS
+  // the wrapper has no reset, so its checks start after the first clock edge, when the
+  // users' reset has taken hold even if it was low from time zero
+  /* verilator lint_off PROCASSINIT */
+  logic checks_on = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk_i) checks_on <= 1'b1;
+
   write_in_range_a :
-  assert property (@(posedge clk_i) write_i |-> 32'(write_addr_i) < DEPTH);
+  assert property (@(posedge clk_i) checks_on && write_i |-> 32'(write_addr_i) < DEPTH);
   read_in_range_a :
-  assert property (@(posedge clk_i) read_i |-> 32'(read_addr_i) < DEPTH);
+  assert property (@(posedge clk_i) checks_on && read_i |-> 32'(read_addr_i) < DEPTH);
 `endif
 
 endmodule

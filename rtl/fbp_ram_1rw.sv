@@ -26,8 +26,16 @@ module fbp_ram_1rw #(
   end
 
 `ifndef SYNTHESIS
+  // the wrapper has no reset, so its check starts after the first clock edge, when the
+  // users' reset has taken hold even if it was low from time zero
+  /* verilator lint_off PROCASSINIT */
+  logic checks_on = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk_i) checks_on <= 1'b1;
+
   addr_in_range_a :
-  assert property (@(posedge clk_i) enable_i |-> 32'(addr_i) < DEPTH);
+  assert property (@(posedge clk_i) checks_on && enable_i |-> 32'(addr_i) < DEPTH);
 `endif
 
 endmodule
