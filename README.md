@@ -110,8 +110,8 @@ Each item is one line and its reason. Failing tests listed here are also in
 
 - Synthesis, layout, timing and equivalence have not been run on the design: the RAM wrappers are behavioural arrays, and `make synth` refuses the memories above 4,096 bits until the wrappers map them to the ASAP7 macros. No figure for area, 600 MHz timing, routing or gate-level reset is claimed.
 - Coverage (`make coverage`) has not been run over the whole design, and the 90% line and branch goal is unmet until it has.
-- Top-level test `eight_patches_one_engine` fails: 12 records arrive later than 2,400 cycles. One engine at the test's load is over capacity under the timetable charge.
-- Top-level test `noisy_patch_isolation` fails: other patches' records are not identical to the quiet run.
+- Top-level test `eight_patches_one_engine` fails: of 24 records, 12 are later than 2,400 cycles (mean 2,216, maximum 3,984). Whether the test's load fits one engine under the timetable charge has not been worked out.
+- Top-level test `noisy_patch_isolation` fails: patch 3 gets 13 iterations in the quiet run and 12 in the noisy one. A patch's next job becomes ready when its previous job actually commits, so the noisy patch's later commits change which jobs wait when patch 3's job is placed, and with it rule 3 of the extra-iteration admission.
 - The data-qubit part of phenomenological noise gives detectors of degree 42 (honeycomb) and 30 to 36 (color code), beyond the check degree of 12, so profiles and accuracy runs use measurement-flip noise only.
 - Min-sum rarely converges when an error lies in the last window slot (honeycomb) or the last four (color code), because mechanisms there share columns inside the window, so most records at realistic error rates carry `failed` and use their whole budget.
 - Packing 864 edges of degree-12 checks needs 8 beats a round, not the 7 aimed at, because a beat holds at most 10 whole checks.
@@ -123,4 +123,4 @@ Each item is one line and its reason. Failing tests listed here are also in
 - The RAM wrappers' range assertions have no reset qualifier, so a testbench must hold reset before the first clock edge.
 - A failing activation's error code stays in `STORE_STATUS` after a later activation passes.
 - Poppy has not been run on the testbenches, and the gate-level reset-from-X check has not been run.
-- Eleven of the thirty mutant rows survived their unit's test in the first run (`make mutants-all`). New tests killed two of them (M09, M17). M16, M18 to M22, M26, M27 and M30 still survive, so `fbp_syn_ingress`, `fbp_window_mgr`, `fbp_graph_walker`, `fbp_conv_ctrl` and `fbp_eb_arbiter` are not yet in `dv/mutants/joined.txt` and their rows do not run in CI. Several are reset values of registers that are written before they are read and may prove equivalent, which has not been tried.
+- Eleven of the thirty mutant rows survived their unit's test in the first run (`make mutants`). New tests killed two of them (M09, M17). M16, M18 to M22, M26, M27 and M30 still survive, so `fbp_syn_ingress`, `fbp_window_mgr`, `fbp_graph_walker`, `fbp_conv_ctrl` and `fbp_eb_arbiter` are not yet in `dv/mutants/joined.txt` and their rows do not run in CI. Several are reset values of registers that are written before they are read and may prove equivalent, which has not been tried.
