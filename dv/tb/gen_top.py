@@ -17,8 +17,8 @@ import numpy as np
 
 DEFAULT_MODEL = pathlib.Path(__file__).resolve().parents[1] / "model"
 
-SIZE = (6, 6)
-P = 0.001
+SIZE = (9, 12)
+P = 0.0
 Q = 0.004
 ALPHA = 12
 GUARANTEED = 12

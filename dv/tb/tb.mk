@@ -6,13 +6,19 @@ TOPTB_SOURCES := dv/tb/sources.f
 TOPTB_TIMEOUT ?= 1500
 TOPTB_ONLY ?=
 TOPTB_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique --timescale 1ns/1ps -j 2 --build-jobs 2 -Irtl -Idv/tb
+  --x-assign unique --x-initial unique --timescale 1ns/1ps -j 2 --build-jobs 2 --output-groups 16 -Irtl -Idv/tb
+
+# the C++ of the engines takes minutes, so objects are cached where a cache is installed
+OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
+export OBJCACHE
 
 .PHONY: test-top test-top-vectors test-top-build
 
-# model vectors, one file per scenario and the two profile images
+# model vectors, one file per scenario and the two profile images, made again when the model changes
 test-top-vectors:
 	@mkdir -p $(TOPTB_BUILD); \
+	stamp=$(TOPTB_VECTORS)/profile_swap_isolation_b.txt; \
+	if [ -f $$stamp ] && [ -z "$$(find dv/tb/gen_top.py dv/model -name '*.py' -newer $$stamp)" ]; then exit 0; fi; \
 	if ! $(PYTHON) dv/tb/gen_top.py --out $(TOPTB_VECTORS) --seed 1 >$(TOPTB_BUILD)/vectors.log 2>&1 </dev/null; then \
 	  echo "  FAIL  top-level vectors (see $(TOPTB_BUILD)/vectors.log)"; tail -n 5 $(TOPTB_BUILD)/vectors.log; exit 1; \
 	fi
