@@ -327,7 +327,7 @@ module tb_top;
     u_axi.abort();
     ready_seen = 0;
     repeat (cycles) @(negedge clk_i);
-    #2;
+    #3;
     rst_ni = 1'b1;
   endtask
 

@@ -9,7 +9,7 @@
       apb(0, REG_ID, 32'h0, 4'h0, data, error);
       begin
         wait_cycles(6);
-        #2;
+        #3;
         rst_ni = 1'b1;
       end
     join
@@ -440,7 +440,7 @@
         word = '{64'h0};
         u_axi.burst(prof_addr(2, 0, 4, 0), word, AXI_RESP_OKAY, "first burst after reset");
         wait_cycles(12);
-        #2;
+        #3;
         rst_ni = 1'b1;
       end
       begin
@@ -579,7 +579,7 @@
 
   task automatic test_random_init();
     wait_cycles(4);
-    #2;
+    #3;
     rst_ni = 1'b1;
     wait_ready();
     check_defaults();
