@@ -29,8 +29,8 @@ module fbp_tb_apb_master
   end
 
   // one access, setup then access phase until pready
-  task automatic access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
-                        input logic [3:0] strb, output logic [31:0] rdata, output bit error);
+  task automatic access (input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                         input logic [3:0] strb, output logic [31:0] rdata, output bit error);
     int unsigned waited;
     if (busy) $fatal(1, "apb: two accesses at once");
     busy = 1;
@@ -49,7 +49,8 @@ module fbp_tb_apb_master
       #1;
       if (pready_i) break;
       waited++;
-      if (waited > WaitLimit) $fatal(1, "apb: no pready within %0d cycles at %04h", WaitLimit, addr);
+      if (waited > WaitLimit)
+        $fatal(1, "apb: no pready within %0d cycles at %04h", WaitLimit, addr);
       @(negedge clk_i);
     end
     rdata = prdata_i;

@@ -80,9 +80,9 @@ module fbp_tb_axi_master
 
   // queue one burst, its beats and its expected response
   task automatic burst_full(input logic [AXI_ADDR_W-1:0] addr, input logic [AXI_DATA_W-1:0] data[$],
-                            input logic [AXI_DATA_W/8-1:0] strb[$], input int resp, input string what,
-                            input logic [2:0] size, input logic [1:0] kind);
-    address_t a;
+                            input logic [AXI_DATA_W/8-1:0] strb[$], input int resp,
+                            input string what, input logic [2:0] size, input logic [1:0] kind);
+    address_t  a;
     response_t r;
     a.id = 4'(rng_next());
     a.addr = addr;
@@ -97,15 +97,15 @@ module fbp_tb_axi_master
       b.last = (k == data.size() - 1);
       w_queue.push_back(b);
     end
-    r.id = a.id;
+    r.id   = a.id;
     r.resp = resp;
     r.what = what;
     b_queue.push_back(r);
     issued++;
   endtask
 
-  task automatic burst(input logic [AXI_ADDR_W-1:0] addr, input logic [AXI_DATA_W-1:0] data[$], input int resp,
-                       input string what);
+  task automatic burst(input logic [AXI_ADDR_W-1:0] addr, input logic [AXI_DATA_W-1:0] data[$],
+                       input int resp, input string what);
     logic [AXI_DATA_W/8-1:0] strb[$];
     foreach (data[k]) strb.push_back('1);
     burst_full(addr, data, strb, resp, what, 3'd3, AXI_BURST_INCR);
@@ -116,7 +116,8 @@ module fbp_tb_axi_master
     while (answered != issued) begin
       @(negedge clk_i);
       waited++;
-      if (waited > limit) $fatal(1, "axi: %0d of %0d responses after %0d cycles", answered, issued, limit);
+      if (waited > limit)
+        $fatal(1, "axi: %0d of %0d responses after %0d cycles", answered, issued, limit);
     end
   endtask
 
@@ -138,15 +139,17 @@ module fbp_tb_axi_master
     trace = $test$plusargs("axi_trace");
     forever begin
       @(negedge clk_i);
-      if (trace && aw_fire) $display("[%0t] axi: aw id %0h addr %08h len %0d", $time, awid_o, awaddr_o, awlen_o);
-      if (trace && w_fire) $display("[%0t] axi: w %016h strb %02h last %0d", $time, wdata_o, wstrb_o, wlast_o);
+      if (trace && aw_fire)
+        $display("[%0t] axi: aw id %0h addr %08h len %0d", $time, awid_o, awaddr_o, awlen_o);
+      if (trace && w_fire)
+        $display("[%0t] axi: w %016h strb %02h last %0d", $time, wdata_o, wstrb_o, wlast_o);
       if (trace && b_fire) $display("[%0t] axi: b id %0h resp %0d", $time, b_id, b_resp);
 
       // transfers of the last edge
       if (aw_fire) begin
         void'(aw_queue.pop_front());
         awvalid_o = 1'b0;
-        aw_wait = rng_range(0, aw_gap_max);
+        aw_wait   = rng_range(0, aw_gap_max);
       end
       if (w_fire) begin
         void'(w_queue.pop_front());
@@ -178,9 +181,9 @@ module fbp_tb_axi_master
       end
       if (!wvalid_o && w_queue.size() != 0 && !rng_percent(w_gap_percent)) begin
         wvalid_o = 1'b1;
-        wdata_o = w_queue[0].data;
-        wstrb_o = w_queue[0].strb;
-        wlast_o = w_queue[0].last;
+        wdata_o  = w_queue[0].data;
+        wstrb_o  = w_queue[0].strb;
+        wlast_o  = w_queue[0].last;
       end
       bready_o = rng_percent(b_ready_percent);
 

@@ -21,7 +21,7 @@ module fbp_tb_consumer (
         tready_o = 1'b0;
       end else if (stall_percent != 0 && rng_percent(stall_percent)) begin
         stall_left = rng_range(1, stall_max);
-        tready_o = 1'b0;
+        tready_o   = 1'b0;
       end else begin
         tready_o = rng_percent(ready_percent);
       end

@@ -60,8 +60,8 @@ package fbp_tb_pkg;
   } patch_state_e;
 
   // profile port address
-  function automatic logic [31:0] prof_addr(int unsigned slot, int unsigned phase, int unsigned kind,
-                                            int unsigned index);
+  function automatic logic [31:0] prof_addr(int unsigned slot, int unsigned phase,
+                                            int unsigned kind, int unsigned index);
     return (32'(slot) << 20) | (32'(phase) << 17) | (32'(kind) << 14) | (32'(index) << 3);
   endfunction
 
@@ -99,14 +99,35 @@ package fbp_tb_pkg;
   function automatic string record_text(logic [63:0] data);
     return $sformatf(
         "patch %0d first %04h rounds %0d obs %0d failed %0d late %0d final %0d fault %0d cause %0d iter %0d latency %0d reserved %0h/%0h",
-        data[3:0], data[19:4], data[23:20], data[25:24], data[26], data[27], data[28], data[29],
-        data[56:54], data[35:30], data[53:38], data[63:57], data[37:36]);
+        data[3:0],
+        data[19:4],
+        data[23:20],
+        data[25:24],
+        data[26],
+        data[27],
+        data[28],
+        data[29],
+        data[56:54],
+        data[35:30],
+        data[53:38],
+        data[63:57],
+        data[37:36]
+    );
   endfunction
 
   function automatic string expect_text(expect_t e);
-    return $sformatf("patch %0d first %04h rounds %0d obs %0d failed %0d final %0d fault %0d cause %0d iter %0d",
-                     e.patch, e.first_round, e.rounds, e.observables, e.failed, e.final_job, e.fault,
-                     e.cause, e.iterations);
+    return $sformatf(
+        "patch %0d first %04h rounds %0d obs %0d failed %0d final %0d fault %0d cause %0d iter %0d",
+        e.patch,
+        e.first_round,
+        e.rounds,
+        e.observables,
+        e.failed,
+        e.final_job,
+        e.fault,
+        e.cause,
+        e.iterations
+    );
   endfunction
 
   // round packets of the readout source

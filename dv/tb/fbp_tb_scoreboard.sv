@@ -120,7 +120,7 @@ module fbp_tb_scoreboard
     for (int p = 0; p < MaxPatches; p++) begin
       expected[p].delete();
       observed[p].delete();
-      extras[p] = 0;
+      extras[p]   = 0;
       compared[p] = 0;
     end
     latency_max = 0;
@@ -222,7 +222,7 @@ module fbp_tb_scoreboard
         window[p] = data[7:4];
         commit[p] = data[11:8];
         if (data[16]) begin
-          state[p] = ST_FLUSHING;
+          state[p]  = ST_FLUSHING;
           enable[p] = data[0];
           return;
         end
@@ -239,11 +239,16 @@ module fbp_tb_scoreboard
   function automatic void apb_read(logic [15:0] addr, logic [31:0] data, longint cycle);
     if (addr == REG_TIME) begin
       if (!time_known) begin
-        time_known = 1;
+        time_known  = 1;
         time_offset = cycle - longint'(data[15:0]);
       end else if (16'(cycle - time_offset) != data[15:0])
-        $fatal(1, "sb: TIME read %0d in cycle %0d, expected %0d from an earlier read", data[15:0],
-               cycle, 16'(cycle - time_offset));
+        $fatal(
+            1,
+            "sb: TIME read %0d in cycle %0d, expected %0d from an earlier read",
+            data[15:0],
+            cycle,
+            16'(cycle - time_offset)
+        );
     end
     if (addr >= REG_PATCH_BASE && addr < REG_PATCH_BASE + REG_PATCH_STRIDE * 16'(Patches)) begin
       int p = int'((addr - REG_PATCH_BASE) / REG_PATCH_STRIDE);
@@ -262,7 +267,8 @@ module fbp_tb_scoreboard
 
   // records of the faulted experiment that never come
   function automatic void drop_experiment(int p, int e);
-    while (expected[p].size() != 0 && int'(expected[p][0].experiment) <= e) void'(expected[p].pop_front());
+    while (expected[p].size() != 0 && int'(expected[p][0].experiment) <= e)
+    void'(expected[p].pop_front());
   endfunction
 
   function automatic longint round_key(int e, int unsigned round);
@@ -290,8 +296,13 @@ module fbp_tb_scoreboard
     if (data[29]) begin
       if (!fault_due[p]) $fatal(1, "sb: fault record with no fault of the patch: %s", text);
       if (data[56:54] != 3'(fault_cause[p]) || first != fault_round[p] || rounds != 0)
-        $fatal(1, "sb: fault record %s, expected cause %0d round %04h rounds 0", text, fault_cause[p],
-               fault_round[p]);
+        $fatal(
+            1,
+            "sb: fault record %s, expected cause %0d round %04h rounds 0",
+            text,
+            fault_cause[p],
+            fault_round[p]
+        );
       fault_due[p] = 0;
       fault_reported[p] = 1;
       drop_experiment(p, experiment[p]);
@@ -309,12 +320,16 @@ module fbp_tb_scoreboard
       sequence_open[p] = 1;
       next_round[p] = first;
     end
-    if (first != next_round[p]) $fatal(1, "sb: record %s, expected first round %04h", text, next_round[p]);
-    if (rounds == 0 || rounds > window[p]) $fatal(1, "sb: rounds out of range (W %0d): %s", window[p], text);
-    if (!data[28] && rounds != commit[p]) $fatal(1, "sb: normal record commits %0d, C is %0d", rounds, commit[p]);
+    if (first != next_round[p])
+      $fatal(1, "sb: record %s, expected first round %04h", text, next_round[p]);
+    if (rounds == 0 || rounds > window[p])
+      $fatal(1, "sb: rounds out of range (W %0d): %s", window[p], text);
+    if (!data[28] && rounds != commit[p])
+      $fatal(1, "sb: normal record commits %0d, C is %0d", rounds, commit[p]);
     next_round[p] = (first + rounds) & 16'hFFFF;
     last = (first + (data[28] ? rounds : window[p]) - 1) & 16'hFFFF;
-    if (!arrival[p].exists(round_key(record_experiment[p], last))) $fatal(1, "sb: window's last round %04h not accepted: %s", last, text);
+    if (!arrival[p].exists(round_key(record_experiment[p], last)))
+      $fatal(1, "sb: window's last round %04h not accepted: %s", last, text);
     if (data[28]) begin
       if (!(end_seen[p] || state[p] == ST_ENDING || record_experiment[p] < experiment[p]))
         $fatal(1, "sb: final record before the end round: %s", text);
@@ -349,7 +364,12 @@ module fbp_tb_scoreboard
       if (!same) begin
         if (extras[p] && (data[35:30] > Guaranteed || diverged[p])) begin
           if (!diverged[p])
-            $display("[%0d] sb: patch %0d ran extra iterations, contents no longer compared: %s", now, p, text);
+            $display(
+                "[%0d] sb: patch %0d ran extra iterations, contents no longer compared: %s",
+                now,
+                p,
+                text
+            );
           diverged[p] = 1;
         end else begin
           $fatal(1, "sb: record %s, model %s", text, expect_text(e));
@@ -392,7 +412,7 @@ module fbp_tb_scoreboard
       if (syn_tvalid_i && syn_tready_i) begin
         if (syn_beats == 0) begin
           syn_user_first = 64'(syn_tuser_i);
-          syn_malformed = 0;
+          syn_malformed  = 0;
         end else if (syn_tuser_i != syn_user_first[23:0]) begin
           syn_malformed = 1;
         end

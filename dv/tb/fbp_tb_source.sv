@@ -35,9 +35,9 @@ module fbp_tb_source
 
   initial begin
     tvalid_o = 1'b0;
-    tdata_o = '0;
-    tuser_o = '0;
-    tlast_o = 1'b0;
+    tdata_o  = '0;
+    tuser_o  = '0;
+    tlast_o  = 1'b0;
     for (int p = 0; p < Patches; p++) begin
       period[p] = PERIOD_DEFAULT;
       running[p] = 0;
@@ -60,7 +60,7 @@ module fbp_tb_source
 
   // the patch's first packet goes out offset cycles from now
   function automatic void begin_stream(int unsigned patch, int unsigned offset);
-    running[patch] = 1;
+    running[patch]  = 1;
     next_due[patch] = now + longint'(offset);
   endfunction
 
@@ -89,8 +89,8 @@ module fbp_tb_source
   endfunction
 
   // a well-formed packet outside the stream
-  function automatic void send_packet(int unsigned patch, int unsigned round, bit start, bit last_round,
-                                      logic [63:0] data[ROUND_BEATS]);
+  function automatic void send_packet(int unsigned patch, int unsigned round, bit start,
+                                      bit last_round, logic [63:0] data[ROUND_BEATS]);
     stream_beat_t b;
     for (int k = 0; k < ROUND_BEATS; k++) begin
       b.data = data[k];
@@ -102,7 +102,8 @@ module fbp_tb_source
 
   // queued packets of an experiment that will not be sent
   function automatic void drop_experiment(int unsigned patch, int unsigned experiment);
-    while (stream[patch].size() != 0 && stream[patch][0].experiment <= experiment) void'(stream[patch].pop_front());
+    while (stream[patch].size() != 0 && stream[patch][0].experiment <= experiment)
+    void'(stream[patch].pop_front());
   endfunction
 
   function automatic bit idle();
@@ -133,7 +134,8 @@ module fbp_tb_source
     end
     for (int p = 0; p < Patches; p++) begin
       if (!running[p] || next_due[p] > now) continue;
-      if (!repeat_next[p] && (stream[p].size() == 0 || stream[p][0].experiment > allowed[p])) continue;
+      if (!repeat_next[p] && (stream[p].size() == 0 || stream[p][0].experiment > allowed[p]))
+        continue;
       if (best < 0 || next_due[p] < next_due[best]) best = p;
     end
     if (best < 0) return;
@@ -171,9 +173,9 @@ module fbp_tb_source
       if (current.size() == 0) pick();
       if (!tvalid_o && current.size() != 0 && !rng_percent(beat_gap_percent)) begin
         tvalid_o = 1'b1;
-        tdata_o = current[0].data;
-        tuser_o = current[0].user;
-        tlast_o = current[0].last;
+        tdata_o  = current[0].data;
+        tuser_o  = current[0].user;
+        tlast_o  = current[0].last;
       end
       #1;
       fire = tvalid_o && tready_i;

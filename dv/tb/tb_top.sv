@@ -22,8 +22,8 @@ module tb_top;
   localparam int unsigned ResetQuietEdges = 2;
 
   // clock and reset
-  logic clk_i = 1'b0;
-  logic rst_ni = 1'b1;
+  logic   clk_i = 1'b0;
+  logic   rst_ni = 1'b1;
   longint cycle = 0;
 
   // reset falls after time zero so that the asynchronous reset sees an edge
@@ -199,8 +199,18 @@ module tb_top;
 
   function automatic void check_quiet(string where);
     if (syn_tready || awready || wready || bvalid || frm_tvalid || pready || irq)
-      $fatal(1, "reset: a port is active %s (tready %b awready %b wready %b bvalid %b frm_tvalid %b pready %b irq %b)",
-             where, syn_tready, awready, wready, bvalid, frm_tvalid, pready, irq);
+      $fatal(
+          1,
+          "reset: a port is active %s (tready %b awready %b wready %b bvalid %b frm_tvalid %b pready %b irq %b)",
+          where,
+          syn_tready,
+          awready,
+          wready,
+          bvalid,
+          frm_tvalid,
+          pready,
+          irq
+      );
   endfunction
 
   initial begin
@@ -264,22 +274,29 @@ module tb_top;
       request = apb_requests[0];
       u_apb.access(request.write, request.addr, request.data, request.strb, rdata, error);
       if (apb_trace)
-        $display("[%0d] apb: %s %04h %08h pslverr %0d irq %0d", cycle, request.write ? "write" : "read ",
-                 request.addr, request.write ? request.data : rdata, error, irq);
+        $display(
+            "[%0d] apb: %s %04h %08h pslverr %0d irq %0d",
+            cycle,
+            request.write ? "write" : "read ",
+            request.addr,
+            request.write ? request.data : rdata,
+            error,
+            irq
+        );
       apb_results[apb_done] = {error, rdata};
       void'(apb_requests.pop_front());
       apb_done++;
     end
   end
 
-  task automatic apb(bit write, logic [15:0] addr, logic [31:0] wdata, logic [3:0] strb, output logic [31:0] rdata,
-                     output bit error);
+  task automatic apb(bit write, logic [15:0] addr, logic [31:0] wdata, logic [3:0] strb,
+                     output logic [31:0] rdata, output bit error);
     apb_request_t request;
-    int unsigned ticket = apb_issued++;
+    int unsigned  ticket = apb_issued++;
     request.write = write;
-    request.addr = addr;
-    request.data = wdata;
-    request.strb = strb;
+    request.addr  = addr;
+    request.data  = wdata;
+    request.strb  = strb;
     apb_requests.push_back(request);
     wait (apb_done > ticket);
     {error, rdata} = apb_results[ticket];
@@ -293,13 +310,20 @@ module tb_top;
     if (error) $fatal(1, "apb: write %08h to %04h got pslverr", data, addr);
   endtask
 
-  task automatic reg_write_error(logic [15:0] addr, logic [31:0] data, bit expect_error, string what,
-                                 logic [3:0] strb = 4'hF);
+  task automatic reg_write_error(logic [15:0] addr, logic [31:0] data, bit expect_error,
+                                 string what, logic [3:0] strb = 4'hF);
     logic [31:0] unused;
     bit error;
     apb(1, addr, data, strb, unused, error);
-    if (error != expect_error) tb_error($sformatf("apb: write %08h to %04h (%s): pslverr %0d, expected %0d", data, addr, what,
-                                      error, expect_error));
+    if (error != expect_error)
+      tb_error($sformatf(
+               "apb: write %08h to %04h (%s): pslverr %0d, expected %0d",
+               data,
+               addr,
+               what,
+               error,
+               expect_error
+               ));
   endtask
 
   task automatic reg_read(logic [15:0] addr, output logic [31:0] data);
@@ -313,7 +337,10 @@ module tb_top;
     logic [31:0] data;
     reg_read(addr, data);
     if ((data & mask) != (expected & mask))
-      tb_error($sformatf("register %s at %04h: %08h, expected %08h (mask %08h)", what, addr, data, expected, mask));
+      tb_error(
+          $sformatf(
+          "register %s at %04h: %08h, expected %08h (mask %08h)", what, addr, data, expected, mask
+          ));
   endtask
 
   // reset, asserted and released off the clock edges
@@ -385,20 +412,31 @@ module tb_top;
     reg_check(patch_reg(p, P_REPEATS), u_sb.repeats_count[p], $sformatf("REPEATS of patch %0d", p));
     reg_check(patch_reg(p, P_FAULTS), u_sb.faults_count[p], $sformatf("FAULTS of patch %0d", p));
     reg_check(patch_reg(p, P_COMMITS), u_sb.commits_count[p], $sformatf("COMMITS of patch %0d", p));
-    reg_check(patch_reg(p, P_FAILURES), u_sb.failures_count[p], $sformatf("FAILURES of patch %0d", p));
+    reg_check(patch_reg(p, P_FAILURES), u_sb.failures_count[p], $sformatf("FAILURES of patch %0d", p
+              ));
     reg_check(patch_reg(p, P_LATE), u_sb.late_count[p], $sformatf("LATE of patch %0d", p));
-    reg_check(patch_reg(p, P_MAX_LATENCY), u_sb.max_latency[p], $sformatf("MAX_LATENCY of patch %0d", p),
-              32'h0000_FFFF);
+    reg_check(patch_reg(p, P_MAX_LATENCY), u_sb.max_latency[p], $sformatf(
+              "MAX_LATENCY of patch %0d", p), 32'h0000_FFFF);
     if (with_jobs && !u_sb.faulted_since_flush[p])
       reg_check(patch_reg(p, P_JOBS), u_sb.commits_count[p], $sformatf("JOBS of patch %0d", p));
     reg_read(patch_reg(p, P_STATUS), status);
     if (status[2:0] != 3'(u_sb.state[p]))
-      tb_error($sformatf("P_STATUS of patch %0d: state %0d, expected %0d", p, status[2:0], u_sb.state[p]));
+      tb_error($sformatf(
+               "P_STATUS of patch %0d: state %0d, expected %0d", p, status[2:0], u_sb.state[p]));
     if (u_sb.state[p] inside {ST_RUNNING, ST_FAULTED} && status[31:16] != 16'(u_sb.expected_round[p]))
-      tb_error($sformatf("P_STATUS of patch %0d: expected round %04h, model %04h", p, status[31:16],
-             u_sb.expected_round[p]));
+      tb_error($sformatf(
+               "P_STATUS of patch %0d: expected round %04h, model %04h",
+               p,
+               status[31:16],
+               u_sb.expected_round[p]
+               ));
     if (u_sb.state[p] == ST_FAULTED && status[6:4] != 3'(u_sb.fault_cause[p]))
-      tb_error($sformatf("P_STATUS of patch %0d: fault cause %0d, expected %0d", p, status[6:4], u_sb.fault_cause[p]));
+      tb_error($sformatf(
+               "P_STATUS of patch %0d: fault cause %0d, expected %0d",
+               p,
+               status[6:4],
+               u_sb.fault_cause[p]
+               ));
   endtask
 
   // profile images
@@ -412,8 +450,11 @@ module tb_top;
     logic [63:0] d;
     if (image_addr[slot].size() != 0) return;
     fd = $fopen($sformatf("%s/profile%0d.txt", vector_dir, slot), "r");
-    if (fd == 0) $fatal(1, "cannot open %s/profile%0d.txt (run the vector generator first)", vector_dir, slot);
-    while ($fgets(line, fd) > 0) begin
+    if (fd == 0)
+      $fatal(1, "cannot open %s/profile%0d.txt (run the vector generator first)", vector_dir, slot);
+    while ($fgets(
+        line, fd
+    ) > 0) begin
       if (line.len() < 2 || line[0] == "#") continue;
       if ($sscanf(line, "%h %h", a, d) == 2) begin
         image_addr[slot].push_back(a);
@@ -458,15 +499,18 @@ module tb_top;
     u_axi.burst(prof_addr(slot, SLOT_PHASE, TABLE_ACTIVATE, 0), data, resp, "activate");
   endtask
 
-  task automatic write_word(int slot, logic [31:0] addr, logic [63:0] value, int resp = AXI_RESP_OKAY);
+  task automatic write_word(int slot, logic [31:0] addr, logic [63:0] value,
+                            int resp = AXI_RESP_OKAY);
     logic [63:0] data[$];
     data.push_back(value);
     u_axi.burst(to_slot(addr, slot), data, resp, "word");
   endtask
 
-  function automatic logic [63:0] image_word(int image, int unsigned phase, int unsigned kind, int unsigned index);
+  function automatic logic [63:0] image_word(int image, int unsigned phase, int unsigned kind,
+                                             int unsigned index);
     logic [31:0] a = prof_addr(0, phase, kind, index);
-    for (int k = 0; k < image_addr[image].size(); k++) if (image_addr[image][k] == a) return image_data[image][k];
+    for (int k = 0; k < image_addr[image].size(); k++)
+    if (image_addr[image][k] == a) return image_data[image][k];
     $fatal(1, "image %0d holds no word at %08h", image, a);
     return 0;
   endfunction
@@ -475,7 +519,13 @@ module tb_top;
     logic [31:0] status;
     reg_read(REG_STORE_STATUS, status);
     if (status[2*slot+:2] != 2'(expected))
-      tb_error($sformatf("STORE_STATUS %08h: slot %0d state %0d, expected %0d", status, slot, status[2*slot+:2], expected));
+      tb_error($sformatf(
+               "STORE_STATUS %08h: slot %0d state %0d, expected %0d",
+               status,
+               slot,
+               status[2*slot+:2],
+               expected
+               ));
   endtask
 
   // scenario files
@@ -503,11 +553,14 @@ module tb_top;
     string line;
     int unsigned f[12];
     fd = $fopen($sformatf("%s/%s.txt", vector_dir, name), "r");
-    if (fd == 0) $fatal(1, "cannot open %s/%s.txt (run the vector generator first)", vector_dir, name);
+    if (fd == 0)
+      $fatal(1, "cannot open %s/%s.txt (run the vector generator first)", vector_dir, name);
     foreach (setting[p]) setting[p].used = 0;
     swaps.delete();
     u_sb.clear_expected();
-    while ($fgets(line, fd) > 0) begin
+    while ($fgets(
+        line, fd
+    ) > 0) begin
       if (line.len() < 2 || line[0] == "#") continue;
       case (line[0])
         "C": begin
@@ -521,8 +574,20 @@ module tb_top;
         "R": begin
           round_packet_t packet;
           logic [63:0] d[5];
-          void'($sscanf(line, "R %h %h %h %h %h %h %h %h %h %h", f[0], f[1], f[2], f[3], f[4], d[0], d[1], d[2],
-                        d[3], d[4]));
+          void'($sscanf(
+              line,
+              "R %h %h %h %h %h %h %h %h %h %h",
+              f[0],
+              f[1],
+              f[2],
+              f[3],
+              f[4],
+              d[0],
+              d[1],
+              d[2],
+              d[3],
+              d[4]
+          ));
           packet.experiment = f[1];
           packet.round = f[2];
           packet.start = f[3][0];
@@ -532,7 +597,9 @@ module tb_top;
         end
         "E": begin
           expect_t e;
-          void'($sscanf(line, "E %h %h %h %h %h %h %h %h", f[0], f[1], f[2], f[3], f[4], f[5], f[6], f[7]));
+          void'($sscanf(
+              line, "E %h %h %h %h %h %h %h %h", f[0], f[1], f[2], f[3], f[4], f[5], f[6], f[7]
+          ));
           e.patch = f[0];
           e.experiment = f[1];
           e.first_round = f[2];
@@ -584,8 +651,8 @@ module tb_top;
         begin
           while (u_source.sent[s.patch] + 2 < s.index) @(negedge clk_i);
           select_profile(s.patch, s.slot, s.phase, s.round);
-          $display("[%0d] swap of patch %0d to slot %0d phase %0d at round %04h written", cycle, s.patch, s.slot,
-                   s.phase, s.round);
+          $display("[%0d] swap of patch %0d to slot %0d phase %0d at round %04h written", cycle,
+                   s.patch, s.slot, s.phase, s.round);
         end
       join_none
     end
@@ -607,9 +674,16 @@ module tb_top;
       @(negedge clk_i);
       if (cycle - start > longint'(limit)) begin
         foreach (setting[p])
-          if (setting[p].used)
-            $display("patch %0d: %0d packets unsent, %0d records outstanding, state %0d", p, u_source.pending(p),
-                     u_sb.expected[p].size(), u_sb.state[p]);
+        if (setting[p].used)
+          $display(
+              "patch %0d: %0d packets unsent, %0d records outstanding, state %0d",
+              p,
+              u_source.pending(
+                  p
+              ),
+              u_sb.expected[p].size(),
+              u_sb.state[p]
+          );
         $fatal(1, "%0d cycles without every record of the scenario", limit);
       end
     end
@@ -622,10 +696,12 @@ module tb_top;
 
   task automatic report_latency(bit require_deadline);
     int unsigned mean = u_sb.latency_records ? int'(u_sb.latency_sum / u_sb.latency_records) : 0;
-    $display("latency: %0d records, mean %0d, max %0d cycles, %0d late, deadline %0d", u_sb.latency_records, mean,
-             u_sb.latency_max, u_sb.late_records, DEADLINE_CYCLES);
+    $display("latency: %0d records, mean %0d, max %0d cycles, %0d late, deadline %0d",
+             u_sb.latency_records, mean, u_sb.latency_max, u_sb.late_records, DEADLINE_CYCLES);
     if (require_deadline && u_sb.late_records != 0)
-      $fatal(1, "%0d records later than the deadline of %0d cycles", u_sb.late_records, DEADLINE_CYCLES);
+      $fatal(
+          1, "%0d records later than the deadline of %0d cycles", u_sb.late_records, DEADLINE_CYCLES
+      );
   endtask
 
   // a fresh block with slot 0 loaded
@@ -639,8 +715,8 @@ module tb_top;
     for (int s = 0; s < slots; s++) check_slot_state(s, SLOT_ACTIVE);
   endtask
 
-  task automatic run_scenario(string name, int unsigned period, int unsigned stagger, bit require_deadline,
-                              int unsigned limit);
+  task automatic run_scenario(string name, int unsigned period, int unsigned stagger,
+                              bit require_deadline, int unsigned limit);
     load_scenario(name);
     enable_patches();
     schedule_swaps();
@@ -650,7 +726,12 @@ module tb_top;
     report_latency(require_deadline);
     foreach (setting[p])
       if (setting[p].used)
-        $display("patch %0d: %0d records, %0d compared with the model", p, u_sb.commits_count[p], u_sb.compared[p]);
+        $display(
+            "patch %0d: %0d records, %0d compared with the model",
+            p,
+            u_sb.commits_count[p],
+            u_sb.compared[p]
+        );
   endtask
 
   `include "tb_top_tests.svh"
