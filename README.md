@@ -97,8 +97,10 @@ is claimed.
 | engine decisions, iterations and flags against the fixed-point model | bit-exact | 12 of 12 vector sets match (honeycomb and color code, zero, sampled, dense, short, swap and restart-leg cases) | `make test-engine-vectors` |
 | logical failures, fixed point against floating point, honeycomb, q = 0.01, 3,000 experiments | within 10% relative | 517 against 546 (-5.3%) | `make accuracy` |
 | the same for the color code | within 10% relative | 935 against 932 (+0.3%) | `make accuracy` |
-| commit deadline at full load and worst-case syndrome density | 2,400 cycles | not yet measured (see known issues) | `make test-top` |
-| isolation of other patches' outputs and latency | bit-identical, at most 5% | not yet measured (see known issues) | `make test-top` |
+| commit deadline at full load (eight patches, four engines) | 2,400 cycles | 56 records, mean 945, maximum 1,523 cycles, none late; the syndromes are sampled, not worst-case density | `make test-top` (`four_engines_full_load`) |
+| all eight patches end one round after an aligned window | 2,400 cycles | 40 records, maximum 2,126 cycles, none late | `make test-top` (`aligned_final_flush`) |
+| isolation, one patch swapping its profile or converging early | bit-identical, at most 5% | identical records and latencies | `make test-top` (`profile_swap_isolation`, `early_finish_isolation`) |
+| isolation, one patch noisy with full extra credit | bit-identical, at most 5% | not met (see known issues) | `make test-top` (`noisy_patch_isolation`) |
 
 The accuracy runs use measurement-flip noise only, for the reason given in
 the known issues.
@@ -110,7 +112,8 @@ Each item is one line and its reason. Failing tests listed here are also in
 
 - Synthesis, layout, timing and equivalence have not been run on the design: the RAM wrappers are behavioural arrays, and `make synth` refuses the memories above 4,096 bits until the wrappers map them to the ASAP7 macros. No figure for area, 600 MHz timing, routing or gate-level reset is claimed.
 - Coverage (`make coverage`) has not been run over the whole design, and the 90% line and branch goal is unmet until it has.
-- Top-level test `eight_patches_one_engine` fails: of 24 records, 12 are later than 2,400 cycles (mean 2,216, maximum 3,984). Whether the test's load fits one engine under the timetable charge has not been worked out.
+- Top-level test `eight_patches_one_engine` failed with 12 of 24 records late until its patch stagger was corrected in the testbench; with the correction it passed (maximum latency 658 cycles) on sources just before the final ones, and it stays listed until it is rerun.
+- Top-level test `random_init` failed on the RAM wrappers' range checks, which fired at the first clock edge before reset took hold. The checks now start after that edge; the test has not been rerun at top level and stays listed.
 - Top-level test `noisy_patch_isolation` fails: patch 3 gets 13 iterations in the quiet run and 12 in the noisy one. A patch's next job becomes ready when its previous job actually commits, so the noisy patch's later commits change which jobs wait when patch 3's job is placed, and with it rule 3 of the extra-iteration admission.
 - The data-qubit part of phenomenological noise gives detectors of degree 42 (honeycomb) and 30 to 36 (color code), beyond the check degree of 12, so profiles and accuracy runs use measurement-flip noise only.
 - Min-sum rarely converges when an error lies in the last window slot (honeycomb) or the last four (color code), because mechanisms there share columns inside the window, so most records at realistic error rates carry `failed` and use their whole budget.
