@@ -249,9 +249,9 @@ module fbp_sched_store
   end
 
   // write beats
-  logic flit_ready_q;
+  logic flit_ready;
 
-  assign wready = cur_valid_q && (flit_ready_q || !cur_ok_q);
+  assign wready = cur_valid_q && (flit_ready || !cur_ok_q);
   assign beat_fire = axi_req_i.wvalid && wready;
   assign beat_write = beat_fire && cur_ok_q && &axi_req_i.wstrb;
   assign beat_partial = beat_fire && !(&axi_req_i.wstrb);
@@ -294,15 +294,6 @@ module fbp_sched_store
   // table flits, two entries so that wready comes from a flop
   logic            flit_push;
   fbp_table_flit_t flit_in;
-  logic            flit_head_valid_q;
-  logic            flit_head_valid_d;
-  fbp_table_flit_t flit_head_q;
-  logic            flit_spare_valid_q;
-  logic            flit_spare_valid_d;
-  fbp_table_flit_t flit_spare_q;
-  logic            flit_load_head;
-  logic            flit_load_spare;
-  logic            flit_promote;
 
   assign flit_push = table_beat || check_start;
 
@@ -314,55 +305,18 @@ module fbp_sched_store
     flit_in.data = check_start ? '0 : axi_req_i.wdata;
   end
 
-  always_comb begin
-    flit_head_valid_d = flit_head_valid_q;
-    flit_spare_valid_d = flit_spare_valid_q;
-    flit_load_head = 1'b0;
-    flit_load_spare = 1'b0;
-    flit_promote = 1'b0;
-    if (flit_spare_valid_q) begin
-      if (table_ready_i) begin
-        flit_promote = 1'b1;
-        flit_spare_valid_d = 1'b0;
-      end
-    end else if (flit_push) begin
-      if (!flit_head_valid_q || table_ready_i) begin
-        flit_load_head = 1'b1;
-        flit_head_valid_d = 1'b1;
-      end else begin
-        flit_load_spare = 1'b1;
-        flit_spare_valid_d = 1'b1;
-      end
-    end else if (table_ready_i) begin
-      flit_head_valid_d = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      flit_head_valid_q <= 1'b0;
-      flit_spare_valid_q <= 1'b0;
-      flit_ready_q <= 1'b0;
-    end else begin
-      flit_head_valid_q <= flit_head_valid_d;
-      flit_spare_valid_q <= flit_spare_valid_d;
-      flit_ready_q <= !flit_spare_valid_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (flit_load_head) begin
-      flit_head_q <= flit_in;
-    end else if (flit_promote) begin
-      flit_head_q <= flit_spare_q;
-    end
-    if (flit_load_spare) begin
-      flit_spare_q <= flit_in;
-    end
-  end
-
-  assign table_valid_o = flit_head_valid_q;
-  assign table_flit_o  = flit_head_q;
+  fbp_eb_buffer #(
+      .flit_t(fbp_table_flit_t)
+  ) u_table_buffer (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (flit_push),
+      .in_ready_o (flit_ready),
+      .in_flit_i  (flit_in),
+      .out_valid_o(table_valid_o),
+      .out_ready_i(table_ready_i),
+      .out_flit_o (table_flit_o)
+  );
 
   // store copy and load-time checks
   fbp_sched_store_check #(
@@ -588,7 +542,7 @@ module fbp_sched_store
   ));
 
   flit_room_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flit_push |-> !flit_spare_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flit_push |-> flit_ready);
 
   wlast_matches_len_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
