@@ -33,3 +33,21 @@ tool-versions:
 	@$(LAYPNR) -version
 	@$(POPPY) --version
 	@$(EQCHECK) --version
+
+# the top-level testbench under the simulator, outside CI; a run passes on exit 0 and its PASS line
+POPPY_TESTS ?= registers profile_load ingress_events reset_midtraffic
+.PHONY: test-top-poppy
+test-top-poppy: test-top-vectors
+	@mkdir -p $(BUILD)/poppy; status=0; \
+	for name in $(POPPY_TESTS); do \
+	  log=$(BUILD)/poppy/$$name.log; rc=0; \
+	  $(POPPY) sim --threads 1 --cache $(BUILD)/poppy/cache -f $(RTL_LIST) -f dv/tb/sources.f -Idv/tb \
+	    --top tb_top --timescale 1ns/1ps --seed 1 +test=$$name +seed=1 +vectors=$(TOPTB_VECTORS) \
+	    </dev/null >$$log 2>&1 || rc=$$?; \
+	  if [ $$rc -eq 0 ] && [ "$$(grep -cx "PASS tb_top $$name" $$log)" -eq 1 ]; then \
+	    echo "  PASS  poppy top $$name"; \
+	  else \
+	    echo "  FAIL  poppy top $$name (exit $$rc, see $$log)"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
