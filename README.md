@@ -125,5 +125,5 @@ Each item is one line and its reason. Failing tests listed here are also in
 - One patch's packets closer than ten cycles apart can fault it with `SHARE`, a limit stated in the interface chapter.
 - The RAM wrappers' range assertions have no reset qualifier, so a testbench must hold reset before the first clock edge.
 - A failing activation's error code stays in `STORE_STATUS` after a later activation passes.
-- Poppy has not been run on the testbenches, and the gate-level reset-from-X check has not been run.
+- Only the top-level tests `registers`, `profile_load`, `ingress_events` and `reset_midtraffic` have been run under the commercial simulator (`make test-top-poppy`, see `tools/README.rst`); the unit tests run under Verilator only, and the gate-level reset-from-X check has not been run.
 - Eleven of the thirty mutant rows survived their unit's test in the first run (`make mutants`). New tests killed two of them (M09, M17). M16, M18 to M22, M26, M27 and M30 still survive, so `fbp_syn_ingress`, `fbp_window_mgr`, `fbp_graph_walker`, `fbp_conv_ctrl` and `fbp_eb_arbiter` are not yet in `dv/mutants/joined.txt` and their rows do not run in CI. Several are reset values of registers that are written before they are read and may prove equivalent, which has not been tried.
