@@ -71,7 +71,7 @@ module fbp_csr
   localparam int unsigned PATCH_BASE = 'h100;
   localparam int unsigned PATCH_STRIDE = 'h40;
   localparam int unsigned PATCH_INDEX_W = (CFG.patches > 1) ? $clog2(CFG.patches) : 1;
-  localparam int unsigned COUNTERS = 10;
+  localparam int unsigned COUNTERS = 9;
   localparam int unsigned SETTLE_CYCLES = 4;
 
   typedef enum logic [7:0] {
@@ -114,8 +114,7 @@ module fbp_csr
     COUNT_FAILURES = 5,
     COUNT_LATE     = 6,
     COUNT_FAULTS   = 7,
-    COUNT_LATENCY  = 8,
-    COUNT_SPARE    = 9
+    COUNT_LATENCY  = 8
   } counter_e;
 
   typedef enum logic [1:0] {
