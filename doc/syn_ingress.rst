@@ -4,7 +4,10 @@ Syndrome ingress
 ``fbp_syn_ingress`` is the slave of the syndrome stream. It judges every round
 packet against the state of its patch, writes good rounds into the patch's
 share of the ingress buffer, stamps them with their arrival cycle and passes
-them to the detector former. Its behaviour at the block's ports follows the
+them to the detector former. The unit is split in two modules:
+``fbp_syn_ingress`` holds the packet checks, the patch states and the event
+outputs, and ``fbp_syn_ingress_buffer`` holds the shares, their occupancy and
+the stream to the former. Its behaviour at the block's ports follows the
 sections on reset, round packets, patch states and ingress events of the
 interface chapter. This section describes the unit itself and the points that
 chapter leaves open.
@@ -118,10 +121,13 @@ Stream to the former
 --------------------
 
 Whole rounds are read out one beat per cycle, patches round-robin from the
-patch after the last one served, and the rounds of one patch in order. Reads
-run up to four beats ahead of the port through one memory stage and an
-output buffer of three beats, which holds the payload while ``round_ready_i``
-is low. A patch is served twice in a row only when no other patch had a round
+patch after the last one served, in ascending order of patch index with a
+wrap to patch 0, and the rounds of one patch in order. After reset the
+search starts at patch 0. Reads run up to four beats ahead of the port
+through one memory stage and an output buffer of three beats, which holds
+the payload while ``round_ready_i`` is low. The output buffer has four slots
+so that its 2-bit pointers never index past the end, and its credit keeps at
+most three of them in use. A patch is served twice in a row only when no other patch had a round
 stored when the first of the two was offered. A faulted patch's stored rounds
 are still delivered until its flush.
 
@@ -240,6 +246,8 @@ test, and all run by default.
      - a halt from another unit while running, then a flush
    * - ``share_full``
      - former stalled while four patches send, one of them a third round, then a first beat in the cycle a full share's last beat leaves
+   * - ``service_order``
+     - patch 4 served last, then rounds of patches 2, 6 and 1 stored behind a stalled round of patch 4, expected in the order 6, 1, 2
    * - ``start_after_end``
      - ``ENDING`` with up to three ends pending, starts and other packets in it, ``final_done_i`` in ``RUNNING``
    * - ``flush_mid_traffic``

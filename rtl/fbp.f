@@ -11,6 +11,7 @@ rtl/fbp_eb_job_net.sv
 rtl/fbp_eb_table_net.sv
 rtl/fbp_eb_result_net.sv
 rtl/fbp_csr.sv
+rtl/fbp_syn_ingress_buffer.sv
 rtl/fbp_syn_ingress.sv
 rtl/fbp_det_former_table.sv
 rtl/fbp_det_former.sv

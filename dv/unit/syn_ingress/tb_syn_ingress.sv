@@ -709,8 +709,8 @@ module tb_syn_ingress;
     end
 
     // coverage only
-    if (dut.fifo_dead_q != '0) cover_dead++;
-    if (dut.issue_fire && dut.issue_zero) cover_orphan_issue++;
+    if (dut.u_buffer.fifo_dead_q != '0) cover_dead++;
+    if (dut.u_buffer.issue_fire && dut.u_buffer.issue_zero) cover_orphan_issue++;
   endtask
 
   initial begin
@@ -1063,6 +1063,45 @@ module tb_syn_ingress;
     finish_test();
     check_tally("accepted", tally_commit, 11);
     check_tally("share faults", tally_share, 2);
+  endtask
+
+  // rounds stored in several patches leave in ascending order from the patch after the last served
+  task automatic test_service_order();
+    int unsigned order[$];
+    int unsigned expected[$];
+    int unsigned waited;
+
+    start_test("service_order", '1);
+    send(4, 40, 1'b1);
+    drain();
+
+    ready_mode = READY_LOW;
+    send(4, 41);
+    wait_sent();
+    tick(10);
+    send(2, 20, 1'b1);
+    send(6, 60, 1'b1);
+    send(1, 10, 1'b1);
+    wait_sent();
+    tick(10);
+
+    expected = '{4, 6, 1, 2};
+    ready_mode = READY_ALWAYS;
+    waited = 0;
+    while (order.size() < expected.size()) begin
+      tick();
+      if (round_valid && round_ready && round_beat.beat == '0) order.push_back(32'(round_beat.patch));
+      waited++;
+      if (waited > DRAIN_CYCLES) fail("rounds not delivered");
+    end
+    foreach (expected[i]) begin
+      if (order[i] != expected[i]) begin
+        fail($sformatf("round %0d delivered from patch %0d, expected patch %0d", i, order[i],
+                       expected[i]));
+      end
+    end
+    finish_test();
+    check_tally("delivered", tally_delivered, 5);
   endtask
 
   task automatic test_start_after_end();
@@ -1422,6 +1461,7 @@ module tb_syn_ingress;
     if (only == "all" || only == "disabled_patch") test_disabled_patch();
     if (only == "all" || only == "halted_patch") test_halted_patch();
     if (only == "all" || only == "share_full") test_share_full();
+    if (only == "all" || only == "service_order") test_service_order();
     if (only == "all" || only == "start_after_end") test_start_after_end();
     if (only == "all" || only == "flush_mid_traffic") test_flush_mid_traffic();
     if (only == "all" || only == "reset_mid_packet") test_reset_mid_packet();
