@@ -1,7 +1,8 @@
 module fbp_eb_arbiter #(
     parameter type flit_t = logic,
     parameter int unsigned INPUTS = 2,
-    parameter int unsigned INDEX_W = (INPUTS > 1) ? $clog2(INPUTS) : 1
+    parameter int unsigned INDEX_W = (INPUTS > 1) ? $clog2(INPUTS) : 1,
+    localparam int unsigned SLOTS = 1 << INDEX_W
 ) (
     input  logic                clk_i,
     input  logic                rst_ni,
@@ -14,6 +15,10 @@ module fbp_eb_arbiter #(
     output flit_t               out_flit_o,
     output logic  [INDEX_W-1:0] out_source_o
 );
+
+  logic  [  SLOTS-1:0] valid_slots;
+  flit_t [  SLOTS-1:0] flit_slots;
+  logic  [  SLOTS-1:0] last_slots;
 
   logic               locked_q;
   logic               stalled_q;
@@ -28,6 +33,16 @@ module fbp_eb_arbiter #(
   logic               out_last;
   logic               out_fire;
 
+  // inputs padded to a power of two, so that no index passes the end
+  always_comb begin
+    valid_slots = '0;
+    flit_slots = '0;
+    last_slots = '0;
+    valid_slots[INPUTS-1:0] = in_valid_i;
+    flit_slots[INPUTS-1:0] = in_flit_i;
+    last_slots[INPUTS-1:0] = in_last_i;
+  end
+
   // round robin from the input after the last packet's owner
   always_comb begin
     found  = 1'b0;
@@ -37,7 +52,7 @@ module fbp_eb_arbiter #(
       if (candidate >= (INDEX_W + 1)'(INPUTS)) begin
         candidate = candidate - (INDEX_W + 1)'(INPUTS);
       end
-      if (!found && in_valid_i[candidate[INDEX_W-1:0]]) begin
+      if (!found && valid_slots[candidate[INDEX_W-1:0]]) begin
         found  = 1'b1;
         winner = candidate[INDEX_W-1:0];
       end
@@ -49,13 +64,13 @@ module fbp_eb_arbiter #(
   assign select = hold ? owner_q : winner;
 
   always_comb begin
-    out_valid_o = in_valid_i[select];
-    out_flit_o = in_flit_i[select];
+    out_valid_o = valid_slots[select];
+    out_flit_o = flit_slots[select];
     in_ready_o = '0;
     in_ready_o[select] = out_ready_i;
   end
 
-  assign out_last     = in_last_i[select];
+  assign out_last     = last_slots[select];
   assign out_source_o = select;
   assign out_fire     = out_valid_o && out_ready_i;
 
