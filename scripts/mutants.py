@@ -7,11 +7,12 @@ import shutil
 import subprocess
 import sys
 import tempfile
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 FIELDS = ["id", "file", "line", "old", "new", "test", "status"]
-KEPT_STATUSES = ("waived", "equivalent")
 MAX_WAIVED = 2
+EQUIV_DIR = "dv/mutants/equiv"
 
 # fault operators, in the order in which a row picks them
 OPERATORS = [
@@ -215,15 +216,27 @@ def draw(args):
 
 
 def locate(row):
+    # a row is found by its old text, so edits elsewhere in the file leave it in place; where the
+    # text occurs more than once the recorded line number picks the nearest occurrence
     path = Path(row["file"])
     if not path.exists():
         return None
     lines = path.read_text().splitlines()
-    number = int(row["line"])
-    if 0 < number <= len(lines) and lines[number - 1] == row["old"]:
-        return number
-    matches = [index + 1 for index, line in enumerate(lines) if line == row["old"]]
-    return matches[0] if len(matches) == 1 else None
+    wanted = row["old"].strip()
+    matches = [index + 1 for index, line in enumerate(lines) if line.strip() == wanted]
+    if not matches:
+        return None
+    hint = int(row["line"]) if row["line"].isdigit() else 0
+    return min(matches, key=lambda number: (abs(number - hint), number))
+
+
+def follow(row, number):
+    # take over the file's indentation, which formatting may have changed
+    line = Path(row["file"]).read_text().splitlines()[number - 1]
+    indent = line[:len(line) - len(line.lstrip())]
+    row["line"] = str(number)
+    row["old"] = indent + row["old"].strip()
+    row["new"] = indent + row["new"].strip()
 
 
 def copy_tree(destination):
@@ -251,6 +264,48 @@ def run_test(tree, test, log, timeout, cache):
         return 3
 
 
+def mutant_copy(row, number, tree):
+    copy_tree(tree)
+    target = tree / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    ending = "\n" if lines[number - 1].endswith("\n") else ""
+    lines[number - 1] = row["new"] + ending
+    target.write_text("".join(lines))
+
+
+def prove(row, number, build, timeout, keep):
+    # gold and gate copies side by side, read by the row's own proof: an eqy configuration for a
+    # change that keeps every register, a SymbiYosys miter for one that only the reset tells apart
+    configs = [Path(EQUIV_DIR) / f"{row['id']}.{kind}" for kind in ("eqy", "sby")]
+    configs = [config for config in configs if config.exists()]
+    log = build / f"{row['id']}.log"
+    if len(configs) != 1:
+        log.write_text(f"{EQUIV_DIR} must hold exactly one proof of {row['id']}\n")
+        return "no-proof"
+    config = configs[0]
+    work = build / row["id"]
+    if work.exists():
+        shutil.rmtree(work)
+    copy_tree(work / "gold")
+    mutant_copy(row, number, work / "gate")
+    tool = os.environ.get("EQY", "eqy") if config.suffix == ".eqy" else os.environ.get("SBY", "sby")
+    command = [tool, "-f"] + (["-j", "1"] if config.suffix == ".eqy" else []) + \
+        ["-d", "proof", str(config.resolve())]
+    try:
+        result = subprocess.run(command, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                text=True, stdin=subprocess.DEVNULL, timeout=timeout)
+        output = result.stdout
+        proved = result.returncode == 0 and "DONE (PASS" in output
+    except subprocess.TimeoutExpired as expired:
+        output = expired.stdout or ""
+        output = output if isinstance(output, str) else output.decode(errors="replace")
+        proved = False
+    log.write_text(output)
+    if not keep:
+        shutil.rmtree(work, ignore_errors=True)
+    return "equivalent" if proved else "not-proved"
+
+
 def run(args):
     table_path = Path(args.table)
     rows = read_table(table_path)
@@ -272,56 +327,71 @@ def run(args):
         return 0
 
     cache = Path(os.environ.get("CCACHE_DIR", build.resolve().parent / "ccache"))
-    counts = {}
-    baseline = {}
     timeout = args.timeout
+    outcome = {}
+    located = {}
     for row in selected:
-        status = row["status"]
-        if status.startswith(KEPT_STATUSES):
-            print(f"  {row['id']}  {status}")
-            counts[status.split(":")[0]] = counts.get(status.split(":")[0], 0) + 1
-            continue
-        test = row["test"]
         number = locate(row)
-        if not test:
-            status = "no-test"
+        if row["status"].startswith("waived"):
+            outcome[row["id"]] = "waived"
         elif number is None:
-            status = "line-gone"
+            outcome[row["id"]] = "line-gone"
+        elif row["status"].startswith("equivalent"):
+            located[row["id"]] = number
+        elif not row["test"]:
+            outcome[row["id"]] = "no-test"
         else:
-            if test not in baseline:
-                log = build / f"baseline_{test}.log"
-                tree = build / "baseline"
-                copy_tree(tree)
-                code = run_test(tree, test, log, timeout, cache)
-                shutil.rmtree(tree, ignore_errors=True)
-                baseline[test] = code == 0
-                if not baseline[test]:
-                    print(f"  test {test} fails without a mutant (see {log})")
-            if not baseline[test]:
-                status = "baseline-fail"
-            else:
-                row["line"] = str(number)
-                tree = build / row["id"]
-                copy_tree(tree)
-                target = tree / row["file"]
-                lines = target.read_text().splitlines(keepends=True)
-                ending = "\n" if lines[number - 1].endswith("\n") else ""
-                lines[number - 1] = row["new"] + ending
-                target.write_text("".join(lines))
-                log = build / f"{row['id']}.log"
-                code = run_test(tree, test, log, timeout, cache)
-                status = {0: "survived", 1: "killed", 2: "build-error", 3: "timeout"}.get(code, "killed")
-                if not args.keep:
-                    shutil.rmtree(tree, ignore_errors=True)
+            located[row["id"]] = number
+
+    # each test once on an unchanged copy
+    def baseline_of(test):
+        tree = build / f"baseline_{test}"
+        copy_tree(tree)
+        code = run_test(tree, test, build / f"baseline_{test}.log", timeout, cache)
+        shutil.rmtree(tree, ignore_errors=True)
+        return test, code == 0
+
+    tests = sorted({row["test"] for row in selected
+                    if row["id"] in located and not row["status"].startswith("equivalent")})
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        baseline = dict(pool.map(baseline_of, tests))
+    for test, good in sorted(baseline.items()):
+        if not good:
+            print(f"  test {test} fails without a mutant (see {build / f'baseline_{test}.log'})")
+
+    def run_row(row):
+        number = located[row["id"]]
+        if row["status"].startswith("equivalent"):
+            return row["id"], prove(row, number, build, timeout, args.keep)
+        if not baseline[row["test"]]:
+            return row["id"], "baseline-fail"
+        tree = build / row["id"]
+        mutant_copy(row, number, tree)
+        code = run_test(tree, row["test"], build / f"{row['id']}.log", timeout, cache)
+        if not args.keep:
+            shutil.rmtree(tree, ignore_errors=True)
+        return row["id"], {0: "survived", 1: "killed", 2: "build-error", 3: "timeout"}.get(code, "killed")
+
+    for row in selected:
+        if row["id"] in located:
+            follow(row, located[row["id"]])
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        outcome.update(pool.map(run_row, [row for row in selected if row["id"] in located]))
+
+    counts = {}
+    for row in selected:
+        status = outcome[row["id"]]
         if status in ("killed", "survived", "build-error", "timeout", "line-gone", "no-test"):
             row["status"] = status
         counts[status] = counts.get(status, 0) + 1
-        print(f"  {row['id']}  {status:13} {row['file']}:{row['line']}  {row['test']}")
+        shown = row["status"] if status in ("waived", "equivalent") else status
+        print(f"  {row['id']}  {shown:13} {row['file']}:{row['line']}  {row['test']}")
     write_table(table_path, rows)
 
     waived = sum(1 for row in rows if row["status"].startswith("waived"))
-    passed = sum(counts.get(name, 0) for name in ("killed",) + KEPT_STATUSES)
-    failed = sum(counts.get(name, 0) for name in ("survived", "timeout", "no-test", "baseline-fail"))
+    passed = sum(counts.get(name, 0) for name in ("killed", "equivalent", "waived"))
+    failed = sum(counts.get(name, 0) for name in
+                 ("survived", "timeout", "no-test", "baseline-fail", "no-proof", "not-proved"))
     leaving = counts.get("build-error", 0) + counts.get("line-gone", 0)
     print("mutants: " + ", ".join(f"{count} {name}" for name, count in sorted(counts.items())))
     if leaving:
@@ -359,6 +429,7 @@ def main():
     running.add_argument("--ids")
     running.add_argument("--timeout", type=int, default=int(os.environ.get("MUTANT_TIMEOUT", "1200")))
     running.add_argument("--keep", action="store_true")
+    running.add_argument("--jobs", type=int, default=1)
     pruning = commands.add_parser("prune")
     pruning.add_argument("--table", required=True)
     args = parser.parse_args()
