@@ -1,0 +1,1 @@
+fbp_syn_ingress_reset.sby
