@@ -8,25 +8,14 @@ engines' actual progress. Each job is charged a fixed time when it is placed,
 whatever it really uses, and every later decision is taken against those
 charges.
 
-Deadlines and dispatch
-----------------------
+Timetable
+---------
 
-A job's deadline is the arrival stamp of its window's last round plus 2,400
-cycles. Ready jobs are dispatched earliest deadline first, with patch
-round-robin between equal deadlines. At most one job is assigned per cycle,
-from registered state.
-
-Each engine ``e`` has a reservation end ``R_e`` in the timetable. An engine is
-eligible when ``R_e`` has passed and no job is pending for it (a dispatched job
-whose packet has not yet started on the engine counts as pending). Among
-eligible engines the one with the lowest job-channel occupancy wins, and the
-lowest index breaks a tie. A job that finds no eligible engine waits in the
-scheduler, never behind a running job. When a job is placed on engine ``e`` at
-cycle ``t``, ``R_e`` becomes ``t + charge(W, x)``, where ``x`` is the number of
-extra iterations reserved for it.
-
-The charge is the worst case for the window length, so it never depends on the
-window's profile or on how the job converges::
+Each engine ``e`` has a reservation end ``R_e`` in the timetable. When a job is
+placed on engine ``e`` at cycle ``t``, ``R_e`` becomes ``t + charge(W, x)``,
+where ``x`` is the number of extra iterations reserved for it. The charge is
+the worst case for the window length, so it never depends on the window's
+profile or on how the job converges::
 
     L_max(W)     = max(8 W, 16)
     charge(W, x) = LOAD + (G + x) * L_max(W) + D + UNLOAD
@@ -34,12 +23,50 @@ window's profile or on how the job converges::
 with ``G`` the guaranteed iterations (``ITER.guaranteed``), ``D = 16`` the
 pipeline depth, ``LOAD = 35`` cycles for dispatch and the job packet, and
 ``UNLOAD = 37`` cycles for 18 decision rows and a result packet of 19 flits.
-An engine must accept the next job's packet while it unloads, so ``LOAD``
-overlaps the previous job's unload in a busy engine.
+The engine also records when the guaranteed part of the job ends,
+``t + LOAD + G * L_max(W) + D``, and the number of extras reserved.
+
+Each patch ``p`` has a job end ``E_p``, which is ``R_e + WIND_DOWN`` of the
+patch's last placed job, where ``WIND_DOWN = 67`` cycles covers the wait behind
+three other engines' result packets of 19 flits and the commit of the record.
+A flush and reset clear ``E_p``.
+
+Job entry
+---------
+
+A job enters the scheduler at its entry time::
+
+    entry = max(s + FORM, E_p)
+
+where ``s`` is the arrival stamp of the window's last round and
+``FORM = 272`` cycles is the forming allowance, which covers the round packet
+through the ingress (5 cycles), the detector former behind seven other
+patches' rounds (260 cycles) and the window manager's request. A job whose
+data is ready earlier is held until its entry time. The job must also have its
+request raised by the window manager, which happens once its rounds are stored
+and the patch's previous job has been committed. The timetable places both
+events before the entry time, and the top level asserts this (see Isolation).
+
+A job is waiting from its entry time until it is placed.
+
+Deadlines and dispatch
+----------------------
+
+A job's deadline is the arrival stamp of its window's last round plus 2,400
+cycles. Waiting jobs are dispatched earliest deadline first, with patch
+round-robin between equal deadlines. At most one job is placed per cycle.
+
+An engine is eligible when ``R_e`` has passed and no job is pending for it (a
+placed job whose packet has not yet started on the engine counts as pending).
+Among eligible engines the one with the lowest job-channel occupancy wins, and
+the lowest index breaks a tie. A job that finds no eligible engine waits in the
+scheduler, never behind a running job. An engine must accept the next job's
+packet while it unloads, so ``LOAD`` overlaps the previous job's unload in a
+busy engine.
 
 An engine that finishes early stays idle until ``R_e``. That idle time is the
 price of isolation: whether patch A's job converges after 3 iterations or 12,
-patch E is dispatched at the same cycle and gets the same extras.
+patch E is placed at the same cycle and gets the same extras.
 
 Occupancy
 ---------
@@ -54,18 +81,18 @@ Extra iterations
 ----------------
 
 Each patch has a credit counter, refilled by its weight (``P_WEIGHT``) when one
-of its jobs is placed and capped at 32. When a job is placed, the scheduler
-reserves ``x`` extra iterations for it, the largest value for which all of the
-following hold.
+of its jobs is placed and capped at 32. When a job of window length ``W`` is
+placed at cycle ``t``, the scheduler reserves ``x`` extra iterations for it,
+the largest value for which all of the following hold.
 
 #. ``x`` is at most the patch's credit and at most
    ``ITER.maximum - ITER.guaranteed``.
-#. ``t + charge(W, x) + WIND_DOWN <= deadline``, where ``WIND_DOWN = 67`` cycles
-   covers the wait behind three other engines' result packets of 19 flits and
-   the commit of the record.
+#. ``t + charge(W, x) + WIND_DOWN + M <= deadline``, with the pipeline margin
+   ``M = 8`` cycles.
 #. No other job is waiting at ``t``.
-#. The jobs predicted to become ready before ``t + charge(W, x)`` are no more
-   than the engines whose ``R`` ends before then, not counting this one.
+#. ``t + charge(W, x) + M`` is no later than the first uncovered prediction
+   (see Arrival prediction). Without an uncovered prediction this rule sets no
+   limit.
 
 The credit falls by ``x`` at placement. The engine is told ``x`` on its
 sideband together with ``G`` and runs extra iterations only while its job has
@@ -75,20 +102,135 @@ charge needs no switch time. A leg switch among the extras costs at most
 ``LEG_SWITCH = 32`` cycles, which is taken from the reserved time by counting
 each switch as one iteration of the charge.
 
-Predictions come from each patch's round period register. The next regular
-job of a running patch is predicted at the stamp of its last accepted round
-plus the period times the rounds it still needs.
+Arrival prediction
+------------------
+
+When a regular job of patch ``p`` is placed, the patch's next job is predicted
+at::
+
+    pi_p = max(s + C_p * P_p + FORM, E_p)
+
+with ``s`` the stamp of the placed window's last round, ``C_p`` the committed
+rounds (``P_CTRL.C``) and ``P_p`` the round period (``P_PERIOD``). The
+prediction is live while ``pi_p`` lies in the future. It is dropped when the
+patch's next job is placed, when ``pi_p`` passes, and by a flush. A final job,
+and a patch with ``P_PERIOD`` zero, leave no prediction. A revocation that cuts
+``E_p`` moves ``pi_p`` with it.
+
+Rule 4 considers the live predictions of the other patches. They are ranked by
+time, ties by patch index, the earliest with rank 1. A prediction of rank
+``k`` at time ``pi`` is covered when at least ``k`` engines other than the one
+being assigned have ``R_e <= pi``. Every eligible engine has ``R_e <= pi``, so
+with ``n(pi)`` the number of engines whose reservation ends by ``pi``, the
+prediction is uncovered when ``k >= n(pi)``. An uncovered prediction needs the
+engine being assigned, so the job placed now may reserve extras only up to that
+time.
 
 Revocation
 ----------
 
-A job whose arrival was not predicted (a final job, or a job after a late
-round) and that finds no eligible engine early enough to meet its deadline
-revokes the reservation of the running job with the most reserved extras left.
-That engine ends its job at the last completed iteration, and its ``R`` is cut
-to the end of the revocation, about ``D + 18`` cycles after the current
-iteration ends. Revocation takes away only reserved extras, never guaranteed
-iterations.
+A job that finds no eligible engine early enough to meet its deadline revokes
+the reserved extras of a running job. Rule 4 makes sure that a job whose
+arrival was predicted never needs it, so the revoking job is a final job, a
+job after a late round or the first job after a flush re-arms a patch.
+
+The waiting job chosen for dispatch revokes when all of these hold at cycle
+``t``:
+
+#. no engine is eligible and no ``R_e`` ends by ``t + REVOKE``, with
+   ``REVOKE = D + UNLOAD = 53`` cycles,
+#. its spare time, ``deadline - t - charge(W, 0) - WIND_DOWN - M``, is at most
+   ``REVOKE + M``,
+#. some engine is a candidate: its job has reserved extras, the guaranteed part
+   of that job has ended in the timetable, and ``R_e > t + REVOKE``.
+
+Among the candidates the engine with the latest ``R_e`` is revoked, which is
+the job with the most reserved cycles left, and the lowest index breaks a
+tie. Its ``R_e`` is cut to ``t + REVOKE``, ``E_p`` of its patch to
+``t + REVOKE + WIND_DOWN``, and a ``revoke`` pulse goes out on its sideband.
+The patch's credit is not returned. At most one revocation is made per
+settling time (see Pipeline).
+
+The engine ends a revoked job at once if it has completed at least ``G``
+iterations, and otherwise when iteration ``G`` completes, so guaranteed
+iterations are never revoked. The result carries the decision of the last
+completed iteration, the number of iterations completed, ``converged`` clear
+and ``revoked`` set, and the record reports that iteration count with
+``failed`` set. With a ready result port, the last result flit of a revoked
+job with ``C`` committed rounds is offered ``3 + result_flits(C)`` cycles after
+the revocation (22 cycles at ``C = 8``), within the cut reservation. A revoke
+pulse that reaches an engine whose job has already ended is cleared by the
+next job's start.
+
+Isolation
+---------
+
+Every decision of the scheduler (entry, placement order, engine, reserved
+extras, prediction and revocation) is computed from these inputs only: round
+arrival stamps through the requests' deadlines, the register settings
+(``ITER``, ``P_WEIGHT``, ``P_CTRL.W`` and ``C``, ``P_PERIOD``, flush), the stamp
+counter, and the timetable. The timetable (``R_e``, the guaranteed ends, the
+reserved extras, ``E_p``, the predictions and the credits) changes only at
+placements and revocations, which are themselves such decisions. By induction
+over the cycles, the sequence of decisions is a function of the stamps and
+registers alone.
+
+Three signals of actual progress reach the scheduler: a raised request, the
+pending flags and the job-channel occupancies. None of them changes a decision
+while the timetable holds:
+
+* A job's rounds are stored before ``s + FORM``, and its patch's previous job is
+  committed before ``E_p``, so the request is raised before the entry time.
+* An engine's previous job is unloaded by ``R_e`` and its packet was taken long
+  before, so every eligible engine has no pending job and an empty channel.
+  The occupancy choice then always falls to the lowest eligible index.
+
+The timetable holds whenever the frame port takes every record as it is
+offered. If records are held up, a commit can come after ``E_p`` and the patch
+is placed when its request rises. Its job still counts as waiting from its
+entry time, but the placements that follow can shift, so isolation is only
+promised with a ready frame port. The top level asserts both conditions: every
+formed round reaches the window manager within ``FORM - 2`` cycles of its
+stamp, and no patch still has a job outstanding after ``E_p`` unless the frame
+port held a record in the last 4,800 cycles.
+
+A noisy patch, a patch that swaps its profile and a patch that converges early
+therefore change only their own records and the time their own results take
+through the result network. Revocation is the one case where one patch shortens
+another patch's job, and then only by reserved extras.
+
+Pipeline
+--------
+
+The choice is spread over six registered stages so that no stage holds more
+than one 17-bit addition or comparison:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - 1
+     - entry flags, pairwise deadline order of the requests, engine end flags,
+       live predictions, their pairwise order and the engines that cover each
+   * - 2
+     - earliest-deadline choice from the order matrix, uncovered predictions,
+       revocation candidates and the latest of them
+   * - 3
+     - spare time of the chosen job under rule 2, the first uncovered prediction
+   * - 4
+     - fits of ``x * L_max(W)`` against the rule-2 spare time, spare time under
+       rule 4
+   * - 5
+     - fits against the rule-4 spare time, credit and headroom masks
+   * - 6
+     - ``x`` and the charge, then placement or revocation in the next cycle
+
+The products ``G * L_max(W)`` and ``C_p * P_p`` come from registers of their
+own, recomputed every cycle from the register settings. After every placement
+and every revocation no decision is taken for eight cycles, so every stage
+works from the new timetable. The margin ``M`` covers the age of the stamp in
+stage 3.
 
 Budget
 ------
@@ -102,6 +244,8 @@ Budget
      - 5
    * - detector former, behind seven other patches' rounds
      - 260
+   * - held to the forming allowance (``FORM``)
+     - 272 from the stamp
    * - dispatch and job packet of 28 flits (``LOAD``)
      - 35
    * - 12 iterations of 64 beats and the pipeline drain
@@ -112,17 +256,15 @@ Budget
      - 67
 
 A regular job of W = 8 is charged 856 cycles. When all eight patches finish
-a window in the same round, the first four jobs start within about 300 cycles
-and the second wave commits about 2,040 cycles after the last round, which
-leaves about 360 cycles under the deadline.
+a window in the same round, every job enters 272 cycles after the stamp, the
+first four are placed within the next 24 cycles (one placement per settling
+time), and the second wave is placed as the first wave's reservations end, at
+about 1,150 cycles. Its records come at about 2,060 cycles, which leaves about
+340 cycles under the deadline.
 
 The harder case ends every experiment one round after such a window. Each
-patch then needs a final job of five rounds after its regular job has
-committed, with a deadline 3,000 cycles after the aligned round (its own last
-round arrives 600 cycles later). A final job of five rounds is charged
-``35 + 12 * 40 + 16 + 37 = 568`` cycles. Each engine runs two regular and two
-final jobs, with the loads of the second to fourth overlapped, so its last
-record comes at about ``171 + 35 + 2 * 821 + 2 * 533 + 67 = 2,981`` cycles. This
-meets the deadline with about 19 cycles to spare, so the overlap of job loading
-is required, and a final job must never be charged extras while regular jobs
-wait.
+patch then needs a final job of five rounds after its regular job, with a
+deadline 3,000 cycles after the aligned round (its own last round arrives 600
+cycles later). A final job of five rounds is charged
+``35 + 12 * 40 + 16 + 37 = 568`` cycles and never gets extras while other jobs
+wait. The top-level test ``aligned_final_flush`` measures this case.
