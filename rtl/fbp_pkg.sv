@@ -403,6 +403,8 @@ package fbp_pkg;
   localparam int unsigned CHARGE_UNLOAD = 37;
   localparam int unsigned WIND_DOWN = 67;
   localparam int unsigned MAX_EXTRA = 32;
+  localparam int unsigned FORM_ALLOWANCE = 272;
+  localparam int unsigned REVOKE_CYCLES = PIPE_DEPTH + CHARGE_UNLOAD;
 
   typedef struct packed {
     logic    valid;
