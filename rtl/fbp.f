@@ -18,6 +18,7 @@ rtl/fbp_sched_store_check.sv
 rtl/fbp_sched_store.sv
 rtl/fbp_window_sender.sv
 rtl/fbp_window_mgr.sv
+rtl/fbp_fair_sched_order.sv
 rtl/fbp_fair_sched.sv
 rtl/fbp_graph_walker.sv
 rtl/fbp_bp_bank.sv

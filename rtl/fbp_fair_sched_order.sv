@@ -1,0 +1,208 @@
+module fbp_fair_sched_order
+  import fbp_pkg::*;
+#(
+    parameter fbp_cfg_t CFG = FBP_DEFAULT_CFG,
+    localparam int unsigned PATCHES = CFG.patches,
+    localparam int unsigned ENGINES = CFG.engines,
+    localparam int unsigned PATCH_INDEX_W = (PATCHES > 1) ? $clog2(PATCHES) : 1,
+    localparam int unsigned ENGINE_INDEX_W = (ENGINES > 1) ? $clog2(ENGINES) : 1
+) (
+    input logic   clk_i,
+    input logic   rst_ni,
+    input stamp_t stamp_i,
+
+    input fbp_job_request_t [      PATCHES-1:0] request_i,
+    input logic             [      PATCHES-1:0] granted_i,
+    input stamp_t           [      PATCHES-1:0] job_end_i,
+    input logic             [      PATCHES-1:0] job_end_passed_i,
+    input logic             [      PATCHES-1:0] predicted_i,
+    input stamp_t           [      PATCHES-1:0] prediction_i,
+    input logic             [PATCH_INDEX_W-1:0] round_robin_i,
+    input stamp_t           [      ENGINES-1:0] reserved_i,
+    input logic             [      ENGINES-1:0] ended_i,
+    input logic             [      ENGINES-1:0] has_extra_i,
+    input stamp_t           [      ENGINES-1:0] guaranteed_end_i,
+
+    output logic    [       PATCHES-1:0]              entered_o,
+    output logic    [       PATCHES-1:0][PATCHES-1:0] predicted_before_o,
+    output logic                                      chosen_valid_o,
+    output logic    [       PATCHES-1:0]              chosen_o,
+    output logic    [ PATCH_INDEX_W-1:0]              chosen_patch_o,
+    output stamp_t                                    chosen_deadline_o,
+    output window_t                                   chosen_window_o,
+    output logic    [     JOB_LEN_W-1:0]              chosen_flits_o,
+    output logic                                      chosen_final_o,
+    output logic    [       PATCHES-1:0]              uncovered_o,
+    output logic                                      candidate_o,
+    output logic    [ENGINE_INDEX_W-1:0]              revoke_engine_o,
+    output logic                                      none_soon_o
+);
+
+  // the flags are taken seven cycles ahead of the placement cycle
+  localparam int unsigned FLAG_AGE = 7;
+  localparam int unsigned REVOKE_AHEAD = REVOKE_CYCLES + FLAG_AGE;
+
+  typedef logic signed [STAMP_W-1:0] distance_t;
+  typedef logic [PATCH_INDEX_W-1:0] patch_index_t;
+  typedef logic [ENGINE_INDEX_W-1:0] engine_index_t;
+
+  function automatic logic stamp_reached(stamp_t now, stamp_t mark);
+    stamp_t since;
+    since = now - mark;
+    return !since[STAMP_W-1];
+  endfunction
+
+  // stage 1: entry, order matrices and engine flags
+  logic [PATCHES-1:0][PATCHES-1:0] before_q;
+  logic [PATCHES-1:0] live_q;
+  logic [PATCHES-1:0][ENGINES-1:0] cover_q;
+  logic [ENGINES-1:0] soon_q;
+  logic [ENGINES-1:0] candidate_q;
+  logic [ENGINES-1:0][ENGINES-1:0] later_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entered_o          <= '0;
+      before_q           <= '0;
+      predicted_before_o <= '0;
+      live_q             <= '0;
+      cover_q            <= '0;
+      soon_q             <= '0;
+      candidate_q        <= '0;
+      later_q            <= '0;
+    end else begin
+      for (int patch = 0; patch < PATCHES; patch++) begin
+        stamp_t entry;
+        stamp_t ahead;
+        entry = request_i[patch].deadline - stamp_t'(DEADLINE_CYCLES - FORM_ALLOWANCE);
+        ahead = prediction_i[patch] - stamp_i;
+        entered_o[patch] <= request_i[patch].valid && !granted_i[patch] &&
+            (job_end_passed_i[patch] || stamp_reached(
+            stamp_i, job_end_i[patch]
+        )) && stamp_reached(
+            stamp_i, entry
+        );
+        live_q[patch] <= predicted_i[patch] && !ahead[STAMP_W-1] && (ahead != '0);
+        for (int other = 0; other < PATCHES; other++) begin
+          before_q[patch][other] <=
+              distance_t'(request_i[patch].deadline - request_i[other].deadline) < 0;
+          predicted_before_o[patch][other] <=
+              distance_t'(prediction_i[patch] - prediction_i[other]) < 0;
+        end
+        for (int engine = 0; engine < ENGINES; engine++) begin
+          cover_q[patch][engine] <= ended_i[engine] ||
+              stamp_reached(prediction_i[patch], reserved_i[engine]);
+        end
+      end
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        stamp_t left;
+        left = reserved_i[engine] - stamp_i;
+        soon_q[engine] <= ended_i[engine] || left[STAMP_W-1] || (left <= stamp_t'(REVOKE_AHEAD));
+        candidate_q[engine] <= !ended_i[engine] && !left[STAMP_W-1] &&
+            (left > stamp_t'(REVOKE_AHEAD)) && has_extra_i[engine] &&
+            stamp_reached(
+            stamp_i + stamp_t'(FLAG_AGE), guaranteed_end_i[engine]
+        );
+        for (int other = 0; other < ENGINES; other++) begin
+          later_q[engine][other] <= distance_t'(reserved_i[engine] - reserved_i[other]) > 0;
+        end
+      end
+    end
+  end
+
+  // stage 2: earliest deadline, uncovered predictions, revocation pick
+  logic [PATCHES-1:0] first;
+  logic [PATCHES-1:0] uncovered;
+  logic [ENGINES-1:0] latest;
+
+  always_comb begin
+    for (int patch = 0; patch < PATCHES; patch++) begin
+      patch_index_t rank;
+      rank = patch_index_t'(patch) - round_robin_i;
+      first[patch] = entered_o[patch];
+      for (int other = 0; other < PATCHES; other++) begin
+        patch_index_t other_rank;
+        other_rank = patch_index_t'(other) - round_robin_i;
+        if (other != patch && entered_o[other] && !before_q[patch][other] &&
+            (before_q[other][patch] || (other_rank < rank))) begin
+          first[patch] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int patch = 0; patch < PATCHES; patch++) begin
+      int unsigned rank;
+      int unsigned engines_by;
+      rank = 1;
+      engines_by = 0;
+      for (int other = 0; other < PATCHES; other++) begin
+        if (other != patch && live_q[other] && (predicted_before_o[other][patch] ||
+            (!predicted_before_o[patch][other] && other < patch))) begin
+          rank++;
+        end
+      end
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        engines_by += int'(cover_q[patch][engine]);
+      end
+      uncovered[patch] = live_q[patch] && (rank >= engines_by);
+    end
+  end
+
+  always_comb begin
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      latest[engine] = candidate_q[engine];
+      for (int other = 0; other < ENGINES; other++) begin
+        if (other != engine && candidate_q[other] && !later_q[engine][other] &&
+            (later_q[other][engine] || other < engine)) begin
+          latest[engine] = 1'b0;
+        end
+      end
+    end
+  end
+
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chosen_valid_o    <= 1'b0;
+      chosen_o          <= '0;
+      chosen_patch_o    <= '0;
+      chosen_deadline_o <= '0;
+      chosen_window_o   <= '0;
+      chosen_flits_o    <= '0;
+      chosen_final_o    <= 1'b0;
+      uncovered_o       <= '0;
+      candidate_o       <= 1'b0;
+      revoke_engine_o   <= '0;
+      none_soon_o       <= 1'b0;
+    end else begin
+      chosen_valid_o    <= |first;
+      chosen_o   <= first;
+      chosen_patch_o    <= '0;
+      chosen_deadline_o <= '0;
+      chosen_window_o   <= '0;
+      chosen_flits_o    <= '0;
+      chosen_final_o    <= 1'b0;
+      for (int patch = 0; patch < PATCHES; patch++) begin
+        if (first[patch]) begin
+          chosen_patch_o    <= patch_index_t'(patch);
+          chosen_deadline_o <= request_i[patch].deadline;
+          chosen_window_o   <= request_i[patch].window;
+          chosen_flits_o    <= request_i[patch].flits;
+          chosen_final_o    <= request_i[patch].final_job;
+        end
+      end
+      uncovered_o     <= uncovered;
+      candidate_o     <= |candidate_q;
+      revoke_engine_o <= '0;
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        if (latest[engine]) begin
+          revoke_engine_o <= engine_index_t'(engine);
+        end
+      end
+      none_soon_o <= !(|soon_q);
+    end
+  end
+
+endmodule
