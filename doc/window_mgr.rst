@@ -34,7 +34,9 @@ normal with W rounds and C committed. A request is raised only while the
 patch has no job outstanding, is not halted and is not being flushed. A grant
 marks the job outstanding and copies the request's length, committed rounds,
 final flag and deadline into the patch's job registers, so rounds that arrive
-later never change a granted job.
+later never change a granted job. The scheduler holds a raised request
+until the job's entry time in its timetable, so a request can stay raised for
+a few hundred cycles before its grant.
 
 Because a new experiment can only follow an end round, the first W stored
 slots without an end flag always belong to the current experiment, and a final
@@ -125,6 +127,10 @@ Ports
      - out
      - 1 per patch
      - a job of the patch is granted or its packet is partly sent
+   * - ``outstanding_o``
+     - out
+     - 1 per patch
+     - a job of the patch has been granted and its result not yet committed
    * - ``final_done_o``
      - out
      - 1 per patch

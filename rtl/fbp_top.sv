@@ -345,6 +345,8 @@ module fbp_top
   logic commit_ready;
   fbp_result_flit_t commit_flit;
   epoch_t [P-1:0] epoch;
+  logic [P-1:0] outstanding;
+  logic [P-1:0] job_due;
 
   fbp_window_mgr #(
       .CFG(CFG)
@@ -369,6 +371,7 @@ module fbp_top
       .epoch_o       (epoch),
       .packet_busy_o (packet_busy),
       .final_done_o  (final_done),
+      .outstanding_o (outstanding),
       .slot_busy_o   (window_slot_busy),
       .fault_o       (faults[1]),
       .count_job_o   (count_job)
@@ -393,7 +396,11 @@ module fbp_top
       .guaranteed_i(guaranteed),
       .maximum_i   (maximum),
       .weight_i    (patch_weight),
-      .occupancy_o (occupancy)
+      .commit_i    (patch_commit),
+      .period_i    (patch_period),
+      .flush_i     (flush),
+      .occupancy_o (occupancy),
+      .due_o       (job_due)
   );
 
   // subnetworks
@@ -528,9 +535,6 @@ module fbp_top
 
   always_comb begin
     unused_top = 1'b0;
-    for (int patch = 0; patch < P; patch++) begin
-      unused_top ^= ^patch_period[patch];
-    end
     for (int engine = E; engine < MAX_ENGINES; engine++) begin
       unused_top ^= drain[engine] ^ engine_job_valid[engine] ^ (^engine_job_flit[engine]) ^
           engine_table_valid[engine] ^ (^engine_table_flit[engine]) ^
@@ -585,6 +589,32 @@ module fbp_top
 
     sent_not_ahead_a :
     assert property (@(posedge clk_i) disable iff (!rst_n) sent_total <= granted_total);
+  end
+
+  // the timetable holds while the frame port takes every record as it is offered
+  localparam int unsigned CalmCycles = 2 * DEADLINE_CYCLES;
+  int unsigned frame_calm_count;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_calm_count <= 0;
+    end else if (frm_req.tvalid && !frm_rsp.tready) begin
+      frame_calm_count <= 0;
+    end else if (frame_calm_count < CalmCycles) begin
+      frame_calm_count <= frame_calm_count + 1;
+    end
+  end
+
+  round_within_forming_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      det_valid && det_ready |->
+      16'(stamp - det_round.stamp) <= 16'(FORM_ALLOWANCE - 2));
+
+  for (genvar patch = 0; patch < P; patch++) begin : g_timetable
+    commit_by_job_end_a :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+        job_due[patch] && !patch_halt[patch] && (frame_calm_count >= CalmCycles) |->
+        !outstanding[patch]);
   end
 
   no_transfer_in_reset_a :

@@ -37,6 +37,7 @@ module fbp_window_mgr #(
     output fbp_pkg::epoch_t [CFG.patches-1:0] epoch_o,
     output logic [CFG.patches-1:0] packet_busy_o,
     output logic [CFG.patches-1:0] final_done_o,
+    output logic [CFG.patches-1:0] outstanding_o,
     output logic [fbp_pkg::PROFILES-1:0] slot_busy_o,
     output fbp_pkg::fbp_fault_event_t fault_o,
     output logic [CFG.patches-1:0] count_job_o
@@ -506,9 +507,15 @@ module fbp_window_mgr #(
   // outputs
   assign epoch_o      = epoch_q;
   assign final_done_o = final_done_q;
-  assign count_job_o  = count_job_q;
-  assign slot_busy_o  = slot_busy_q;
-  assign fault_o      = fault_q;
+
+  always_comb begin
+    for (int p = 0; p < Patches; p++) begin
+      outstanding_o[p] = outstanding_q[p];
+    end
+  end
+  assign count_job_o = count_job_q;
+  assign slot_busy_o = slot_busy_q;
+  assign fault_o     = fault_q;
 
 `ifndef SYNTHESIS
   initial begin
