@@ -149,9 +149,14 @@ has landed and none of ``i + 1``. In that cycle iteration ``i`` completes, every
 bank copies its signs into its decision bits, and the job ends when iteration
 ``i`` converged, its budget is reached, or a revoke is pending. The walker runs
 ahead into iteration ``i + 1``, and that work is squashed when the job ends.
-A revoke ends the job at once when an iteration has completed, and at the
-first completion otherwise. The budget is ``guaranteed`` plus ``extra`` from
-the start sideband plus one per ``grant_extra`` pulse, saturating at 63. The
+A revoke ends the job at once when at least ``guaranteed`` iterations have
+completed, and otherwise when iteration ``guaranteed`` completes, so guaranteed
+iterations are never revoked. The squash clears every beat in flight, and the
+decision bits still hold the last completed iteration, so the result of a
+revoked job carries that iteration's decision, the number of iterations
+completed, ``converged`` clear and ``revoked`` set. The budget is ``guaranteed``
+plus ``extra`` from the start sideband plus one per ``grant_extra`` pulse,
+saturating at 63. The
 values of ``start`` are held for the next job and taken when it starts
 decoding. A ``grant_extra`` or ``revoke`` counts for the job in decoding, or for
 the next job when none is decoding, and ``start`` clears those of the next
@@ -188,3 +193,7 @@ the packet (28 cycles), the start of decoding, the drain of the pipeline
 (19 cycles after the last slot) and the unload of 19 flits.
 ``sched_o.ending`` is high from the cycle after the job ends until its last
 result flit has left, and the next packet can be received in that time.
+A revoke pulse that reaches a decoding job past its guaranteed iterations ends
+it in the cycle after the pulse, and with a ready result port the last result
+flit is offered ``2 + result_flits(C)`` cycles after the pulse (21 cycles at
+``C = 8``), which ``make test-engine`` checks.

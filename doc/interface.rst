@@ -269,6 +269,10 @@ make later records late.
      - ``patch``
      - patch index
 
+A job whose reserved extra iterations are revoked (see the scheduling chapter)
+gives a record with ``failed`` set and the iterations it ran, never fewer than
+``ITER.guaranteed``.
+
 The observables of a record are the parity, over every committed round ``s`` and
 mechanism ``m``, of ``decision[s][m]`` and the mask bit of that round's profile
 and phase for the observable. When a patch faults, exactly one fault record is

@@ -305,11 +305,11 @@ module fbp_conv_ctrl #(
         stop_converged = 1'b1;
       end else if ((ITER_W + 1)'(completed_next) >= budget || completed_next == '1) begin
         stop = 1'b1;
-      end else if (revoke_q) begin
+      end else if (revoke_q && completed_next >= guaranteed_q) begin
         stop = 1'b1;
         stop_revoked = 1'b1;
       end
-    end else if (decoding && revoke_q && completed_q != '0) begin
+    end else if (decoding && revoke_q && completed_q != '0 && completed_q >= guaranteed_q) begin
       stop = 1'b1;
       stop_revoked = 1'b1;
     end
@@ -486,6 +486,9 @@ module fbp_conv_ctrl #(
   result_length_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       unload_state_q == UNLOAD_BUSY |-> 32'(unload_flit_q) < MAX_RESULT_FLITS);
+  revoke_keeps_guaranteed_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stop && stop_revoked |-> (complete ? completed_next : completed_q) >= guaranteed_q);
   decode_idle_unload_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_state_q == JOB_DECODING |-> unload_state_q == UNLOAD_IDLE);
