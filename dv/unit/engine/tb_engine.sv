@@ -661,6 +661,7 @@ module tb_engine #(
 
   logic [FLIT_W-1:0] packet[$];
   int revokes_checked;
+  bit revoked_at_once;
 
   function automatic void check_packet();
     job_c job;
@@ -672,11 +673,15 @@ module tb_engine #(
     // a revoked job reports its last completed iteration
     if (job.revoke_test && header.revoked) begin
       int low;
-      low = (job.revoke_pulses == 0) ? 1 : job.revoke_pulses;
-      if (int'(header.iterations) < low || int'(header.iterations) > job.revoke_pulses + 1) begin
-        $fatal(1, "revoked after %0d iterations, reported %0d", job.revoke_pulses,
-               header.iterations);
+      int high;
+      // guaranteed iterations are never revoked
+      low  = (job.revoke_pulses > job.guaranteed) ? job.revoke_pulses : job.guaranteed;
+      high = (job.revoke_pulses + 1 > job.guaranteed) ? job.revoke_pulses + 1 : job.guaranteed;
+      if (int'(header.iterations) < low || int'(header.iterations) > high) begin
+        $fatal(1, "revoked after %0d iterations with %0d guaranteed, reported %0d",
+               job.revoke_pulses, job.guaranteed, header.iterations);
       end
+      revoked_at_once = int'(header.iterations) == job.revoke_pulses;
       job.extras = int'(header.iterations) - job.guaranteed;
       model_decode(job);
       if (job.converged) $fatal(1, "revoked job had converged");
@@ -1307,6 +1312,8 @@ module tb_engine #(
   endtask
 
   task automatic test_extras_revoke();
+    int saved_ready;
+    int revokes_timed = 0;
     for (int k = 0; k < 6; k++) begin
       job_c job;
       job = random_job(range(2, MAX_WINDOW), range(1, 30), 10);
@@ -1317,11 +1324,16 @@ module tb_engine #(
     end
     wait_results();
     revokes_checked = 0;
-    for (int k = 0; k < 8; k++) begin
+    saved_ready = result_ready_percent;
+    result_ready_percent = 100;
+    for (int k = 0; k < 12; k++) begin
       job_c job;
-      int   delay;
+      int delay;
+      longint unsigned revoke_cycle;
+      int took;
+      int flits;
       job = random_job(range(2, MAX_WINDOW), 50, 30);
-      job.guaranteed = 2;
+      job.guaranteed = range(1, 6);
       job.extras = 40;
       job.grants_on_start = 1;
       job.revoke_test = 1;
@@ -1334,14 +1346,29 @@ module tb_engine #(
       repeat (delay) @(posedge clk);
       #1;
       job.revoke_pulses = iteration_pulses;
+      revoke_cycle = cycle;
+      revoked_at_once = 0;
       sched_to_engine.revoke = 1'b1;
       @(posedge clk);
       #1;
       sched_to_engine.revoke = 1'b0;
       wait_results();
+
+      // an engine past its guaranteed iterations is free a fixed time after the pulse
+      if (revoked_at_once && job.revoke_pulses >= job.guaranteed) begin
+        flits = 1 + (Mechs * job.n + FLIT_W - 1) / FLIT_W;
+        took  = int'(last_result_cycle - revoke_cycle);
+        if (took != 2 + flits) begin
+          $fatal(1, "revoked job's last flit %0d cycles after the pulse, expected %0d", took,
+                 2 + flits);
+        end
+        revokes_timed++;
+      end
     end
+    result_ready_percent = saved_ready;
     if (revokes_checked == 0) $fatal(1, "no job was revoked");
-    $display("%0d revoked jobs checked", revokes_checked);
+    if (revokes_timed == 0) $fatal(1, "no revoked job was timed");
+    $display("%0d revoked jobs checked, %0d timed", revokes_checked, revokes_timed);
   endtask
 
   // main sequence

@@ -72,6 +72,7 @@ module tb_window_mgr;
   epoch_t           [ Patches-1:0] epoch_o;
   logic             [ Patches-1:0] packet_busy_o;
   logic             [ Patches-1:0] final_done_o;
+  logic             [ Patches-1:0] outstanding_o;
   logic             [PROFILES-1:0] slot_busy_o;
   fbp_fault_event_t                fault_o;
   logic             [ Patches-1:0] count_job_o;
@@ -99,6 +100,7 @@ module tb_window_mgr;
       .epoch_o       (epoch_o),
       .packet_busy_o (packet_busy_o),
       .final_done_o  (final_done_o),
+      .outstanding_o (outstanding_o),
       .slot_busy_o   (slot_busy_o),
       .fault_o       (fault_o),
       .count_job_o   (count_job_o)
@@ -319,6 +321,8 @@ module tb_window_mgr;
       if (packet_busy_o[p] != busy) $fatal(1, "patch %0d packet_busy %0d", p, packet_busy_o[p]);
       if (int'(epoch_o[p]) != epoch_model[p] % 256) $fatal(1, "patch %0d epoch %0d", p, epoch_o[p]);
       if (final_done_o[p] != expect_final_done[p]) $fatal(1, "patch %0d final_done", p);
+      if (outstanding_o[p] != outstanding[p])
+        $fatal(1, "patch %0d outstanding %0d", p, outstanding_o[p]);
       if (count_job_o[p] != expect_count_job[p]) $fatal(1, "patch %0d count_job", p);
       possible = job_possible(p);
       if (request_o[p].valid && !possible) $fatal(1, "patch %0d request without a job", p);
