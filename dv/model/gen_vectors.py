@@ -101,8 +101,9 @@ def top(args):
         2: dict(window=3, commit=1, phase=4, experiments=[(7, 17)]),
         5: dict(window=8, commit=4, phase=1, experiments=[(2000, 36)], swap=(17, 2, 3)),
     }
-    config = [f"code {schedule.name} msg_width {args.msg_width} guaranteed {args.guaranteed} maximum {args.guaranteed}"]
-    streams, records = {}, []
+    maximum = args.maximum or args.guaranteed
+    config = [f"code {schedule.name} msg_width {args.msg_width} guaranteed {args.guaranteed} maximum {maximum}"]
+    streams, records, outcomes = {}, [], []
     for patch, plan in plans.items():
         config.append(f"patch {patch} slot 0 phase {plan['phase']} window {plan['window']} commit {plan['commit']}")
         if "swap" in plan:
@@ -113,7 +114,7 @@ def top(args):
         phase = plan["phase"]
         slot = 0
         decoder = window.Decoder(profiles, args.msg_width, args.guaranteed)
-        for first, count in plan["experiments"]:
+        for index, (first, count) in enumerate(plan["experiments"]):
             phases, selection = [], []
             boundary = first
             for k in range(count):
@@ -124,8 +125,12 @@ def top(args):
                 phase = (phase + 1) % len(profiles[slot].phases)
             outcomes = noise.sample_rounds(model, [p % period for p in phases], rng).outcomes
             formed = detectors.form_rounds(profiles, selection, {first + k: outcomes[k] for k in range(count)}, first)
-            _, _, patch_records = window.run_experiment(decoder, formed, plan["window"], plan["commit"], patch=patch)
-            records += patch_records
+            levels = window.outcome_tree(decoder, formed, plan["window"], plan["commit"], maximum, patch=patch)
+            records += window.guaranteed_path(levels, patch)
+            for job, level in enumerate(levels):
+                for node, listed in enumerate(level.nodes):
+                    outcomes += [f"{patch} {index} {job} {node} {o.iterations} {int(o.failed)} {o.observables} {o.next}"
+                                 for o in listed]
             for k in range(count):
                 # checks beyond the phase's count, beat 4 bits 32 to 63 and tuser bits 23:22 must be ignored
                 bits = (rng.random(320) < 0.5).astype(np.uint8)
@@ -142,7 +147,9 @@ def top(args):
                 order.append(streams[patch].pop(0))
     directory = pathlib.Path(args.out) / f"{args.code}_patches"
     vectors.write_top_case(directory, command, config, words, order, records)
-    print(f"{directory}: {len(order)} rounds, {len(records)} records, {sum(r.failed for r in records)} failed")
+    vectors.write_lines(directory / "outcomes.txt", command, outcomes)
+    print(f"{directory}: {len(order)} rounds, {len(records)} records, {sum(r.failed for r in records)} failed, "
+          f"{len(outcomes)} allowed outcomes")
 
 
 def accuracy(args):
@@ -210,6 +217,7 @@ def main():
 
     t = sub.add_parser("top", help="profile image, round packets and expected frame-update records")
     t.add_argument("--out", default="build/model/vectors/top")
+    t.add_argument("--maximum", type=int, default=0, help="ITER.maximum, the guaranteed count when left out")
     add_common(t, "9x12", 0.004)
 
     a = sub.add_parser("accuracy", help="logical failure rate of fixed point against floating point")

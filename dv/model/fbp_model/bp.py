@@ -95,6 +95,8 @@ class Result:
     converged: np.ndarray
     # hard decisions of every window slot, (batch, W, 288)
     decision: np.ndarray
+    # with trace: iteration number, hard decisions (batch, W, 288) and converged flags of every iteration
+    steps: list = None
 
 
 def folded_syndrome(layout, syndrome, enable, history):
@@ -121,7 +123,7 @@ def leg_plan(profile_legs, guaranteed, total):
 
 
 def decode(profiles, layout, syndrome, enable, history, msg_width=6, guaranteed=12, total=None, fixed=True, priors=None,
-           depth=PIPE_DEPTH):
+           depth=PIPE_DEPTH, trace=False):
     """Min-sum over a window in beat order under the slot rule, for a batch of jobs with one layout.
 
     syndrome and enable are (batch, W, 96), history is (batch, 6, 288). With fixed set, messages
@@ -158,11 +160,18 @@ def decode(profiles, layout, syndrome, enable, history, msg_width=6, guaranteed=
             ids[k] = np.flatnonzero((layout.check_slot == beat.check_slot[k]) & (layout.check_det == beat.check_det[k]))[0]
         segment_checks.append(ids)
 
+    def mask_decision(flat):
+        shaped = flat.reshape(batch, window, MECHS_PER_ROUND)
+        for s, tag in enumerate(layout.tags):
+            shaped[:, s, profiles[tag.profile].phases[tag.phase].mechanisms:] = 0
+        return shaped
+
     iterations = np.zeros(batch, np.int64)
     converged = np.zeros(batch, bool)
     decision = np.zeros((batch, window * MECHS_PER_ROUND), np.uint8)
     done = np.zeros(batch, bool)
     reported = 0
+    steps = [] if trace else None
 
     for leg, (leg_iterations, gamma) in enumerate(leg_plan(profile.legs, guaranteed, total)):
         if leg > 0:
@@ -201,6 +210,8 @@ def decode(profiles, layout, syndrome, enable, history, msg_width=6, guaranteed=
                 decision[take] = (posterior[take] < 0).astype(np.uint8)
                 iterations[take] = reported + i + 1
                 newly = take & ok
+                if trace:
+                    steps.append((reported + i + 1, mask_decision((posterior < 0).astype(np.uint8)), newly.copy()))
                 converged |= newly
                 done |= newly
                 if done.all():
@@ -249,8 +260,4 @@ def decode(profiles, layout, syndrome, enable, history, msg_width=6, guaranteed=
         if done.all():
             break
 
-    decision = decision.reshape(batch, window, MECHS_PER_ROUND)
-    for s, tag in enumerate(layout.tags):
-        count = profiles[tag.profile].phases[tag.phase].mechanisms
-        decision[:, s, count:] = 0
-    return Result(iterations, converged, decision)
+    return Result(iterations, converged, mask_decision(decision), steps)

@@ -43,6 +43,24 @@ class Record:
 
 
 @dataclass
+class Outcome:
+    """One record a job may produce, and the node of the experiment's next job that follows from it."""
+    iterations: int
+    failed: bool
+    observables: int
+    next: int
+
+
+@dataclass
+class Level:
+    """One job of an experiment: its frame and, per node, every outcome it may report."""
+    first_round: int
+    rounds: int
+    final: bool
+    nodes: list
+
+
+@dataclass
 class Decoder:
     profiles: dict
     msg_width: int = 6
@@ -72,6 +90,28 @@ class Decoder:
                         self.fixed, priors)
         return [JobResult(job, int(result.iterations[b]), bool(result.converged[b]), result.decision[b, :job.commit])
                 for b, job in enumerate(jobs)]
+
+    def choices(self, jobs, maximum):
+        """Every (iterations, converged, committed decision) each job may report with up to maximum iterations.
+
+        A job that converges within its guaranteed iterations has that one choice. Otherwise it may
+        stop failed after any count from guaranteed up to its first converged iteration, or converge there.
+        """
+        layout = self.layout(jobs[0].tags)
+        result = decode(self.profiles, layout, np.stack([j.syndrome for j in jobs]), np.stack([j.enable for j in jobs]),
+                        np.stack([j.history for j in jobs]), self.msg_width, self.guaranteed, maximum, self.fixed,
+                        trace=True)
+        choices = []
+        for b, job in enumerate(jobs):
+            listed = []
+            for iterations, decision, converged in result.steps:
+                if iterations < self.guaranteed and not converged[b]:
+                    continue
+                listed.append((iterations, bool(converged[b]), decision[b, :job.commit]))
+                if converged[b]:
+                    break
+            choices.append(listed)
+        return choices
 
 
 def make_job(patch, rounds, start, commit, final, history, epoch=0):
@@ -116,6 +156,80 @@ def run_experiment(decoder, rounds, window, commit, patch=0, epoch=0):
         history = np.concatenate([history, result.decision.astype(np.uint8)])[-HISTORY_ROUNDS:]
         position += count
     return jobs, results, records
+
+
+def job_frames(length, window, commit):
+    """(position, size, committed rounds, final) of each job of an experiment of length rounds."""
+    frames = []
+    position = 0
+    while position < length:
+        remaining = length - position
+        final = remaining <= window
+        frames.append((position, remaining if final else window, remaining if final else commit, final))
+        position += remaining if final else commit
+    return frames
+
+
+def outcome_tree(decoder, rounds, window, commit, maximum, patch=0, epoch=0, limit=4096, batch=64):
+    """Every record sequence of one experiment when each job may run from guaranteed to maximum iterations.
+
+    A node stands for the part of a committed history that any later job reads, so jobs whose earlier
+    records differ share a node when that part agrees. The first outcome of every node is the one
+    with guaranteed iterations only.
+    """
+    frames = job_frames(len(rounds), window, commit)
+    layouts = [decoder.layout([SlotTag(r.profile, r.phase, r.since_start, r.since_swap)
+                               for r in rounds[position:position + size]])
+               for position, size, _, _ in frames]
+
+    # history bits that a job or any job after it reads
+    relevant = [None] * len(frames)
+    later = np.zeros((HISTORY_ROUNDS, MECHS_PER_ROUND), bool)
+    for j in reversed(range(len(frames))):
+        mask = np.zeros_like(later)
+        for _, h, mech in layouts[j].history:
+            mask[h, mech] = True
+        count = frames[j][2]
+        if count < HISTORY_ROUNDS:
+            mask[count:] |= later[:HISTORY_ROUNDS - count]
+        relevant[j] = mask
+        later = mask
+
+    histories = [np.zeros((HISTORY_ROUNDS, MECHS_PER_ROUND), np.uint8)]
+    levels = []
+    for j, (position, size, count, final) in enumerate(frames):
+        following = {}
+        nodes = []
+        for first in range(0, len(histories), batch):
+            jobs = [make_job(patch, rounds[position:position + size], rounds[position].round, count, final, history,
+                             epoch) for history in histories[first:first + batch]]
+            for job, listed in zip(jobs, decoder.choices(jobs, maximum)):
+                outcomes = []
+                for iterations, converged, decision in listed:
+                    history = np.concatenate([job.history, decision.astype(np.uint8)])[-HISTORY_ROUNDS:]
+                    key = (history & relevant[j + 1]).tobytes() if j + 1 < len(frames) else b""
+                    node = following.setdefault(key, (len(following), history))[0]
+                    outcomes.append(Outcome(iterations, not converged,
+                                            observables(decoder.profiles, job.tags, decision), node))
+                nodes.append(outcomes)
+        if len(following) > limit:
+            raise ValueError(f"patch {patch}: {len(following)} histories after round {rounds[position].round}, "
+                             f"more than {limit}")
+        levels.append(Level(rounds[position].round % (1 << 16), count, final, nodes))
+        histories = [history for _, history in sorted(following.values(), key=lambda v: v[0])]
+    return levels
+
+
+def guaranteed_path(levels, patch=0):
+    """Records of the path on which every job runs its guaranteed iterations only."""
+    records = []
+    node = 0
+    for level in levels:
+        outcome = level.nodes[node][0]
+        records.append(Record(patch, level.first_round, level.rounds, outcome.observables, outcome.failed,
+                              outcome.iterations, level.final))
+        node = outcome.next
+    return records
 
 
 def run_experiments(decoder, experiments, window, commit):

@@ -1,0 +1,127 @@
+import pathlib
+import sys
+import unittest
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+
+from fbp_model import bp, codes, compiler, detectors, noise, timetable, window  # noqa: E402
+
+MECHS = bp.MECHS_PER_ROUND
+
+
+def shared():
+    if not hasattr(shared, "value"):
+        schedule = codes.honeycomb(6, 6)
+        model = noise.build_error_model(schedule, 0.0, 0.02)
+        profile = compiler.compile_profile(model)
+        legs = compiler.Profile(profile.phases, profile.alpha, [(3, 8), (2, 4), (0, 0)])
+        profiles = compiler.read_image(compiler.image_words(profile, 0) + compiler.image_words(legs, 1))
+        shared.value = (schedule, model, profiles)
+    return shared.value
+
+
+def experiment(slot, rounds, rng, dense=False):
+    schedule, model, profiles = shared()
+    phases = [k % schedule.period for k in range(rounds)]
+    if dense:
+        outcomes = (rng.random((rounds, 288)) < 0.5).astype(np.uint8)
+        for k, phase in enumerate(phases):
+            outcomes[k, schedule.check_count(phase):] = 0
+    else:
+        outcomes = noise.sample_rounds(model, phases, rng).outcomes
+    selection = [(k, slot, phases[k], 0) for k in range(rounds)]
+    return detectors.form_rounds(profiles, selection, dict(enumerate(outcomes)), 0)
+
+
+class OutcomeTest(unittest.TestCase):
+    def test_trace_matches_every_budget(self):
+        _, _, profiles = shared()
+        rng = np.random.default_rng(3)
+        rounds = experiment(1, 8, rng, dense=True)
+        decoder = window.Decoder(profiles, 6, 4)
+        job = window.make_job(0, rounds, 0, 4, False, np.zeros((6, MECHS), np.uint8))
+        layout = decoder.layout(job.tags)
+        args = (job.syndrome[None], job.enable[None], job.history[None])
+        traced = bp.decode(profiles, layout, *args, 6, 4, 14, trace=True)
+        self.assertEqual([step[0] for step in traced.steps], list(range(1, 15)))
+        for total in range(4, 15):
+            alone = bp.decode(profiles, layout, *args, 6, 4, total)
+            number, decision, converged = traced.steps[total - 1]
+            self.assertEqual(int(alone.iterations[0]), number)
+            self.assertEqual(bool(alone.converged[0]), bool(converged[0]))
+            self.assertTrue(np.array_equal(alone.decision, decision), f"total {total}")
+
+    def test_choices_stop_at_first_convergence(self):
+        _, _, profiles = shared()
+        rng = np.random.default_rng(4)
+        found = {"early": 0, "late": 0, "never": 0}
+        for _ in range(16):
+            rounds = experiment(1, 8, rng)
+            job = window.make_job(0, rounds, 0, 4, False, np.zeros((6, MECHS), np.uint8))
+            decoder = window.Decoder(profiles, 6, 8)
+            listed = decoder.choices([job], 16)[0]
+            counts = [c[0] for c in listed]
+            flags = [c[1] for c in listed]
+            self.assertEqual(counts, list(range(counts[0], counts[-1] + 1)))
+            self.assertFalse(any(flags[:-1]))
+            if flags[-1] and counts[-1] <= 8:
+                found["early"] += 1
+                self.assertEqual(len(listed), 1)
+            elif flags[-1]:
+                found["late"] += 1
+                self.assertEqual(counts[0], 8)
+            else:
+                found["never"] += 1
+                self.assertEqual(counts, list(range(8, 17)))
+        self.assertGreater(found["early"], 0)
+        self.assertGreater(found["late"] + found["never"], 0)
+
+    def test_tree_agrees_with_decoding_each_path(self):
+        _, _, profiles = shared()
+        rng = np.random.default_rng(5)
+        decoder = window.Decoder(profiles, 6, 4)
+        for slot, dense in ((0, False), (1, False), (1, True)):
+            rounds = experiment(slot, 20, rng, dense)
+            levels = window.outcome_tree(decoder, rounds, 8, 4, 11)
+            _, _, records = window.run_experiment(decoder, rounds, 8, 4)
+            self.assertEqual(window.guaranteed_path(levels), records)
+            for _ in range(6):
+                history = np.zeros((6, MECHS), np.uint8)
+                node = 0
+                for (position, size, count, final), level in zip(window.job_frames(len(rounds), 8, 4), levels):
+                    outcome = level.nodes[node][int(rng.integers(len(level.nodes[node])))]
+                    job = window.make_job(0, rounds[position:position + size], position, count, final, history)
+                    alone = window.Decoder(profiles, 6, 4, outcome.iterations).run([job])[0]
+                    self.assertEqual(alone.iterations, outcome.iterations)
+                    self.assertEqual(not alone.converged, outcome.failed)
+                    self.assertEqual(window.observables(profiles, job.tags, alone.decision), outcome.observables)
+                    history = np.concatenate([history, alone.decision.astype(np.uint8)])[-6:]
+                    node = outcome.next
+
+
+class TimetableTest(unittest.TestCase):
+    def test_rule_four_refuses_extras_before_a_predicted_job(self):
+        jobs = [timetable.TimedJob(1, 100, 8, 4, False), timetable.TimedJob(2, 400, 8, 4, False),
+                timetable.TimedJob(0, 3000, 8, 4, False), timetable.TimedJob(1, 3100, 8, 4, False),
+                timetable.TimedJob(2, 3400, 8, 4, False)]
+        tt = timetable.Timetable(1, weights={0: 63}, periods={0: 750, 1: 750, 2: 750})
+        tt.run(jobs)
+        self.assertEqual(jobs[2].extra, 0)
+        tt = timetable.Timetable(1, weights={0: 63}, periods={0: 750, 1: 750, 2: 750}, predict=False)
+        jobs = [timetable.TimedJob(j.patch, j.stamp, j.window, j.commit, j.final) for j in jobs]
+        tt.run(jobs)
+        self.assertEqual(jobs[2].extra, (2400 - 272 - tt.latency - 856 - 75) // 64)
+
+    def test_unpredicted_final_job_revokes(self):
+        jobs = [timetable.TimedJob(0, 100, 8, 4, False), timetable.TimedJob(1, 250, 8, 8, True)]
+        tt = timetable.Timetable(1, weights={0: 63})
+        tt.run(jobs)
+        self.assertEqual(jobs[0].extra, 18)
+        self.assertIsNotNone(jobs[0].revoked)
+        self.assertLessEqual(jobs[1].placed + timetable.charge(8, 12, 0) + timetable.WIND_DOWN, jobs[1].deadline)
+
+
+if __name__ == "__main__":
+    unittest.main()
