@@ -80,6 +80,7 @@ package fbp_tb_pkg;
     bit          fault;
     int unsigned cause;
     int unsigned experiment;
+    int unsigned job;
   } expect_t;
 
   typedef struct {

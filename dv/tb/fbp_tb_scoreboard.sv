@@ -68,8 +68,20 @@ module fbp_tb_scoreboard
   expect_t expected[MaxPatches][$];
   observed_t observed[MaxPatches][$];
   bit extras[MaxPatches];
-  bit diverged[MaxPatches];
   int unsigned compared[MaxPatches];
+  int unsigned extra_records[MaxPatches];
+
+  // every record a job may report, by patch, experiment, job, node, iterations and failed flag
+  typedef struct {
+    int unsigned observables;
+    int unsigned next;
+  } outcome_t;
+
+  outcome_t outcome[longint];
+  string allowed[longint];
+  int unsigned node[MaxPatches];
+  int unsigned loaded_jobs[MaxPatches];
+  int loaded_experiment[MaxPatches];
 
   // latency statistics over the test
   int unsigned latency_max = 0;
@@ -97,7 +109,7 @@ module fbp_tb_scoreboard
       fault_due[p] = 0;
       fault_reported[p] = 0;
       sequence_open[p] = 0;
-      diverged[p] = 0;
+      node[p] = 0;
     end
     ctrl_enable = 1;
     malformed_count = 0;
@@ -120,9 +132,15 @@ module fbp_tb_scoreboard
     for (int p = 0; p < MaxPatches; p++) begin
       expected[p].delete();
       observed[p].delete();
-      extras[p]   = 0;
+      extras[p] = 0;
       compared[p] = 0;
+      extra_records[p] = 0;
+      node[p] = 0;
+      loaded_jobs[p] = 0;
+      loaded_experiment[p] = -1;
     end
+    outcome.delete();
+    allowed.delete();
     latency_max = 0;
     latency_sum = 0;
     latency_records = 0;
@@ -135,7 +153,35 @@ module fbp_tb_scoreboard
   end
 
   function automatic void add_expected(expect_t e);
+    if (int'(e.experiment) != loaded_experiment[e.patch]) begin
+      loaded_experiment[e.patch] = int'(e.experiment);
+      loaded_jobs[e.patch] = 0;
+    end
+    e.job = loaded_jobs[e.patch]++;
     expected[e.patch].push_back(e);
+  endfunction
+
+  function automatic longint job_key(int unsigned p, int unsigned e, int unsigned job,
+                                     int unsigned at);
+    return (longint'(p) << 40) | (longint'(e & 8'hFF) << 32) | (longint'(job & 12'hFFF) << 20) |
+        (longint'(at & 20'hFFFFF));
+  endfunction
+
+  function automatic longint outcome_key(longint job, int unsigned iterations, bit failed);
+    return (job << 7) | (longint'(iterations & 6'h3F) << 1) | longint'(failed);
+  endfunction
+
+  // O patch experiment job node iterations failed observables next
+  function automatic void add_outcome(string line);
+    int unsigned f[8];
+    longint job;
+    if ($sscanf(
+            line, "O %h %h %h %h %h %h %h %h", f[0], f[1], f[2], f[3], f[4], f[5], f[6], f[7]
+        ) != 8)
+      $fatal(1, "sb: unreadable outcome line: %s", line);
+    job = job_key(f[0], f[1], f[2], f[3]);
+    outcome[outcome_key(job, f[4], f[5][0])] = '{observables: f[6], next: f[7]};
+    allowed[job] = {allowed[job], $sformatf(" %0d%s", f[4], f[5][0] ? "f" : "c")};
   endfunction
 
   function automatic int unsigned outstanding();
@@ -353,30 +399,37 @@ module fbp_tb_scoreboard
     if (data[27]) late_count[p]++;
     if (latency > max_latency[p]) max_latency[p] = latency;
 
-    // contents against the reference model
+    // contents against the model at the reported iterations and flag
     if (expected[p].size() == 0) $fatal(1, "sb: unexpected record: %s", text);
     begin
       expect_t e = expected[p][0];
-      bit same = e.first_round == first && e.rounds == rounds && e.observables == data[25:24] &&
-          e.failed == data[26] && e.iterations == data[35:30] && e.final_job == data[28];
-      bit frame = e.first_round == first && e.rounds == rounds && e.final_job == data[28];
-      if (!frame) $fatal(1, "sb: record %s, model %s", text, expect_text(e));
-      if (!same) begin
-        if (extras[p] && (data[35:30] > Guaranteed || diverged[p])) begin
-          if (!diverged[p])
-            $display(
-                "[%0d] sb: patch %0d ran extra iterations, contents no longer compared: %s",
-                now,
-                p,
-                text
-            );
-          diverged[p] = 1;
-        end else begin
-          $fatal(1, "sb: record %s, model %s", text, expect_text(e));
-        end
-      end else if (!diverged[p]) begin
-        compared[p]++;
-      end
+      longint job;
+      longint key;
+      if (e.first_round != first || e.rounds != rounds || e.final_job != data[28])
+        $fatal(1, "sb: record %s, model %s", text, expect_text(e));
+      if (e.job == 0) node[p] = 0;
+      job = job_key(p, e.experiment, e.job, node[p]);
+      key = outcome_key(job, data[35:30], data[26]);
+      if (!allowed.exists(job))
+        $fatal(1, "sb: no model outcome for job %0d of experiment %0d: %s", e.job, e.experiment, text);
+      if (!outcome.exists(key))
+        $fatal(
+            1,
+            "sb: record %s, the model allows iterations%s (f failed, c converged)",
+            text,
+            allowed[job]
+        );
+      if (outcome[key].observables != data[25:24])
+        $fatal(
+            1,
+            "sb: record %s, model observables %0d after %0d iterations",
+            text,
+            outcome[key].observables,
+            data[35:30]
+        );
+      node[p] = outcome[key].next;
+      compared[p]++;
+      if (data[35:30] > Guaranteed) extra_records[p]++;
       void'(expected[p].pop_front());
     end
 

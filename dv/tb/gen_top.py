@@ -4,9 +4,13 @@
 Every scenario file lists, in hexadecimal without prefix:
   C patch window commit weight             patch settings the test writes to P_CTRL and P_WEIGHT
   R patch experiment round start end d0..d4   one round packet, check 64 b + i in bit i of d<b>
-  E patch experiment first rounds observables failed iterations final   one expected record
+  E patch experiment first rounds observables failed iterations final   the record with guaranteed iterations only
+  O patch experiment job node iterations failed observables next   one record the job may report at that node
   S patch experiment round slot phase index   a swap to slot and phase at round, the index-th of the experiment
-Packets and records of one patch are listed in order.
+Packets and records of one patch are listed in order. A patch with a weight above zero may run any
+number of iterations from the guaranteed count to MAXIMUM, so each job of an experiment has one node
+per distinct committed history that later jobs read, node 0 for the first job, and an O line for every
+count the job may report there. A patch with weight zero runs the guaranteed iterations only.
 """
 import argparse
 import pathlib
@@ -22,6 +26,7 @@ P = 0.0
 Q = 0.004
 ALPHA = 12
 GUARANTEED = 12
+MAXIMUM = 32
 MSG_WIDTH = 6
 BEAT_BITS = 64
 BEATS = 5
@@ -52,6 +57,8 @@ class Builder:
         self.words = {slot: compiler.image_words(profile, slot) for slot, profile in compiled.items()}
         self.profiles = compiler.read_image(self.words[0] + self.words[1])
         self.period = self.schedule.period
+        self.decoder = self.window.Decoder(self.profiles, MSG_WIDTH, GUARANTEED)
+        self.cache = {}
 
     def outcomes(self, count, fill, rng):
         phases = [k % self.period for k in range(count)]
@@ -69,11 +76,8 @@ class Builder:
             return values
         return self.noise.sample_rounds(self.models[0], phases, rng).outcomes
 
-    def experiment(self, patch, index, spec, rng):
-        """Packet and record lines of one experiment."""
+    def formed(self, spec, outcomes):
         start, count = spec["start"], spec["rounds"]
-        window, commit = spec["window"], spec["commit"]
-        outcomes = self.outcomes(count, spec.get("fill", "sampled"), rng)
         swap = spec.get("swap")
         selection = []
         profile, boundary = 0, start
@@ -81,10 +85,42 @@ class Builder:
             if swap and k == swap[0]:
                 profile, boundary = swap[1], start + k
             selection.append((start + k, profile, k % self.period, boundary))
-        formed = self.detectors.form_rounds(self.profiles, selection, {start + k: outcomes[k] for k in range(count)},
-                                            start)
-        decoder = self.window.Decoder(self.profiles, MSG_WIDTH, GUARANTEED)
-        _, _, records = self.window.run_experiment(decoder, formed, window, commit, patch=patch)
+        return self.detectors.form_rounds(self.profiles, selection, {start + k: outcomes[k] for k in range(count)},
+                                          start)
+
+    def tree(self, patch, spec, outcomes, maximum):
+        return self.window.outcome_tree(self.decoder, self.formed(spec, outcomes), spec["window"], spec["commit"],
+                                        maximum, patch=patch)
+
+    def unconverged(self, patch, spec, rng, maximum):
+        """One flipped check in the last round of every window, a check that min-sum never resolves there."""
+        count = spec["rounds"]
+        lasts = [position + size - 1 for position, size, _, _ in
+                 self.window.job_frames(count, spec["window"], spec["commit"])]
+        low = min(self.schedule.check_count(k) for k in range(self.period))
+        for _ in range(40):
+            check = int(rng.integers(low))
+            outcomes = np.zeros((count, CHECKS), np.uint8)
+            outcomes[lasts, check] = 1
+            levels = self.tree(patch, spec, outcomes, maximum)
+            if all(o.failed for level in levels for node in level.nodes for o in node):
+                return outcomes, levels
+        raise ValueError(f"patch {patch}: no check found that keeps every job from converging")
+
+    def experiment(self, patch, index, spec, rng, maximum):
+        """Packet, record and outcome lines of one experiment."""
+        key = (patch, index, repr(sorted(spec.items())), maximum, repr(rng.bit_generator.state))
+        if key in self.cache:
+            lines, state = self.cache[key]
+            rng.bit_generator.state = state
+            return lines
+        fill = spec.get("fill", "sampled")
+        if fill == "unconverged":
+            outcomes, levels = self.unconverged(patch, spec, rng, maximum)
+        else:
+            outcomes = self.outcomes(spec["rounds"], fill, rng)
+            levels = self.tree(patch, spec, outcomes, maximum)
+        start, count, swap = spec["start"], spec["rounds"], spec.get("swap")
         lines = []
         if swap:
             lines.append(f"S {patch:x} {index:x} {(start + swap[0]) & 0xFFFF:x} {swap[1]:x} {swap[0] % self.period:x} "
@@ -93,9 +129,15 @@ class Builder:
             words = packet_words(outcomes[k])
             lines.append(f"R {patch:x} {index:x} {(start + k) & 0xFFFF:x} {int(k == 0)} {int(k == count - 1)} "
                          + " ".join(f"{w:x}" for w in words))
-        for r in records:
+        for r in self.window.guaranteed_path(levels, patch):
             lines.append(f"E {patch:x} {index:x} {r.first_round & 0xFFFF:x} {r.rounds:x} {r.observables:x} "
                          f"{int(r.failed)} {r.iterations:x} {int(r.final)}")
+        for job, level in enumerate(levels):
+            for node, listed in enumerate(level.nodes):
+                for o in listed:
+                    lines.append(f"O {patch:x} {index:x} {job:x} {node:x} {o.iterations:x} {int(o.failed)} "
+                                 f"{o.observables:x} {o.next:x}")
+        self.cache[key] = (lines, rng.bit_generator.state)
         return lines
 
 
@@ -142,19 +184,65 @@ def scenarios():
     noisy[0] = dict(window=8, commit=4, weight=0, runs=[dict(base[0], fill="dense")])
     s["early_finish_isolation_b"] = noisy
 
-    calm = {p: dict(window=8, commit=4, weight=1, runs=[dict(run)]) for p, run in enumerate(base)}
-    calm[0] = dict(window=8, commit=4, weight=0, runs=[dict(base[0])])
-    s["noisy_patch_isolation_a"] = calm
-    loud = {p: dict(v, runs=[dict(r) for r in v["runs"]]) for p, v in calm.items()}
-    loud[0] = dict(window=8, commit=4, weight=32, runs=[dict(base[0], fill="dense")])
-    s["noisy_patch_isolation_b"] = loud
+    s.update(noisy_isolation(base))
 
     plain = {p: dict(window=8, commit=4, weight=0, runs=[dict(run)]) for p, run in enumerate(base)}
     s["profile_swap_isolation_a"] = plain
     swapped = {p: dict(v, runs=[dict(r) for r in v["runs"]]) for p, v in plain.items()}
     swapped[0] = dict(window=8, commit=4, weight=0, runs=[dict(base[0], swap=(12, 1))])
     s["profile_swap_isolation_b"] = swapped
+    s.update(noisy_swap_isolation(base))
+    s.update(worst_case())
+    s.update(prediction())
+    s.update(revocation())
     return s
+
+
+WEIGHT_MAX = 63
+
+
+def noisy_isolation(base):
+    """Every patch with a weight, patch 0 at the largest weight quiet against never converging."""
+    calm = {p: dict(window=8, commit=4, weight=1, runs=[dict(run)]) for p, run in enumerate(base)}
+    calm[0] = dict(window=8, commit=4, weight=WEIGHT_MAX, runs=[dict(base[0])])
+    loud = {p: dict(v, runs=[dict(r) for r in v["runs"]]) for p, v in calm.items()}
+    loud[0] = dict(window=8, commit=4, weight=WEIGHT_MAX, runs=[dict(base[0], fill="unconverged")])
+    return {"noisy_patch_isolation_a": calm, "noisy_patch_isolation_b": loud}
+
+
+def noisy_swap_isolation(base):
+    """Patch 0 at the largest weight quiet against never converging and swapping to slot 1."""
+    calm = {p: dict(window=8, commit=4, weight=2, runs=[dict(run)]) for p, run in enumerate(base)}
+    calm[0] = dict(window=8, commit=4, weight=WEIGHT_MAX, runs=[dict(base[0])])
+    loud = {p: dict(v, runs=[dict(r) for r in v["runs"]]) for p, v in calm.items()}
+    loud[0] = dict(window=8, commit=4, weight=WEIGHT_MAX, runs=[dict(base[0], fill="unconverged", swap=(12, 1))])
+    return {"noisy_swap_isolation_a": calm, "noisy_swap_isolation_b": loud}
+
+
+def prediction():
+    """Patch 0 never converging at the largest weight, patches 1 and 2 without extras, for the one-engine build."""
+    return {"prediction_refuses_extra": {
+        0: dict(window=8, commit=4, weight=WEIGHT_MAX, runs=[dict(start=0xB00, rounds=24, window=8, commit=4,
+                                                                  fill="unconverged")]),
+        1: dict(window=8, commit=4, weight=0, runs=[dict(start=0xB40, rounds=24, window=8, commit=4)]),
+        2: dict(window=8, commit=4, weight=0, runs=[dict(start=0xB80, rounds=24, window=8, commit=4)])}}
+
+
+def revocation():
+    """Patches 0 to 3 never converging at the largest weight, patches 4 to 7 one final job of eight rounds each."""
+    scenario = {p: dict(window=8, commit=4, weight=WEIGHT_MAX, runs=[dict(start=0xC00 + 0x40 * p, rounds=16, window=8,
+                                                                          commit=4, fill="unconverged")])
+                for p in range(4)}
+    for p in range(4, 8):
+        scenario[p] = dict(window=8, commit=4, weight=0, runs=[dict(start=0xC00 + 0x40 * p, rounds=8, window=8,
+                                                                    commit=4)])
+    return {"revocation_final_jobs": scenario}
+
+
+def worst_case():
+    """Eight patches that never converge at the largest weight, seven windows each."""
+    return {"worst_case": {p: dict(window=8, commit=4, weight=WEIGHT_MAX, runs=[dict(run, fill="unconverged")])
+                           for p, run in enumerate(experiments(8, 0xA00, 32))}}
 
 
 def main():
@@ -176,6 +264,8 @@ def main():
             for address, data in words:
                 f.write(f"{address:08x} {data:016x}\n")
 
+    # every file is written once all are made, so that a failure leaves none half new
+    files = {}
     for name, patches in scenarios().items():
         if args.only and name not in args.only and name.rsplit("_", 1)[0] not in args.only:
             continue
@@ -184,13 +274,17 @@ def main():
             lines.append(f"C {patch:x} {setting['window']:x} {setting['commit']:x} {setting['weight']:x}")
             # noise of each patch depends on its own seed only, so two runs of a scenario differ only where asked
             rng = np.random.default_rng([args.seed, patch])
+            maximum = MAXIMUM if setting["weight"] else GUARANTEED
             for index, spec in enumerate(setting["runs"]):
-                lines += builder.experiment(patch, index, spec, rng)
+                lines += builder.experiment(patch, index, spec, rng, maximum)
+        files[name] = lines
+        records = sum(1 for line in lines if line.startswith("E"))
+        outcomes = sum(1 for line in lines if line.startswith("O"))
+        print(f"{out / name}.txt: {len(patches)} patches, {records} records, {outcomes} outcomes")
+    for name, lines in files.items():
         with open(out / f"{name}.txt", "w") as f:
             f.write(f"# {title}\n")
             f.write("\n".join(lines) + "\n")
-        records = sum(1 for line in lines if line.startswith("E"))
-        print(f"{out / name}.txt: {len(patches)} patches, {records} records")
 
 
 if __name__ == "__main__":

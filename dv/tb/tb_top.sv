@@ -612,6 +612,7 @@ module tb_top;
           e.cause = 0;
           u_sb.add_expected(e);
         end
+        "O": u_sb.add_outcome(line);
         "S": begin
           swap_t s;
           void'($sscanf(line, "S %h %h %h %h %h %h", f[0], f[1], f[2], f[3], f[4], f[5]));
