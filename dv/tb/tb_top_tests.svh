@@ -548,23 +548,24 @@ task automatic test_aligned_final_flush();
   run_scenario("aligned_final_flush", 600, 5, 1, 60000);
 endtask
 
-// two runs that differ in patch 0 only
+// two runs that differ in the noisy patch only
 observed_t first_run[MAX_PATCHES][$];
 
-task automatic run_pair(string name, int slots);
+task automatic run_pair(string name, int slots, int unsigned stagger = 5, int noisy = 0,
+                        bit noisy_extras = 0);
   int unsigned exact = 0;
   int unsigned worst_permille = 0;
   int unsigned late_first;
   bring_up(slots);
   u_consumer.ready_percent = 100;
-  run_scenario({name, "_a"}, 600, 5, 0, 60000);
+  run_scenario({name, "_a"}, 600, stagger, 0, 60000);
   foreach (first_run[p]) first_run[p] = u_sb.observed[p];
   late_first = u_sb.late_records;
   bring_up(slots);
   u_consumer.ready_percent = 100;
-  run_scenario({name, "_b"}, 600, 5, 0, 60000);
-  for (int p = 1; p < int'(Patches); p++) begin
-    if (!setting[p].used) continue;
+  run_scenario({name, "_b"}, 600, stagger, 0, 60000);
+  for (int p = 0; p < int'(Patches); p++) begin
+    if (!setting[p].used || p == noisy) continue;
     if (u_sb.observed[p].size() != first_run[p].size()) begin
       tb_error($sformatf(
                "isolation: patch %0d has %0d records, %0d in the first run",
@@ -608,6 +609,19 @@ task automatic run_pair(string name, int slots);
   if (late_first != 0) tb_error($sformatf("%0d late records in the first run", late_first));
   if (u_sb.late_records != 0)
     tb_error($sformatf("%0d late records in the second run", u_sb.late_records));
+
+  // the noisy patch must have run extras, or the pair shows nothing about them
+  if (noisy_extras) begin
+    foreach (u_sb.observed[noisy][k]) begin
+      logic [63:0] data = u_sb.observed[noisy][k].data;
+      if (!data[26]) tb_error($sformatf("isolation: a record of the noisy patch converged: %s",
+                                        record_text(data)));
+    end
+    $display("isolation: noisy patch %0d, %0d of %0d records with extra iterations", noisy,
+             u_sb.extra_records[noisy], u_sb.observed[noisy].size());
+    if (u_sb.extra_records[noisy] == 0)
+      tb_error($sformatf("isolation: noisy patch %0d ran no extra iteration", noisy));
+  end
 endtask
 
 task automatic test_early_finish_isolation();
@@ -615,11 +629,126 @@ task automatic test_early_finish_isolation();
 endtask
 
 task automatic test_noisy_patch_isolation();
-  run_pair("noisy_patch_isolation", 1);
+  run_pair("noisy_patch_isolation", 1, 5, 0, 1);
 endtask
 
 task automatic test_profile_swap_isolation();
   run_pair("profile_swap_isolation", 2);
+endtask
+
+// the noisy patch also swaps to slot 1, with windows spread over a window step
+task automatic test_noisy_swap_isolation();
+  run_pair("noisy_swap_isolation", 2, 300, 0, 1);
+endtask
+
+// every record of the worst-case scenario must report failed and meet the deadline
+task automatic check_worst_case(int unsigned windows);
+  int unsigned extra = 0;
+  foreach (setting[p]) begin
+    if (!setting[p].used) continue;
+    if (u_sb.commits_count[p] < windows)
+      tb_error($sformatf("worst case: patch %0d committed %0d records, fewer than %0d", p,
+                         u_sb.commits_count[p], windows));
+    foreach (u_sb.observed[p][k])
+      if (!u_sb.observed[p][k].data[26])
+        tb_error($sformatf("worst case: a record converged: %s",
+                           record_text(u_sb.observed[p][k].data)));
+    extra += u_sb.extra_records[p];
+  end
+  $display("worst case: %0d records, %0d with extra iterations, max latency %0d cycles",
+           u_sb.latency_records, extra, u_sb.latency_max);
+endtask
+
+task automatic test_worst_case_aligned();
+  bring_up(1);
+  u_consumer.ready_percent = 100;
+  run_scenario("worst_case", 600, 5, 1, 80000);
+  check_worst_case(6);
+endtask
+
+task automatic test_worst_case_staggered();
+  bring_up(1);
+  u_consumer.ready_percent = 100;
+  run_scenario("worst_case", 600, 300, 1, 80000);
+  check_worst_case(6);
+endtask
+
+task automatic test_worst_case_one_engine();
+  if (CFG.engines != 1) $fatal(1, "worst_case_one_engine needs the one-engine build (ENGINES=1)");
+  bring_up(1);
+  u_consumer.ready_percent = 100;
+  run_scenario("worst_case", 3000, 1500, 1, 300000);
+  check_worst_case(6);
+endtask
+
+task automatic set_period(int p, int unsigned period);
+  reg_write(patch_reg(p, P_PERIOD), period);
+  u_source.period[p] = period;
+endtask
+
+// One engine, period 750. Patch 0 never converges at the largest weight and its windows end
+// 150 cycles before patch 1's and 530 before patch 2's, one window step after both started.
+// When patch 0's job is placed, patch 1's next job is predicted 150 cycles after it enters,
+// well inside the 864 cycles of charge(8, 0) and the margin, and no other engine covers it,
+// so rule 4 leaves no extra. Placed after patches 0 and 1, patch 2's job then has 9 to 20
+// timetable cycles to spare, less than one iteration of 64, so any extra for patch 0 would
+// make it miss its deadline. Once patches 1 and 2 have placed their final jobs no prediction
+// stands, and patch 0's last job gets extras.
+task automatic test_prediction_refuses_extra();
+  int unsigned records;
+  if (CFG.engines != 1)
+    $fatal(1, "prediction_refuses_extra needs the one-engine build (ENGINES=1)");
+  bring_up(1);
+  u_consumer.ready_percent = 100;
+  load_scenario("prediction_refuses_extra");
+  enable_patches();
+  for (int p = 0; p < 3; p++) set_period(p, 750);
+  u_source.begin_stream(1, 50);
+  u_source.begin_stream(2, 430);
+  u_source.begin_stream(0, 2900);
+  wait_streams(80000);
+  check_all_patches();
+  report_latency(1);
+  records = u_sb.observed[0].size();
+  if (records != 5) tb_error($sformatf("prediction: patch 0 has %0d records, expected 5", records));
+  foreach (u_sb.observed[0][k]) begin
+    logic [63:0] data = u_sb.observed[0][k].data;
+    $display("prediction: patch 0 record %0d ran %0d iterations", k, data[35:30]);
+    if (k < 4 && data[35:30] != Guaranteed)
+      tb_error($sformatf(
+               "prediction: patch 0 was granted extras while another job was predicted: %s",
+               record_text(data)
+               ));
+    if (k == 4 && data[35:30] <= Guaranteed)
+      tb_error($sformatf(
+               "prediction: patch 0 got no extra with no prediction standing: %s", record_text(data)
+               ));
+  end
+endtask
+
+// Patches 0 to 3 never converge at the largest weight, their windows 20 cycles apart, so
+// each job is placed alone with no prediction standing and reserves 18 extras under rule 2.
+// Patches 4 to 7 run one experiment of eight rounds, whose only job is final and unpredicted,
+// ending 130 to 160 cycles after patch 0's window. They find every engine reserved until about
+// 2,290 cycles after the stamps and must revoke to meet their deadlines.
+task automatic test_revocation_final_jobs();
+  bring_up(1);
+  u_consumer.ready_percent = 100;
+  load_scenario("revocation_final_jobs");
+  enable_patches();
+  for (int p = 0; p < 8; p++) set_period(p, 600);
+  for (int p = 0; p < 4; p++) u_source.begin_stream(p, 50 + 20 * p);
+  for (int p = 4; p < 8; p++) u_source.begin_stream(p, 180 + 10 * (p - 4));
+  wait_streams(60000);
+  check_all_patches();
+  report_latency(1);
+  for (int p = 0; p < 4; p++) begin
+    logic [63:0] data = u_sb.observed[p][0].data;
+    $display("revocation: patch %0d first record ran %0d iterations", p, data[35:30]);
+    if (data[35:30] <= Guaranteed)
+      tb_error($sformatf("revocation: patch %0d ran no extra iteration in its first window: %s", p,
+                         record_text(data)));
+  end
 endtask
 
 task automatic test_random_init();
@@ -664,3 +793,9 @@ bit test_known = 0;
 `TB_TOP_TEST(noisy_patch_isolation)
 `TB_TOP_TEST(profile_swap_isolation)
 `TB_TOP_TEST(random_init)
+`TB_TOP_TEST(noisy_swap_isolation)
+`TB_TOP_TEST(worst_case_aligned)
+`TB_TOP_TEST(worst_case_staggered)
+`TB_TOP_TEST(worst_case_one_engine)
+`TB_TOP_TEST(prediction_refuses_extra)
+`TB_TOP_TEST(revocation_final_jobs)
