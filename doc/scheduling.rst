@@ -117,14 +117,15 @@ patch's next job is placed, when ``pi_p`` passes, and by a flush. A final job,
 and a patch with ``P_PERIOD`` zero, leave no prediction. A revocation that cuts
 ``E_p`` moves ``pi_p`` with it.
 
-Rule 4 considers the live predictions of the other patches. They are ranked by
-time, ties by patch index, the earliest with rank 1. A prediction of rank
+Rule 4 considers the live predictions. They are ranked by time, ties by patch
+index, the earliest with rank 1. A prediction of rank
 ``k`` at time ``pi`` is covered when at least ``k`` engines other than the one
 being assigned have ``R_e <= pi``. Every eligible engine has ``R_e <= pi``, so
 with ``n(pi)`` the number of engines whose reservation ends by ``pi``, the
 prediction is uncovered when ``k >= n(pi)``. An uncovered prediction needs the
 engine being assigned, so the job placed now may reserve extras only up to that
-time.
+time. The prediction of the patch being placed still counts in the ranks, but
+sets no limit to its own job.
 
 Revocation
 ----------
@@ -192,7 +193,7 @@ entry time, but the placements that follow can shift, so isolation is only
 promised with a ready frame port. The top level asserts both conditions: every
 formed round reaches the window manager within ``FORM - 2`` cycles of its
 stamp, and no patch still has a job outstanding after ``E_p`` unless the frame
-port held a record in the last 4,800 cycles.
+port held a record in the last 4,800 cycles or the patch is halted.
 
 A noisy patch, a patch that swaps its profile and a patch that converges early
 therefore change only their own records and the time their own results take
@@ -202,8 +203,9 @@ another patch's job, and then only by reserved extras.
 Pipeline
 --------
 
-The choice is spread over six registered stages so that no stage holds more
-than one 17-bit addition or comparison:
+The choice is spread over seven registered stages so that no stage holds more
+than one 17-bit addition or comparison. Stages 1 and 2 sit in the submodule
+``fbp_fair_sched_order``.
 
 .. list-table::
    :header-rows: 1
@@ -220,17 +222,28 @@ than one 17-bit addition or comparison:
      - spare time of the chosen job under rule 2, the first uncovered prediction
    * - 4
      - fits of ``x * L_max(W)`` against the rule-2 spare time, spare time under
-       rule 4
+       rule 4, refilled credit
    * - 5
      - fits against the rule-4 spare time, credit and headroom masks
    * - 6
-     - ``x`` and the charge, then placement or revocation in the next cycle
+     - ``x`` from the thermometer of allowed counts
+   * - 7
+     - charges, guaranteed end and the prediction of the chosen job
 
-The products ``G * L_max(W)`` and ``C_p * P_p`` come from registers of their
-own, recomputed every cycle from the register settings. After every placement
-and every revocation no decision is taken for eight cycles, so every stage
-works from the new timetable. The margin ``M`` covers the age of the stamp in
-stage 3.
+The placement or revocation is decided in the cycle after stage 7, from the
+registered stages and the engines' eligibility in that cycle. The flags of
+stage 1 are therefore seven cycles old, so a job is placed no earlier than
+seven cycles after its entry, and the choice among waiting jobs is made from
+the jobs that had entered seven cycles before. Rule 3 looks at the jobs that
+had entered one cycle before the placement. The spare times of stages 3 and 4
+are corrected for their age, so rules 2 and 4 hold exactly as written for the
+placement cycle ``t``, and so do the revocation conditions. The products
+``G * L_max(W)`` and ``C_p * P_p`` come from registers of their own,
+recomputed every cycle from the register settings.
+
+After every placement and every revocation no decision is taken in the eight
+cycles that follow, so every stage works from the new timetable. Placements
+are therefore at least nine cycles apart.
 
 Budget
 ------
@@ -257,8 +270,7 @@ Budget
 
 A regular job of W = 8 is charged 856 cycles. When all eight patches finish
 a window in the same round, every job enters 272 cycles after the stamp, the
-first four are placed within the next 24 cycles (one placement per settling
-time), and the second wave is placed as the first wave's reservations end, at
+first four are placed 7, 16, 25 and 34 cycles later, and the second wave is placed as the first wave's reservations end, at
 about 1,150 cycles. Its records come at about 2,060 cycles, which leaves about
 340 cycles under the deadline.
 
