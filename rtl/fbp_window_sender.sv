@@ -404,6 +404,14 @@ module fbp_window_sender #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fifo_valid_q[0] |-> int'(fifo_entry_q[0].patch) < Patches);
 
+  // section reads stay inside their buffers
+  section_in_buffer_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      send_state_q == SEND_FLITS |->
+      ((section_q != SECTION_SYNDROME && section_q != SECTION_ENABLES) ||
+       (int'(section_index_q) + 1) * FLIT_W <= SynBufW) &&
+      (section_q != SECTION_HISTORY || (int'(section_index_q) + 1) * FLIT_W <= HistBufW));
+
   // job stream
   job_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
