@@ -102,8 +102,9 @@ phase 7, index 0 and zero data in place of the word, and starts the scan. The
 slot becomes ``ACTIVE``, or ``LOADING`` with the code in ``error_code_o`` and
 the slot in ``error_slot_o``, once the scan is done and every replica has
 pulsed ``fence_ack_i`` since the fence was sent. The response of the activate
-write is ``OKAY`` or ``SLVERR`` accordingly. The error outputs keep the last
-failure, and reset clears them.
+write is ``OKAY`` or ``SLVERR`` accordingly. The error outputs describe the
+last activation, so an activation that passes sets the code to 0 and its own
+slot. Reset clears them.
 
 A beat with bit 0 clear moves the slot to ``EMPTY`` and forgets its headers,
 so a later activation without new headers fails with code 3. No flit is sent
@@ -149,7 +150,12 @@ checks. The phase a lane or term reads is found by subtracting its offset
 modulo the phase count. A 128-bit mask per beat records the banks of the
 valid lanes, and a lane whose bank is already set gives code 1. A beat without
 valid lanes is allowed, and code 5 for lane 0 applies when lane 0 is valid
-without ``first``. When several checks fail, the lowest code is reported. The
+without ``first``. A 128-bit mask per phase records the detectors of the
+checks begun so far (``det`` of each valid lane with ``first``), and a check
+whose detector is already set gives code 5, because the interface chapter
+allows a detector at most one check segment in its phase. The interface
+chapter names no code for this rule, and code 5 is used as the closest, a
+fault of the lane layout. When several checks fail, the lowest code is reported. The
 counts in the headers are not checked against 288, 96 and 288, because the
 interface chapter defines no code for them.
 
@@ -206,7 +212,7 @@ is a direct loop over the image.
    * - ``r8_bank_collision``
      - a collision made only by ``back`` (mech 32 back 1 against mech 0 back 0), its near misses, a full beat of 128 lanes
    * - ``check_codes``
-     - crafted images for codes 2 to 5, with a near miss for each, and two failing checks at once
+     - crafted images for codes 2 to 5, with a near miss for each, one detector in two checks of a phase (in one beat and across beats) and in two phases, and two failing checks at once, each failure followed by an activation that passes and clears the code
    * - ``late_ack``
      - one replica acknowledges the fence after the scan has ended, with bursts for another slot and the same slot queued behind
    * - ``race``

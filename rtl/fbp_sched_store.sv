@@ -390,10 +390,8 @@ module fbp_sched_store
       end
       if (act_finish) begin
         slot_state_q[act_slot_q] <= scan_code_q == '0 ? SLOT_ACTIVE : SLOT_LOADING;
-        if (scan_code_q != '0) begin
-          error_code_q <= scan_code_q;
-          error_slot_q <= act_slot_q;
-        end
+        error_code_q <= scan_code_q;
+        error_slot_q <= act_slot_q;
       end
     end
   end

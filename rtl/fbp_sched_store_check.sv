@@ -45,6 +45,7 @@ module fbp_sched_store_check
   localparam int unsigned PHASE_COUNT_W = 4;
   localparam int unsigned MAX_CHECK_LANES = 12;
   localparam int unsigned RUN_W = 4;
+  localparam int unsigned PHASE_SLOTS = 1 << PHASE_W;
 
   localparam logic [CODE_W-1:0] CODE_NONE = 4'd0;
   localparam logic [CODE_W-1:0] CODE_BANK = 4'd1;
@@ -210,24 +211,33 @@ module fbp_sched_store_check
   phase_t                          scan_last_phase_q;
   faults_t                         faults_q;
   phase_t                          earlier_q         [PHASES] [1<<LOOKBACK_W];
+  phase_t                          earlier           [PHASE_SLOTS] [1<<LOOKBACK_W];
   faults_t                         lane_faults;
   faults_t                         term_faults;
 
-  // view of the scanned slot
+  // view of the scanned slot, with a phase index past the last phase reading zero
   logic        [PHASE_COUNT_W-1:0] view_phases;
   logic                            view_phases_ok;
-  logic        [      COUNT_W-1:0] view_checks       [PHASES];
-  logic        [      COUNT_W-1:0] view_dets         [PHASES];
-  logic        [      COUNT_W-1:0] view_mechs        [PHASES];
-  logic        [       PHASES-1:0] view_beats_ok;
-  logic        [       BEAT_W-1:0] view_last_beat    [PHASES];
-  logic        [ TERM_INDEX_W-1:0] view_term_words   [PHASES];
+  logic        [      COUNT_W-1:0] view_checks       [PHASE_SLOTS];
+  logic        [      COUNT_W-1:0] view_dets         [PHASE_SLOTS];
+  logic        [      COUNT_W-1:0] view_mechs        [PHASE_SLOTS];
+  logic        [  PHASE_SLOTS-1:0] view_beats_ok;
+  logic        [       BEAT_W-1:0] view_last_beat    [PHASE_SLOTS];
+  logic        [ TERM_INDEX_W-1:0] view_term_words   [PHASE_SLOTS];
   logic                            view_count_fault;
 
   always_comb begin
     view_phases = slot_written_q[scan_slot_q] ? slot_phases_q[scan_slot_q] : '0;
     view_phases_ok = view_phases != '0 && view_phases <= PHASE_COUNT_W'(PHASES);
     view_count_fault = !view_phases_ok;
+    view_beats_ok = '0;
+    for (int p = 0; p < PHASE_SLOTS; p++) begin
+      view_checks[p] = '0;
+      view_dets[p] = '0;
+      view_mechs[p] = '0;
+      view_last_beat[p] = '0;
+      view_term_words[p] = '0;
+    end
     for (int p = 0; p < PHASES; p++) begin
       logic written;
       logic [BEAT_COUNT_W-1:0] beats;
@@ -256,6 +266,14 @@ module fbp_sched_store_check
         for (int k = 0; k < (1 << LOOKBACK_W); k++) begin
           earlier_q[p][k] <= earlier_phase(phase_t'(p), LOOKBACK_W'(k), view_phases);
         end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < PHASE_SLOTS; p++) begin
+      for (int k = 0; k < (1 << LOOKBACK_W); k++) begin
+        earlier[p][k] = (p < PHASES) ? earlier_q[p%PHASES][k] : '0;
       end
     end
   end
@@ -418,43 +436,50 @@ module fbp_sched_store_check
   // lane stage 1: banks and the phases the lanes read
   phase_t                           lane_s1_phase_q;
   logic                             lane_s1_first_word_q;
+  logic                             lane_s1_phase_start_q;
   lane_entry_t [LANES_PER_WORD-1:0] lane_s2_q;
   logic        [        BANK_W-1:0] lane_s2_bank_q       [LANES_PER_WORD];
   phase_t      [LANES_PER_WORD-1:0] lane_s2_read_phase_q;
   phase_t                           lane_s2_phase_q;
   logic                             lane_s2_first_word_q;
+  logic                             lane_s2_phase_start_q;
 
   always_ff @(posedge clk_i) begin
     if (lane_read) begin
       lane_s1_phase_q <= lane_phase_q;
       lane_s1_first_word_q <= lane_word_q[BEAT_WORD_W-1:0] == '0;
+      lane_s1_phase_start_q <= lane_word_q == '0;
     end
     if (lane_s1_valid_q) begin
       lane_s2_q <= lane_read_data;
       lane_s2_phase_q <= lane_s1_phase_q;
       lane_s2_first_word_q <= lane_s1_first_word_q;
+      lane_s2_phase_start_q <= lane_s1_phase_start_q;
       for (int k = 0; k < LANES_PER_WORD; k++) begin
         // bank (mech - 32 back) mod 128
         lane_s2_bank_q[k] <= lane_read_data[k].mech[BANK_W-1:0] -
             {lane_read_data[k].back[1:0], 5'b0};
-        lane_s2_read_phase_q[k] <= earlier_q[lane_s1_phase_q][lane_read_data[k].back];
+        lane_s2_read_phase_q[k] <= earlier[lane_s1_phase_q][lane_read_data[k].back];
       end
     end
   end
 
   // lane stage 2: ranges, layout and bank use within the beat
-  logic [LANES-1:0] bank_used_q;
-  logic [RUN_W-1:0] run_q;
-  logic             gap_q;
-  logic [LANES-1:0] bank_used;
-  logic [RUN_W-1:0] run;
-  logic             gap;
+  logic [     LANES-1:0] bank_used_q;
+  logic [     RUN_W-1:0] run_q;
+  logic                  gap_q;
+  logic [(1<<DET_W)-1:0] det_seen_q;
+  logic [     LANES-1:0] bank_used;
+  logic [     RUN_W-1:0] run;
+  logic                  gap;
+  logic [(1<<DET_W)-1:0] det_seen;
 
   always_comb begin
     lane_faults = '0;
     bank_used = lane_s2_first_word_q ? '0 : bank_used_q;
     run = lane_s2_first_word_q ? '0 : run_q;
     gap = lane_s2_first_word_q ? 1'b0 : gap_q;
+    det_seen = lane_s2_phase_start_q ? '0 : det_seen_q;
     for (int k = 0; k < LANES_PER_WORD; k++) begin
       lane_entry_t lane;
       logic eligible;
@@ -466,6 +491,12 @@ module fbp_sched_store_check
         end
         if (lane.first) begin
           run = RUN_W'(1);
+
+          // a detector owns at most one check of its phase
+          if (det_seen[lane.det]) begin
+            lane_faults.layout = 1'b1;
+          end
+          det_seen[lane.det] = 1'b1;
         end else if (run != '1) begin
           run = run + 1'b1;
         end
@@ -501,10 +532,12 @@ module fbp_sched_store_check
       bank_used_q <= '0;
       run_q <= '0;
       gap_q <= 1'b0;
+      det_seen_q <= '0;
     end else if (lane_s2_valid_q) begin
       bank_used_q <= bank_used;
       run_q <= run;
       gap_q <= gap;
+      det_seen_q <= det_seen;
     end
   end
 
@@ -520,7 +553,7 @@ module fbp_sched_store_check
     if (term_s1_valid_q) begin
       term_s2_q <= term_read_data;
       for (int k = 0; k < TERMS_PER_WORD; k++) begin
-        term_s2_read_phase_q[k] <= earlier_q[term_s1_phase_q][term_read_data[k].offset];
+        term_s2_read_phase_q[k] <= earlier[term_s1_phase_q][term_read_data[k].offset];
       end
     end
   end

@@ -416,11 +416,9 @@ module tb_sched_store;
             fences_expected++;
             response.fence = fences_expected;
             slot_state_m[slot] = code == 0 ? SLOT_ACTIVE : SLOT_LOADING;
-            if (code != 0) begin
-              response.resp = AXI_RESP_SLVERR;
-              error_code_m  = code;
-              error_slot_m  = slot;
-            end
+            error_code_m = code;
+            error_slot_m = slot;
+            if (code != 0) response.resp = AXI_RESP_SLVERR;
           end else begin
             slot_state_m[slot] = SLOT_EMPTY;
             slot_header_written[slot] = 0;
@@ -898,8 +896,10 @@ module tb_sched_store;
   task automatic test_r8_bank_collision();
     logic [31:0] lanes[LANES];
 
-    // a collision made only by the back offset, and its near misses
+    // a collision made only by the back offset, and its near misses, alone in the phase so that
+    // no other check holds their detector
     clear_lanes(lanes);
+    write_beat(1, 0, 1, lanes);
     lanes[0] = lane_word(0, 0, 1, 0, 1, 0);
     lanes[1] = lane_word(32, 1, 0, 0, 1, 0);
     write_beat(1, 0, 0, lanes);
@@ -911,23 +911,29 @@ module tb_sched_store;
     write_beat(1, 0, 0, lanes);
     activate_expect(1, 0, "code1_no_back");
     lanes[1] = lane_word(128, 0, 0, 0, 1, 0);
-    lanes[2] = lane_word(5, 0, 1, 0, 1, 0);
+    lanes[2] = lane_word(5, 0, 1, 0, 1, 1);
     write_beat(1, 0, 0, lanes);
     activate_expect(1, 1, "code1_mech");
     restore_beat(1, 0, 0);
-    // collision between the last lanes of the last beat of the phase
+    restore_beat(1, 0, 1);
+    // collision between the last lanes of the last beat of the phase, with checks of twelve lanes
+    // and a detector each
     clear_lanes(lanes);
+    write_beat(1, 2, 0, lanes);
+    write_beat(1, 2, 1, lanes);
     for (int l = 0; l < LANES; l++) begin
-      lanes[l] = lane_word(l, 0, l % 4 == 0, 0, 1, 1);
+      lanes[l] = lane_word(l, 0, l % 12 == 0, 0, 1, l / 12);
     end
     write_beat(1, 2, 2, lanes);
     activate_expect(1, 0, "code1_full_beat");
-    lanes[127] = lane_word(127 + 32 * 6, 6, 0, 0, 1, 1);
+    lanes[127] = lane_word(127 + 32 * 6, 6, 0, 0, 1, 10);
     write_beat(1, 2, 2, lanes);
     activate_expect(1, 2, "code2_full_beat_mech");
-    lanes[127] = lane_word(126, 0, 0, 0, 1, 1);
+    lanes[127] = lane_word(126, 0, 0, 0, 1, 10);
     write_beat(1, 2, 2, lanes);
     activate_expect(1, 1, "code1_full_beat");
+    restore_beat(1, 2, 0);
+    restore_beat(1, 2, 1);
     restore_beat(1, 2, 2);
   endtask
 
@@ -935,8 +941,12 @@ module tb_sched_store;
     logic [31:0] lanes[LANES];
     logic [63:0] word;
 
-    // mech against the mechanisms of the phase the lane reads
+    // phase 0 holds only the crafted checks, so that no other check holds their detectors
     clear_lanes(lanes);
+    write_beat(1, 0, 0, lanes);
+    write_beat(1, 0, 1, lanes);
+
+    // mech against the mechanisms of the phase the lane reads
     lanes[0] = lane_word(135, 2, 1, 0, 1, 0);
     write_beat(1, 0, 0, lanes);
     activate_expect(1, 2, "code2_mech");
@@ -950,7 +960,8 @@ module tb_sched_store;
     lanes[0] = lane_word(0, 0, 1, 0, 1, 39);
     write_beat(1, 0, 0, lanes);
     activate_expect(1, 0, "code2_det_near");
-    restore_beat(1, 0, 0);
+    clear_lanes(lanes);
+    write_beat(1, 0, 0, lanes);
 
     // term check against the checks of the phase it reads
     word = '0;
@@ -1020,13 +1031,37 @@ module tb_sched_store;
     end
     write_beat(1, 0, 1, lanes);
     activate_expect(1, 5, "code5_long_check");
-    lanes[12] = lane_word(12, 0, 1, 0, 1, 0);
+    lanes[12] = lane_word(12, 0, 1, 0, 1, 1);
     write_beat(1, 0, 1, lanes);
     activate_expect(1, 0, "code5_twelve");
     clear_lanes(lanes);
     write_beat(1, 0, 1, lanes);
     activate_expect(1, 0, "code5_empty_beat");
+
+    // one detector in two checks of a phase, in one beat and across beats
+    clear_lanes(lanes);
+    write_beat(1, 0, 0, lanes);
+    lanes[0] = lane_word(0, 0, 1, 0, 1, 5);
+    lanes[1] = lane_word(1, 0, 1, 0, 1, 5);
+    write_beat(1, 0, 1, lanes);
+    activate_expect(1, 5, "code5_split_detector");
+    lanes[1] = lane_word(1, 0, 1, 0, 1, 6);
+    write_beat(1, 0, 1, lanes);
+    activate_expect(1, 0, "code5_split_detector_near");
+    clear_lanes(lanes);
+    lanes[0] = lane_word(0, 0, 1, 0, 1, 5);
+    write_beat(1, 0, 0, lanes);
+    lanes[0] = lane_word(1, 0, 1, 0, 1, 5);
+    write_beat(1, 0, 1, lanes);
+    activate_expect(1, 5, "code5_split_detector_beats");
+    clear_lanes(lanes);
+    write_beat(1, 0, 1, lanes);
+    lanes[0] = lane_word(1, 0, 1, 0, 1, 5);
+    write_beat(1, 1, 0, lanes);
+    activate_expect(1, 0, "code5_detector_other_phase");
+    restore_beat(1, 0, 0);
     restore_beat(1, 0, 1);
+    restore_beat(1, 1, 0);
 
     // the lowest code wins when several checks fail
     clear_lanes(lanes);

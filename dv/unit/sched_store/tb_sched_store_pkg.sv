@@ -128,6 +128,8 @@ package tb_sched_store_pkg;
     int unsigned d[PHASES];
     int unsigned m[PHASES];
     int unsigned b[PHASES];
+    int unsigned det_order[DETS_PER_ROUND];
+    int unsigned det_next;
     logic [63:0] header;
     if (phases == 0) begin
       phases = rnd_range(1, PHASES);
@@ -156,7 +158,20 @@ package tb_sched_store_pkg;
         gold[word_addr(slot, p, KIND_OBSERVABLES, w)] = rnd64();
       end
 
-      // beats: whole checks of 1 to 12 lanes, every valid lane in its own bank
+      // beats: whole checks of 1 to 12 lanes, every valid lane in its own bank and every check
+      // with a detector of its own, until the phase runs out of detectors
+      det_next = 0;
+      for (int i = 0; i < DETS_PER_ROUND; i++) begin
+        det_order[i] = i;
+      end
+      for (int i = int'(d[p]) - 1; i > 0; i--) begin
+        int unsigned j;
+        int unsigned t;
+        j = rnd_range(0, i);
+        t = det_order[i];
+        det_order[i] = det_order[j];
+        det_order[j] = t;
+      end
       for (int beat = 0; beat < BEATS_PER_SLICE; beat++) begin
         logic [31:0] lanes[LANES];
         if (p < int'(phases) && beat < int'(b[p])) begin
@@ -179,8 +194,11 @@ package tb_sched_store_pkg;
           for (int l = 0; l < LANES; l++) begin
             lanes[l] = garbage_lane();
           end
-          while (filled < count) begin
+          while (filled < count && det_next < d[p]) begin
             int unsigned size;
+            int unsigned det;
+            det = det_order[det_next];
+            det_next++;
             size = rnd_range(1, 12);
             if (size > count - filled) begin
               size = count - filled;
@@ -199,7 +217,7 @@ package tb_sched_store_pkg;
                 end
               end
               lanes[filled] =
-                  lane_word(mech, back, i == 0, chance(50), 1'b1, rnd_range(0, d[p] - 1));
+                  lane_word(mech, back, i == 0, chance(50), 1'b1, det);
               filled++;
             end
           end
@@ -281,6 +299,10 @@ package tb_sched_store_pkg;
 
     for (int p = 0; p < int'(phases); p++) begin
       int unsigned term_words;
+      bit det_used[128];
+      for (int i = 0; i < 128; i++) begin
+        det_used[i] = 0;
+      end
       if (beats[p] < 1 || beats[p] > BEATS_PER_SLICE) begin
         fault[3] = 1;
       end else begin
@@ -321,6 +343,12 @@ package tb_sched_store_pkg;
             run = first ? 1 : run + 1;
             if (run > 12) begin
               fault[5] = 1;
+            end
+            if (first) begin
+              if (det_used[det]) begin
+                fault[5] = 1;
+              end
+              det_used[det] = 1;
             end
             if (det >= dets[p]) begin
               fault[2] = 1;
