@@ -466,8 +466,21 @@ module fbp_commit
       header_flit |-> (incoming_header.commit_rounds != '0) &&
       (32'(incoming_header.commit_rounds) <= MAX_WINDOW));
 
+  // the offered decision flit lies inside the stored packet
+  wm_index_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wm_valid_o |-> 32'(wm_count_q) <= DECISION_FLITS);
+
+  // a synchronised reset that starts low has no falling edge, so in simulation the flops take
+  // it only at the first clock edge and the check starts after that edge
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk_i) reset_seen <= 1'b1;
+
   no_tvalid_in_reset_a :
-  assert property (@(posedge clk_i) !rst_ni |-> !frm_req_o.tvalid);
+  assert property (@(posedge clk_i) reset_seen && !rst_ni |-> !frm_req_o.tvalid);
 `endif
 
 endmodule
