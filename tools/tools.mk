@@ -9,11 +9,14 @@ CI_TOOLS += $(GATESYN)
 
 # elaboration under the chip rules
 ELAB_BLACKBOXES ?=
-# SV-276 is a read past the end of an array whose size is no power of two; it is
-# outside this check (latches, loops, drivers), so it is listed but passes
-ELAB_ALLOW ?= SV-276
+# reads that can pass the end of an array pass one site at a time, each with its reason
+ELAB_ALLOW ?=
+ELAB_WAIVERS ?= tools/elab_waivers.txt
+# gatesyn shows 20 warnings of one code; a second run with the RAM wrappers as black boxes shows the rest
+ELAB_REVEAL ?= fbp_ram_1r1w fbp_ram_1rw
 elab_run = tools/elab --top $(1) --files $(2) --out $(3) \
-  $(addprefix --blackbox ,$(ELAB_BLACKBOXES)) --allow '$(ELAB_ALLOW)'
+  $(addprefix --blackbox ,$(ELAB_BLACKBOXES)) --allow '$(ELAB_ALLOW)' --waivers $(ELAB_WAIVERS) \
+  $(addprefix --reveal ,$(ELAB_REVEAL))
 
 # synthesis at the slow corner
 SYNTH_MACROS ?=
