@@ -157,18 +157,197 @@ def scenarios():
     return s
 
 
+# parameter range and color-code scenarios
+
+COLOR_SLOT = 2
+PHASE_COUNT = 6
+HONEYCOMB_SLOT = 0
+
+
+def add_color_profile(builder, seed):
+    """Compile the period-6 color code into slot 2 beside the two honeycomb profiles."""
+    from fbp_model import codes, compiler
+    schedule = codes.floquet_color(*SIZE)
+    model = builder.noise.build_error_model(schedule, P, Q)
+    profile = compiler.compile_profile(model, alpha=ALPHA, seed=seed)
+    builder.words[COLOR_SLOT] = compiler.image_words(profile, COLOR_SLOT)
+    builder.profiles = compiler.read_image([w for slot in sorted(builder.words) for w in builder.words[slot]])
+    builder.code_models = {0: builder.models[0], 1: builder.models[1], COLOR_SLOT: model}
+
+
+def selected_rounds(spec, selection):
+    """Slot and phase of every round, and the selection that is active after the experiment.
+
+    The experiment starts at the active selection, a swap gives the rest of it the new slot from its
+    starting phase, and that selection stays active for the next experiment.
+    """
+    slot, first_phase = selection
+    rounds = []
+    swap = spec.get("swap")
+    for k in range(spec["rounds"]):
+        if swap and k == swap[0]:
+            slot, first_phase = swap[1], swap[2]
+            origin = k
+        elif k == 0:
+            origin = 0
+        rounds.append((slot, (first_phase + k - origin) % PHASE_COUNT, origin))
+    return rounds, (slot, first_phase)
+
+
+def code_outcomes(builder, rounds, fill, rng):
+    """Check outcomes of each round from the error model of its slot's code."""
+    outcomes = np.zeros((len(rounds), CHECKS), np.uint8)
+    start = 0
+    while start < len(rounds):
+        slot = rounds[start][0]
+        end = start
+        while end < len(rounds) and rounds[end][0] == slot:
+            end += 1
+        model = builder.code_models[slot]
+        phases = [phase for _, phase, _ in rounds[start:end]]
+        if fill == "zero":
+            pass
+        elif fill == "dense":
+            for k, phase in enumerate(phases):
+                count = model.schedule.check_count(phase)
+                outcomes[start + k, :count] = rng.random(count) < 0.5
+        else:
+            outcomes[start:end] = builder.noise.sample_rounds(model, phases, rng).outcomes
+        start = end
+    return outcomes
+
+
+def param_experiment(builder, patch, index, spec, selection, msg_width, rng):
+    """Packet, swap and record lines of one experiment with its own slot and starting phase."""
+    start, count = spec["start"], spec["rounds"]
+    rounds, after = selected_rounds(spec, selection)
+    outcomes = code_outcomes(builder, rounds, spec.get("fill", "sampled"), rng)
+    chosen = [(start + k, slot, phase, start + origin) for k, (slot, phase, origin) in enumerate(rounds)]
+    formed = builder.detectors.form_rounds(builder.profiles, chosen, {start + k: outcomes[k] for k in range(count)},
+                                           start)
+    decoder = builder.window.Decoder(builder.profiles, msg_width, GUARANTEED)
+    _, _, records = builder.window.run_experiment(decoder, formed, spec["window"], spec["commit"], patch=patch)
+    lines = []
+    swap = spec.get("swap")
+    if swap:
+        lines.append(f"S {patch:x} {index:x} {(start + swap[0]) & 0xFFFF:x} {swap[1]:x} {swap[2]:x} {swap[0]:x}")
+    for k in range(count):
+        words = packet_words(outcomes[k])
+        lines.append(f"R {patch:x} {index:x} {(start + k) & 0xFFFF:x} {int(k == 0)} {int(k == count - 1)} "
+                     + " ".join(f"{w:x}" for w in words))
+    for r in records:
+        lines.append(f"E {patch:x} {index:x} {r.first_round & 0xFFFF:x} {r.rounds:x} {r.observables:x} "
+                     f"{int(r.failed)} {r.iterations:x} {int(r.final)}")
+    return lines, after
+
+
+def in_passes(items, patches):
+    """Items spread over the patches, one per patch and pass."""
+    return [items[k:k + patches] for k in range(0, len(items), patches)]
+
+
+def param_scenarios(patches, window):
+    """Scenarios of the parameter range for a build with the given patches and largest window.
+
+    Each patch gets window, commit, weight, slot, phase and its experiments. A name with a pass
+    number is one of several scenarios that a test runs in turn without reset.
+    """
+    s = {}
+    depth = max(1, window // 2)
+
+    load = {}
+    for p in range(patches):
+        runs = [dict(start=0x2000 + 0x123 * p, rounds=4 * window + 3, window=window, commit=depth),
+                dict(start=0x6000 + 0x45 * p, rounds=window + 1, window=window, commit=depth)]
+        if p == patches - 1 and patches > 1:
+            runs[0]["fill"] = "dense"
+        load[p] = dict(window=window, commit=depth, weight=0, slot=0, phase=0, runs=runs)
+    s["param_load"] = load
+
+    # every commit depth of every window length, with normal windows and a final job
+    pairs = [(w, c) for w in range(2, window + 1) for c in range(1, w)]
+    for number, group in enumerate(in_passes(pairs, patches)):
+        s[f"window_sweep_{number}"] = {
+            p: dict(window=w, commit=c, weight=0, slot=0, phase=0,
+                    runs=[dict(start=0x3000 + 0x100 * number + 0x20 * p, rounds=2 * w + c + 1, window=w, commit=c)])
+            for p, (w, c) in enumerate(group)}
+
+    # honeycomb and color-code patches side by side, each starting at its own phase
+    mix = {}
+    for p in range(patches):
+        slot = COLOR_SLOT if p % 2 else HONEYCOMB_SLOT
+        mix[p] = dict(window=window, commit=depth, weight=0, slot=slot, phase=p % PHASE_COUNT, runs=[
+            dict(start=0xFFC0 + 0x31 * p, rounds=5 * window + 2, window=window, commit=depth)])
+    s["color_mix"] = mix
+
+    # each patch swaps to the other code in mid-run and starts its next experiment there
+    swap = {}
+    for p in range(patches):
+        first, second = (HONEYCOMB_SLOT, COLOR_SLOT) if p % 2 == 0 else (COLOR_SLOT, HONEYCOMB_SLOT)
+        offset = 2 * window + 3 + p % 3
+        rounds = offset + 2 * window + 1
+        swap[p] = dict(window=window, commit=depth, weight=0, slot=first, phase=(3 * p) % PHASE_COUNT, runs=[
+            dict(start=0x700 + 0x80 * p, rounds=rounds, window=window, commit=depth,
+                 swap=(offset, second, (p + 1) % PHASE_COUNT)),
+            dict(start=0x7A00 + 0x80 * p, rounds=window + 4, window=window, commit=depth)])
+    s["code_swap"] = swap
+
+    # a color-code experiment from each of the six starting phases, with commit depths that
+    # move the window starts through every phase
+    length = min(window, PHASE_COUNT)
+    items = [(phase, 1 + phase % (length - 1)) for phase in range(PHASE_COUNT)]
+    for number, group in enumerate(in_passes(items, patches)):
+        s[f"color_phases_{number}"] = {
+            p: dict(window=length, commit=c, weight=0, slot=COLOR_SLOT, phase=phase,
+                    runs=[dict(start=0x1100 + 0x40 * phase, rounds=2 * PHASE_COUNT + length, window=length,
+                               commit=c)])
+            for p, (phase, c) in enumerate(group)}
+    return s
+
+
+def write_param_scenarios(builder, args, out, title):
+    for name, patches in param_scenarios(args.patches, args.window).items():
+        if args.only and name not in args.only and name.rsplit("_", 1)[0] not in args.only:
+            continue
+        lines = []
+        for patch, setting in sorted(patches.items()):
+            lines.append(f"C {patch:x} {setting['window']:x} {setting['commit']:x} {setting['weight']:x} "
+                         f"{setting['slot']:x} {setting['phase']:x}")
+            rng = np.random.default_rng([args.seed, patch, 0x5A])
+            selection = (setting["slot"], setting["phase"])
+            for index, spec in enumerate(setting["runs"]):
+                experiment, selection = param_experiment(builder, patch, index, spec, selection, args.msg_width, rng)
+                lines += experiment
+        with open(out / f"{name}.txt", "w") as f:
+            f.write(f"# {title}\n")
+            f.write("\n".join(lines) + "\n")
+        records = sum(1 for line in lines if line.startswith("E"))
+        print(f"{out / name}.txt: {len(patches)} patches, {records} records")
+
+
+def fits(patches, args):
+    """A scenario fits a build when its patches and windows are inside the build's sizes."""
+    return all(p < args.patches and s["window"] <= args.window for p, s in patches.items())
+
+
 def main():
+    global MSG_WIDTH
     parser = argparse.ArgumentParser(description="Vectors of the top-level testbench.")
     parser.add_argument("--out", default="build/toptb/vectors")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--model", default=str(DEFAULT_MODEL), help="folder that holds the fbp_model package")
     parser.add_argument("--only", nargs="*", help="scenario names, all when left out")
+    parser.add_argument("--msg-width", type=int, default=MSG_WIDTH, help="message width of the build")
+    parser.add_argument("--patches", type=int, default=8, help="patches of the build")
+    parser.add_argument("--window", type=int, default=8, help="largest window of the build")
     args = parser.parse_args()
+    MSG_WIDTH = args.msg_width
 
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     title = "generated by python3 dv/tb/gen_top.py " + " ".join(shlex.quote(a) for a in sys.argv[1:])
     builder = Builder(pathlib.Path(args.model), args.seed)
+    add_color_profile(builder, args.seed)
 
     for slot, words in builder.words.items():
         with open(out / f"profile{slot}.txt", "w") as f:
@@ -178,6 +357,8 @@ def main():
 
     for name, patches in scenarios().items():
         if args.only and name not in args.only and name.rsplit("_", 1)[0] not in args.only:
+            continue
+        if not fits(patches, args):
             continue
         lines = []
         for patch, setting in sorted(patches.items()):
@@ -191,6 +372,8 @@ def main():
             f.write("\n".join(lines) + "\n")
         records = sum(1 for line in lines if line.startswith("E"))
         print(f"{out / name}.txt: {len(patches)} patches, {records} records")
+
+    write_param_scenarios(builder, args, out, title)
 
 
 if __name__ == "__main__":

@@ -5,13 +5,16 @@ module tb_top;
   import fbp_pkg::*;
   import fbp_tb_pkg::*;
 
-  parameter int unsigned ENGINES = 4;
+  parameter int unsigned PATCHES = FBP_DEFAULT_CFG.patches;
+  parameter int unsigned WINDOW = FBP_DEFAULT_CFG.window_rounds;
+  parameter int unsigned ENGINES = FBP_DEFAULT_CFG.engines;
+  parameter int unsigned MSG_WIDTH = FBP_DEFAULT_CFG.msg_width;
 
   localparam fbp_cfg_t CFG = '{
-      patches: 8,
-      window_rounds: 8,
+      patches: PATCHES,
+      window_rounds: WINDOW,
       engines: ENGINES,
-      msg_width: 6,
+      msg_width: MSG_WIDTH,
       job_stages: 4,
       table_stages: 4,
       result_stages: 4
@@ -440,8 +443,10 @@ module tb_top;
   endtask
 
   // profile images
-  logic [31:0] image_addr[2][$];
-  logic [63:0] image_data[2][$];
+  localparam int unsigned Images = 3;
+
+  logic [31:0] image_addr[Images][$];
+  logic [63:0] image_data[Images][$];
 
   task automatic read_image(int slot);
     int fd;
@@ -534,6 +539,8 @@ module tb_top;
     int unsigned window;
     int unsigned commit;
     int unsigned weight;
+    int unsigned slot;
+    int unsigned phase;
   } patch_setting_t;
 
   typedef struct {
@@ -564,8 +571,14 @@ module tb_top;
       if (line.len() < 2 || line[0] == "#") continue;
       case (line[0])
         "C": begin
-          void'($sscanf(line, "C %h %h %h %h", f[0], f[1], f[2], f[3]));
+          // slot and phase of the first selection are optional and default to zero
+          f[4] = 0;
+          f[5] = 0;
+          void'($sscanf(line, "C %h %h %h %h %h %h", f[0], f[1], f[2], f[3], f[4], f[5]));
+          if (f[0] >= Patches) $fatal(1, "scenario %s names patch %0d of a %0d-patch build", name, f[0], Patches);
           setting[f[0]].used = 1;
+          setting[f[0]].slot = f[4];
+          setting[f[0]].phase = f[5];
           setting[f[0]].window = f[1];
           setting[f[0]].commit = f[2];
           setting[f[0]].weight = f[3];
@@ -636,7 +649,7 @@ module tb_top;
   task automatic enable_patches();
     foreach (setting[p]) begin
       if (!setting[p].used) continue;
-      select_profile(p);
+      select_profile(p, setting[p].slot, setting[p].phase);
       reg_write(patch_reg(p, P_WEIGHT), setting[p].weight);
       reg_write(patch_reg(p, P_CTRL), p_ctrl_value(1, setting[p].window, setting[p].commit, 0));
       reg_check(patch_reg(p, P_STATUS), ST_ARMED, $sformatf("P_STATUS of patch %0d", p), 32'h7);
@@ -735,6 +748,14 @@ module tb_top;
   endtask
 
   `include "tb_top_tests.svh"
+  `include "tb_top_param_tests.svh"
+
+  `TB_TOP_TEST(param_registers)
+  `TB_TOP_TEST(param_load)
+  `TB_TOP_TEST(window_sweep)
+  `TB_TOP_TEST(color_mix)
+  `TB_TOP_TEST(code_swap)
+  `TB_TOP_TEST(color_phases)
 
   int unsigned seed = 1;
 
@@ -746,7 +767,8 @@ module tb_top;
     void'($value$plusargs("max_errors=%d", max_errors));
     apb_trace = $test$plusargs("apb_trace");
     rng_seed(seed);
-    $display("tb_top: test %s seed %0d engines %0d", test_name, seed, CFG.engines);
+    $display("tb_top: test %s seed %0d patches %0d window %0d engines %0d msg_width %0d", test_name,
+             seed, CFG.patches, CFG.window_rounds, CFG.engines, CFG.msg_width);
     test_started = 1;
     #1;
     if (!test_known) $fatal(1, "unknown test %s", test_name);
