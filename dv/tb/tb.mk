@@ -1,62 +1,91 @@
 # top-level testbench, included by the Makefile
-TOPTB_BUILD ?= $(BUILD)/toptb
-TOPTB_VECTORS ?= $(TOPTB_BUILD)/vectors
+# an instrumented build has a folder of its own and one coverage file per run
+TOPTB_COVERAGE ?= 0
+TOPTB_COVERAGE_BUILD ?= $(BUILD)/toptb-coverage
+ifeq ($(TOPTB_COVERAGE),1)
+  TOPTB_BUILD := $(TOPTB_COVERAGE_BUILD)
+else
+  TOPTB_BUILD ?= $(BUILD)/toptb
+endif
+TOPTB_VECTORS ?= $(BUILD)/toptb/vectors
 TOPTB_TESTS ?= dv/tb/tests.txt
-TOPTB_SOURCES := dv/tb/sources.f
+TOPTB_CONFIGS ?= dv/tb/configs.txt
 TOPTB_TIMEOUT ?= 1500
+TOPTB_JOBS ?= $(or $(JOBS),$(shell nproc 2>/dev/null || echo 2))
+TOPTB_BUILD_JOBS ?= 2
 TOPTB_ONLY ?=
-TOPTB_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique --timescale 1ns/1ps -j 2 --build-jobs 2 --output-groups 16 -Irtl -Idv/tb
+TOPTB_CONFIG ?=
 
-# the C++ of the engines takes minutes, so objects are cached where a cache is installed
-OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
-export OBJCACHE
+# The generated models are large and most runs are short, so the C++ is compiled at -O1
+# (see the README of this folder for the build and run times that chose it).
+TOPTB_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+TOPTB_VFLAGS ?= --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique --timescale 1ns/1ps -Irtl -Idv/tb \
+  -j $(TOPTB_BUILD_JOBS) --build-jobs $(TOPTB_BUILD_JOBS) --output-groups 16
 
-.PHONY: test-top test-top-vectors test-top-build
+.PHONY: test-top test-top-vectors
 
-# model vectors, one file per scenario and the two profile images, made again when the model changes
+# vectors of the default build alone
 test-top-vectors:
-	@mkdir -p $(TOPTB_BUILD); \
-	stamp=$(TOPTB_VECTORS)/profile_swap_isolation_b.txt; \
-	if [ -f $$stamp ] && [ -z "$$(find dv/tb/gen_top.py dv/model -name '*.py' -newer $$stamp)" ]; then exit 0; fi; \
-	if ! $(PYTHON) dv/tb/gen_top.py --out $(TOPTB_VECTORS) --seed 1 >$(TOPTB_BUILD)/vectors.log 2>&1 </dev/null; then \
-	  echo "  FAIL  top-level vectors (see $(TOPTB_BUILD)/vectors.log)"; tail -n 5 $(TOPTB_BUILD)/vectors.log; exit 1; \
-	fi
+	@TOPTB_BUILD=$(TOPTB_BUILD) PYTHON=$(PYTHON) dv/tb/top.sh vectors $(TOPTB_VECTORS); \
+	test -f $(TOPTB_VECTORS)/done
 
-# one binary per engine count named in the test list
-test-top-build:
-	@mkdir -p $(TOPTB_BUILD); \
-	for engines in $$(awk '!/^#/ && NF {print $$3}' $(TOPTB_TESTS) | sort -u); do \
-	  log=$(TOPTB_BUILD)/build_e$$engines.log; \
-	  if ! $(VERILATOR) $(TOPTB_VFLAGS) --top-module tb_top -GENGINES=$$engines -Mdir $(TOPTB_BUILD)/e$$engines \
-	      $(WAIVERS) -f $(RTL_LIST) -f $(TOPTB_SOURCES) >$$log 2>&1; then \
-	    echo "  FAIL  top-level build with $$engines engines (see $$log)"; grep -m 10 '^%Error' $$log; exit 1; \
-	  fi; \
-	done
+# one rule per configuration build, vector folder and run, so that make runs them in parallel
+define TOPTB_RULES_AWK
+NR == FNR {
+  if ($$0 ~ /^#/ || NF == 0) next
+  name = $$1; gflags[name] = ""; options[name] = ""
+  for (k = 2; k <= NF; k++) {
+    if ($$k ~ /^-G/) gflags[name] = gflags[name] " " $$k
+    else options[name] = options[name] " " $$k
+  }
+  folder[name] = options[name] == "" ? vectors : vectors "_" name
+  next
+}
+$$0 ~ /^#/ || NF == 0 { next }
+only != "" && index(" " only " ", " " $$1 " ") == 0 { next }
+configs != "" && index(" " configs " ", " " $$3 " ") == 0 { next }
+{
+  target = "run." $$3 "." $$1 "." $$2
+  plusargs = ""
+  for (k = 4; k <= NF; k++) plusargs = plusargs " " $$k
+  runs = runs " " target
+  if (!($$3 in gflags)) {
+    printf "%s:\n\t@mkdir -p %s/results; echo \"top_%s_%s %s fail (no configuration %s in %s)\" >%s/results/%s.%s.%s.txt\n",
+      target, out, $$3, $$1, $$2, $$3, FILENAME, out, $$3, $$1, $$2
+    next
+  }
+  printf "%s: build.%s vectors.%s\n\t@dv/tb/top.sh run %s %s %s %s%s\n",
+    target, $$3, $$3, $$3, $$1, $$2, folder[$$3], plusargs
+  used[$$3] = 1
+}
+END {
+  for (name in used) {
+    printf "build.%s:\n\t@dv/tb/top.sh build %s%s\n", name, name, gflags[name]
+    printf "vectors.%s: vectors_folder.%s\n", name, folder[name]
+    folders[folder[name]] = options[name]
+  }
+  for (dir in folders) printf "vectors_folder.%s:\n\t@dv/tb/top.sh vectors %s%s\n", dir, dir, folders[dir]
+  printf "all:%s\n.PHONY: all%s\n", runs, runs
+}
+endef
+export TOPTB_RULES_AWK
 
-# every line of the test list: name, seed, engines, then plusargs
 test-top:
-	@mkdir -p $(TOPTB_BUILD); \
-	result=$(TOPTB_BUILD)/result.txt; : >$$result; \
-	status=0; $(MAKE) --no-print-directory test-top-vectors || status=1; \
-	[ $$status -eq 0 ] && { $(MAKE) --no-print-directory test-top-build || status=1; }; \
-	if [ $$status -ne 0 ]; then echo "top - fail (vectors or build)" >>$$result; fi; \
-	while read -r name seed engines args; do \
-	  case "$$name" in ''|'#'*) continue;; esac; \
-	  if [ -n "$(TOPTB_ONLY)" ] && ! echo " $(TOPTB_ONLY) " | grep -q " $$name "; then continue; fi; \
-	  [ $$status -ne 0 ] && { echo "top_$$name $$seed fail (not built)" >>$$result; continue; }; \
-	  log=$(TOPTB_BUILD)/$$name.seed$$seed.log; \
-	  start=$$(date +%s); rc=0; \
-	  timeout --kill-after=10 $(TOPTB_TIMEOUT) $(TOPTB_BUILD)/e$$engines/Vtb_top +test=$$name +seed=$$seed \
-	    +verilator+seed+$$seed +vectors=$(TOPTB_VECTORS) $$args </dev/null >$$log 2>&1 || rc=$$?; \
-	  took="$$(( $$(date +%s) - start )) s"; \
-	  if [ $$rc -eq 0 ] && [ "$$(grep -cx "PASS tb_top $$name" $$log)" -eq 1 ]; then \
-	    echo "top_$$name $$seed pass ($$took)" >>$$result; echo "  PASS  top $$name seed $$seed ($$took)"; \
-	  elif [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then \
-	    echo "top_$$name $$seed fail (wall-clock limit, see $$log)" >>$$result; echo "  FAIL  top $$name seed $$seed (wall-clock limit)"; \
-	  else \
-	    echo "top_$$name $$seed fail (exit $$rc, see $$log)" >>$$result; echo "  FAIL  top $$name seed $$seed (exit $$rc)"; \
-	    grep -m 3 -E '%(Error|Fatal)|[Ff]atal' $$log | sed 's/^/        /'; \
-	  fi; \
-	done <$(TOPTB_TESTS); \
+	@mkdir -p $(TOPTB_BUILD); rm -rf $(TOPTB_BUILD)/results; \
+	start=$$(date +%s); \
+	awk -v out=$(TOPTB_BUILD) -v vectors=$(TOPTB_VECTORS) -v only="$(TOPTB_ONLY)" -v configs="$(TOPTB_CONFIG)" \
+	  "$$TOPTB_RULES_AWK" $(TOPTB_CONFIGS) $(TOPTB_TESTS) >$(TOPTB_BUILD)/runs.mk; \
+	rules=$$(sed -n 's/^\.PHONY: all\(.*\)/\1/p' $(TOPTB_BUILD)/runs.mk | wc -w); \
+	echo "top-level: $$rules runs, $(TOPTB_JOBS) jobs$(if $(filter 1,$(TOPTB_COVERAGE)), with coverage)"; \
+	TOPTB_BUILD=$(TOPTB_BUILD) TOPTB_TIMEOUT=$(TOPTB_TIMEOUT) TOPTB_COVERAGE=$(TOPTB_COVERAGE) \
+	TOPTB_VFLAGS='$(TOPTB_VFLAGS) $(foreach flag,$(TOPTB_OPT),-MAKEFLAGS $(flag))' WAIVERS='$(WAIVERS)' RTL_LIST=$(RTL_LIST) \
+	VERILATOR=$(VERILATOR) PYTHON=$(PYTHON) \
+	  $(MAKE) --no-print-directory -k -j $(TOPTB_JOBS) -f $(TOPTB_BUILD)/runs.mk all || true; \
+	result=$(TOPTB_BUILD)/result.txt; \
+	cat $(TOPTB_BUILD)/results/*.txt >$$result 2>/dev/null || : >$$result; \
+	if [ "$$rules" -eq 0 ] || [ "$$(wc -l <$$result)" -ne "$$rules" ]; then \
+	  echo "top - fail ($$rules runs listed, $$(wc -l <$$result) results)" >>$$result; \
+	fi; \
+	echo "top-level: $$(( $$(date +%s) - start )) s"; \
 	$(PYTHON) scripts/test_summary.py $(KNOWN_FAILURES) $$result
