@@ -184,37 +184,52 @@ accuracy:
 	  $(PYTHON) dv/model/gen_vectors.py accuracy --code $$code --experiments 3000 --q 0.01 </dev/null || exit 1; \
 	done
 
-# the engine testbench against the reference model's job and result packets
+# the engine testbench against the reference model's job and result packets, one build per message width
 ENGINE_VECTORS := $(BUILD)/test/engine_vectors
+ENGINE_MSG_WIDTHS ?= 5 6 7 8
 test-engine-vectors:
-	@mkdir -p $(ENGINE_VECTORS); \
+	@rm -rf $(ENGINE_VECTORS); mkdir -p $(ENGINE_VECTORS); \
 	result=$(ENGINE_VECTORS)/result.txt; : >$$result; \
 	echo "test engine vectors"; \
-	binary=$(BUILD)/test/engine/obj/Vtb_engine; \
-	if [ ! -x $$binary ]; then \
-	  TEST_BUILD=$(BUILD)/test scripts/unit_test.sh engine >/dev/null 2>&1 || true; \
-	fi; \
-	status=0; \
-	for code in honeycomb color; do \
-	  $(PYTHON) dv/model/gen_vectors.py engine --code $$code --out $(ENGINE_VECTORS)/cases --seed 1 \
-	    >$(ENGINE_VECTORS)/$$code.gen.log 2>&1 </dev/null || status=1; \
-	done; \
-	cases=$$(ls -d $(ENGINE_VECTORS)/cases/*/ 2>/dev/null); \
-	if [ $$status -ne 0 ] || [ -z "$$cases" ] || [ ! -x $$binary ]; then \
-	  echo "engine_vectors - fail (no vectors or no engine build)" >$$result; \
-	  echo "  FAIL  engine vectors (no vectors or no engine build)"; exit 1; \
-	fi; \
-	for dir in $$cases; do \
-	  name=$$(basename $$dir); log=$(ENGINE_VECTORS)/$$name.log; rc=0; \
-	  timeout --kill-after=10 $(TEST_TIMEOUT) $$binary +test=none +vectors=$$dir +seed=1 \
-	    +verilator+seed+1 </dev/null >$$log 2>&1 || rc=$$?; \
-	  if [ $$rc -eq 0 ] && [ "$$(grep -cx 'PASS tb_engine' $$log)" -eq 1 ] && grep -q 'jobs matched' $$log; then \
-	    echo "engine_vectors $$name pass" >>$$result; echo "  PASS  engine vectors $$name"; \
-	  else \
-	    echo "engine_vectors $$name fail (exit $$rc, see $$log)" >>$$result; \
-	    echo "  FAIL  engine vectors $$name (exit $$rc)"; grep -m 3 -E '%(Error|Fatal)' $$log | sed 's/^/        /'; \
+	waivers="$(WAIVERS)"; \
+	for width in $(ENGINE_MSG_WIDTHS); do \
+	  out=$(ENGINE_VECTORS)/m$$width; mkdir -p $$out; \
+	  start=$$(date +%s); \
+	  ( $(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique --timescale 1ns/1ps \
+	      -j 2 --build-jobs 2 $${OBJCACHE:+-MAKEFLAGS OBJCACHE=$$OBJCACHE} -GMSG_WIDTH=$$width \
+	      -Irtl -Idv/unit/engine --top-module tb_engine -Mdir $$out/obj $$waivers -f dv/unit/engine/sources.f \
+	      >$$out/build.log 2>&1 </dev/null ) & build=$$!; \
+	  status=0; \
+	  for code in honeycomb color; do \
+	    $(PYTHON) dv/model/gen_vectors.py engine --code $$code --msg-width $$width --out $$out/cases --seed 1 \
+	      >$$out/$$code.gen.log 2>&1 </dev/null || status=1; \
+	  done; \
+	  wait $$build || status=2; \
+	  echo "  message width $$width: build and vectors took $$(( $$(date +%s) - start )) s"; \
+	  binary=$$out/obj/Vtb_engine; \
+	  cases=$$(ls -d $$out/cases/*/ 2>/dev/null || true); \
+	  if [ $$status -ne 0 ] || [ -z "$$cases" ] || [ ! -x $$binary ]; then \
+	    echo "engine_vectors m$$width fail (no vectors or no engine build, see $$out)" >>$$result; \
+	    echo "  FAIL  engine vectors m$$width (no vectors or no engine build, see $$out)"; \
+	    grep -m 5 -E '^%(Error|Warning)' $$out/build.log | sed 's/^/        /' || true; \
+	    continue; \
 	  fi; \
-	done
+	  for dir in $$cases; do \
+	    name=m$${width}_$$(basename $$dir); log=$$out/$$(basename $$dir).log; rc=0; \
+	    timeout --kill-after=10 $(TEST_TIMEOUT) $$binary +test=none +vectors=$$dir +seed=1 \
+	      +verilator+seed+1 </dev/null >$$log 2>&1 || rc=$$?; \
+	    if [ $$rc -eq 0 ] && [ "$$(grep -cx 'PASS tb_engine' $$log)" -eq 1 ] && grep -q 'jobs matched' $$log; then \
+	      echo "engine_vectors $$name pass" >>$$result; echo "  PASS  engine vectors $$name"; \
+	    elif [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then \
+	      echo "engine_vectors $$name fail (wall-clock limit, see $$log)" >>$$result; \
+	      echo "  FAIL  engine vectors $$name (wall-clock limit)"; \
+	    else \
+	      echo "engine_vectors $$name fail (exit $$rc, see $$log)" >>$$result; \
+	      echo "  FAIL  engine vectors $$name (exit $$rc)"; grep -m 3 -E '%(Error|Fatal)' $$log | sed 's/^/        /'; \
+	    fi; \
+	  done; \
+	done; \
+	! grep -q ' fail ' $$result
 
 test-%:
 	@mkdir -p $(BUILD)/test; \

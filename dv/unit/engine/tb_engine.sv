@@ -1186,6 +1186,7 @@ module tb_engine #(
     int guaranteed;
     int extra;
     int jobs;
+    int width;
     string line;
     string name;
     logic [31:0] address;
@@ -1198,6 +1199,7 @@ module tb_engine #(
     guaranteed = 12;
     extra = 0;
     jobs = 0;
+    width = 0;
     file = $fopen({dir, "/config.txt"}, "r");
     if (file == 0) $fatal(1, "cannot open %s/config.txt", dir);
     while ($fgets(
@@ -1211,9 +1213,13 @@ module tb_engine #(
           count = $sscanf(line.substr(i + 6, line.len() - 1), "%d", extra);
         if (line.substr(i, i + 4) == "jobs ")
           count = $sscanf(line.substr(i + 5, line.len() - 1), "%d", jobs);
+        if (line.substr(i, i + 9) == "msg_width ")
+          count = $sscanf(line.substr(i + 10, line.len() - 1), "%d", width);
       end
     end
     $fclose(file);
+    if (width != int'(MSG_WIDTH))
+      $fatal(1, "vectors in %s are for msg_width %0d, the build has %0d", dir, width, MSG_WIDTH);
     // profile image through the table port, an activate word becomes a fence
     file = $fopen({dir, "/profile.txt"}, "r");
     if (file == 0) $fatal(1, "cannot open %s/profile.txt", dir);
