@@ -185,39 +185,55 @@ accuracy:
 	done
 
 # the engine testbench against the reference model's job and result packets, one build per message width
+# side by side (the unit test's build serves for width 6 when it exists), compiled at -O1 like the top level
 ENGINE_VECTORS := $(BUILD)/test/engine_vectors
 ENGINE_MSG_WIDTHS ?= 5 6 7 8
 test-engine-vectors:
 	@rm -rf $(ENGINE_VECTORS); mkdir -p $(ENGINE_VECTORS); \
 	result=$(ENGINE_VECTORS)/result.txt; : >$$result; \
 	echo "test engine vectors"; \
-	waivers="$(WAIVERS)"; \
+	start=$$(date +%s); \
+	coverage=; [ "$${COVERAGE:-0}" = 1 ] && coverage="--coverage-line --coverage-user"; \
+	pending=; \
 	for width in $(ENGINE_MSG_WIDTHS); do \
 	  out=$(ENGINE_VECTORS)/m$$width; mkdir -p $$out; \
-	  start=$$(date +%s); \
-	  ( $(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique --timescale 1ns/1ps \
-	      -j 2 --build-jobs 2 $${OBJCACHE:+-MAKEFLAGS OBJCACHE=$$OBJCACHE} -GMSG_WIDTH=$$width \
-	      -Irtl -Idv/unit/engine --top-module tb_engine -Mdir $$out/obj $$waivers -f dv/unit/engine/sources.f \
-	      >$$out/build.log 2>&1 </dev/null ) & build=$$!; \
-	  status=0; \
+	  if [ $$width = 6 ] && [ -x $(BUILD)/test/engine/obj/Vtb_engine ]; then \
+	    ln -s $(abspath $(BUILD))/test/engine/obj $$out/obj; continue; \
+	  fi; \
+	  ( begin=$$(date +%s); \
+	    if $(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique --timescale 1ns/1ps \
+	        -j 2 --build-jobs 2 $${OBJCACHE:+-MAKEFLAGS OBJCACHE=$$OBJCACHE} \
+	        -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 $$coverage -GMSG_WIDTH=$$width \
+	        -Irtl -Idv/unit/engine --top-module tb_engine -Mdir $$out/obj $(WAIVERS) -f dv/unit/engine/sources.f \
+	        >$$out/build.log 2>&1 </dev/null; then \
+	      echo "  DONE  engine build m$$width ($$(( $$(date +%s) - begin )) s)"; \
+	    else \
+	      echo "  FAIL  engine build m$$width (see $$out/build.log)"; \
+	      grep -m 5 -E '^%(Error|Warning)' $$out/build.log | sed 's/^/        /'; \
+	    fi ) & pending="$$pending $$!"; \
+	done; \
+	for width in $(ENGINE_MSG_WIDTHS); do \
+	  out=$(ENGINE_VECTORS)/m$$width; \
 	  for code in honeycomb color; do \
-	    $(PYTHON) dv/model/gen_vectors.py engine --code $$code --msg-width $$width --out $$out/cases --seed 1 \
-	      >$$out/$$code.gen.log 2>&1 </dev/null || status=1; \
+	    ( $(PYTHON) dv/model/gen_vectors.py engine --code $$code --msg-width $$width --out $$out/cases --seed 1 \
+	      >$$out/$$code.gen.log 2>&1 </dev/null || touch $$out/vectors.failed ) & pending="$$pending $$!"; \
 	  done; \
-	  wait $$build || status=2; \
-	  echo "  message width $$width: build and vectors took $$(( $$(date +%s) - start )) s"; \
-	  binary=$$out/obj/Vtb_engine; \
+	done; \
+	for job in $$pending; do wait $$job || true; done; \
+	echo "  engine builds and vectors took $$(( $$(date +%s) - start )) s"; \
+	for width in $(ENGINE_MSG_WIDTHS); do \
+	  out=$(ENGINE_VECTORS)/m$$width; binary=$$out/obj/Vtb_engine; \
 	  cases=$$(ls -d $$out/cases/*/ 2>/dev/null || true); \
-	  if [ $$status -ne 0 ] || [ -z "$$cases" ] || [ ! -x $$binary ]; then \
+	  if [ -e $$out/vectors.failed ] || [ -z "$$cases" ] || [ ! -x $$binary ]; then \
 	    echo "engine_vectors m$$width fail (no vectors or no engine build, see $$out)" >>$$result; \
 	    echo "  FAIL  engine vectors m$$width (no vectors or no engine build, see $$out)"; \
-	    grep -m 5 -E '^%(Error|Warning)' $$out/build.log | sed 's/^/        /' || true; \
 	    continue; \
 	  fi; \
 	  for dir in $$cases; do \
 	    name=m$${width}_$$(basename $$dir); log=$$out/$$(basename $$dir).log; rc=0; \
 	    timeout --kill-after=10 $(TEST_TIMEOUT) $$binary +test=none +vectors=$$dir +seed=1 \
-	      +verilator+seed+1 </dev/null >$$log 2>&1 || rc=$$?; \
+	      +verilator+seed+1 +verilator+coverage+file+$(ENGINE_VECTORS)/coverage_$$name.dat \
+	      </dev/null >$$log 2>&1 || rc=$$?; \
 	    if [ $$rc -eq 0 ] && [ "$$(grep -cx 'PASS tb_engine' $$log)" -eq 1 ] && grep -q 'jobs matched' $$log; then \
 	      echo "engine_vectors $$name pass" >>$$result; echo "  PASS  engine vectors $$name"; \
 	    elif [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then \
@@ -229,6 +245,7 @@ test-engine-vectors:
 	    fi; \
 	  done; \
 	done; \
+	echo "  engine vectors took $$(( $$(date +%s) - start )) s"; \
 	! grep -q ' fail ' $$result
 
 test-%:
