@@ -2,7 +2,8 @@
 """Profile images, round packets and expected frame-update records for the top-level testbench.
 
 Every scenario file lists, in hexadecimal without prefix:
-  C patch window commit weight             patch settings the test writes to P_CTRL and P_WEIGHT
+  C patch window commit weight [slot phase]   patch settings the test writes to P_CTRL, P_WEIGHT and
+                                             P_PROFILE (slot 0 and phase 0 when left out)
   R patch experiment round start end d0..d4   one round packet, check 64 b + i in bit i of d<b>
   E patch experiment first rounds observables failed iterations final   one expected record
   S patch experiment round slot phase index   a swap to slot and phase at round, the index-th of the experiment
@@ -259,7 +260,8 @@ def param_scenarios(patches, window):
     for p in range(patches):
         runs = [dict(start=0x2000 + 0x123 * p, rounds=4 * window + 3, window=window, commit=depth),
                 dict(start=0x6000 + 0x45 * p, rounds=window + 1, window=window, commit=depth)]
-        if p == patches - 1 and patches > 1:
+        # dense syndromes do not converge, so their records show the message width
+        if p == patches - 1:
             runs[0]["fill"] = "dense"
         load[p] = dict(window=window, commit=depth, weight=0, slot=0, phase=0, runs=runs)
     s["param_load"] = load
