@@ -16,8 +16,8 @@ TOPTB_BUILD_JOBS ?= 2
 TOPTB_ONLY ?=
 TOPTB_CONFIG ?=
 
-# The generated models are large and most runs are short, so the C++ is compiled at -O1
-# (see the README of this folder for the build and run times that chose it).
+# The generated models are large, so the C++ is compiled at -O1 rather than the default -Os.
+# The README of this folder gives the compile times at each level.
 TOPTB_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 TOPTB_VFLAGS ?= --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --timescale 1ns/1ps -Irtl -Idv/tb \
