@@ -5,6 +5,7 @@ SHELL := bash
 
 BUILD ?= build
 RTL_LIST ?= rtl/fbp.f
+MACRO_MODELS := dv/macros/sources.f
 VERILATOR ?= verilator
 VERILATOR_COVERAGE ?= verilator_coverage
 SLANG ?= slang
@@ -111,14 +112,14 @@ lint:
 	for top in $(BUILDS); do \
 	  $(call write_list,$$top); \
 	  log=$(BUILD)/lint/$$top.verilator.log; \
-	  if $(VERILATOR) --lint-only -Wall --top-module $$top $(WAIVERS) -f $(LISTS)/$$top.f >$$log 2>&1; then \
+	  if $(VERILATOR) --lint-only -Wall --top-module $$top $(WAIVERS) -f $(LISTS)/$$top.f -f $(MACRO_MODELS) >$$log 2>&1; then \
 	    echo "  PASS  verilator $$top"; passed=$$((passed + 1)); \
 	  else \
 	    echo "  FAIL  verilator $$top (see $$log)"; failed=$$((failed + 1)); \
 	    grep -m 10 '^%' $$log | sed 's/^/        /' || true; \
 	  fi; \
 	  log=$(BUILD)/lint/$$top.slang.log; \
-	  if $(SLANG) --top $$top -Werror -f $(LISTS)/$$top.f >$$log 2>&1; then \
+	  if $(SLANG) --top $$top -Werror -f $(LISTS)/$$top.f -f $(MACRO_MODELS) >$$log 2>&1; then \
 	    echo "  PASS  slang $$top"; passed=$$((passed + 1)); \
 	  else \
 	    echo "  FAIL  slang $$top (see $$log)"; failed=$$((failed + 1)); \

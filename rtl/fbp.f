@@ -1,6 +1,8 @@
 rtl/fbp_pkg.sv
 rtl/fbp_ram_1r1w.sv
 rtl/fbp_ram_1rw.sv
+rtl/fbp_ram_regfile.sv
+rtl/fbp_ram_sram.sv
 rtl/fbp_reset_sync.sv
 rtl/fbp_eb_buffer.sv
 rtl/fbp_eb_channel.sv

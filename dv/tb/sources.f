@@ -1,3 +1,4 @@
+-f dv/macros/sources.f
 dv/tb/fbp_tb_pkg.sv
 dv/tb/fbp_tb_apb_master.sv
 dv/tb/fbp_tb_axi_master.sv

@@ -1,5 +1,7 @@
+-f dv/macros/sources.f
 rtl/fbp_pkg.sv
 rtl/fbp_ram_1r1w.sv
+rtl/fbp_ram_regfile.sv
 rtl/fbp_bp_bank.sv
 rtl/fbp_bp_check_tree.sv
 rtl/fbp_bp_engine.sv

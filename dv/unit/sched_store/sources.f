@@ -1,5 +1,7 @@
+-f dv/macros/sources.f
 rtl/fbp_pkg.sv
 rtl/fbp_ram_1r1w.sv
+rtl/fbp_ram_regfile.sv
 rtl/fbp_eb_buffer.sv
 rtl/fbp_sched_store_check.sv
 rtl/fbp_sched_store.sv

@@ -1,0 +1,10 @@
+dv/macros/ram_model_1r1w.sv
+dv/macros/ram_model_1rw.sv
+dv/macros/fakeregfile_128x64.sv
+dv/macros/fakeregfile_64x64.sv
+dv/macros/fakeregfile_32x46.sv
+dv/macros/fakeram7_128x64.sv
+dv/macros/fakeram7_256x32.sv
+dv/macros/fakeram7_2048x39.sv
+dv/macros/fakeram_256x64.sv
+dv/macros/fakeram_256x128.sv

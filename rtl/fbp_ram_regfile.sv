@@ -1,0 +1,56 @@
+module fbp_ram_regfile #(
+    parameter  int unsigned WORDS  = 128,
+    parameter  int unsigned BITS   = 64,
+    localparam int unsigned ADDR_W = $clog2(WORDS)
+) (
+    input  logic              clk_i,
+    input  logic              write_i,
+    input  logic [ADDR_W-1:0] write_addr_i,
+    input  logic [  BITS-1:0] write_data_i,
+    input  logic              read_i,
+    input  logic [ADDR_W-1:0] read_addr_i,
+    output logic [  BITS-1:0] read_data_o
+);
+
+  // every tile writes whole words, so the write mask is tied high
+  if (WORDS == 128 && BITS == 64) begin : g_128x64
+    fakeregfile_128x64 u_macro (
+        .rclk     (clk_i),
+        .wclk     (clk_i),
+        .ren_in   (read_i),
+        .raddr_in (read_addr_i),
+        .rdata_out(read_data_o),
+        .wen_in   (write_i),
+        .waddr_in (write_addr_i),
+        .wdata_in (write_data_i),
+        .wmask_in ('1)
+    );
+  end else if (WORDS == 64 && BITS == 64) begin : g_64x64
+    fakeregfile_64x64 u_macro (
+        .rclk     (clk_i),
+        .wclk     (clk_i),
+        .ren_in   (read_i),
+        .raddr_in (read_addr_i),
+        .rdata_out(read_data_o),
+        .wen_in   (write_i),
+        .waddr_in (write_addr_i),
+        .wdata_in (write_data_i),
+        .wmask_in ('1)
+    );
+  end else if (WORDS == 32 && BITS == 46) begin : g_32x46
+    fakeregfile_32x46 u_macro (
+        .rclk     (clk_i),
+        .wclk     (clk_i),
+        .ren_in   (read_i),
+        .raddr_in (read_addr_i),
+        .rdata_out(read_data_o),
+        .wen_in   (write_i),
+        .waddr_in (write_addr_i),
+        .wdata_in (write_data_i),
+        .wmask_in ('1)
+    );
+  end else begin : g_none
+    $error("no register-file macro of %0d words of %0d bits", WORDS, BITS);
+  end
+
+endmodule
