@@ -12,11 +12,13 @@ ELAB_BLACKBOXES ?=
 # SV-276 is a read past the end of an array whose size is no power of two; it is
 # outside this check (latches, loops, drivers), so it is listed but passes
 ELAB_ALLOW ?= SV-276
+# the RAM macros' simulation models stand in for their cells and are not judged
+ELAB_OURS ?= $(shell grep -v '^-' $(MACRO_MODELS))
 elab_run = tools/elab --top $(1) --files $(2) --out $(3) \
-  $(addprefix --blackbox ,$(ELAB_BLACKBOXES)) --allow '$(ELAB_ALLOW)'
+  $(addprefix --blackbox ,$(ELAB_BLACKBOXES)) $(addprefix --ours ,$(ELAB_OURS)) --allow '$(ELAB_ALLOW)'
 
 # synthesis at the slow corner
-SYNTH_MACROS ?=
+SYNTH_MACROS ?= $(basename $(notdir $(shell grep '/fake' $(MACRO_MODELS))))
 export SYNTH_MACROS
 synth_run = tools/synth $(1) $(2) $(3) $(4)
 
