@@ -20,6 +20,10 @@ elab_run = tools/elab --top $(1) --files $(2) --out $(3) \
 # synthesis at the slow corner
 SYNTH_MACROS ?= $(basename $(notdir $(shell grep '/fake' $(MACRO_MODELS))))
 export SYNTH_MACROS
+# the engines' walker and message-passing cores are alike, so each is built once and
+# kept; the flattened top ran out of memory
+SYNTH_KEEP ?= $(if $(filter fbp_top,$(SYNTH_TOP)),fbp_bp_engine fbp_graph_walker)
+export SYNTH_KEEP
 synth_run = tools/synth $(1) $(2) $(3) $(4)
 
 # netlist against RTL
@@ -53,3 +57,43 @@ test-top-poppy: test-top-vectors
 	  fi; \
 	done; \
 	exit $$status
+
+# timing of the synthesized netlist as written, at the slow corner
+SYNTH_PATHS ?= 40
+synth_report_run = tools/synth_report $(1) $(2) $(3) $(4)
+
+# gate-level runs of the synthesized netlist under the simulator, from unknown state
+GATE_BUILD := $(BUILD)/gate
+GATE_CELLS ?= $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_TEST ?= registers
+GATE_POPPY = $(POPPY) sim --threads 2 --cache $(GATE_BUILD)/cache -nospecify --timescale 1ns/1ps --seed 1 \
+  $(GATE_CELLS) -f $(MACRO_MODELS) $(GATE_BUILD)/netlist.v rtl/fbp_pkg.sv dv/gate/fbp_top.sv
+
+.PHONY: gate-netlist gate-reset gate-top
+gate-netlist:
+	@if [ ! -f $(NETLIST) ]; then echo "gate: $(NETLIST) is missing; run make synth first"; exit 1; fi
+	@mkdir -p $(GATE_BUILD)
+	@sed 's/^module $(SYNTH_TOP)\b/module $(SYNTH_TOP)_netlist/' $(NETLIST) >$(GATE_BUILD)/netlist.v
+	@grep -q '^module $(SYNTH_TOP)_netlist\b' $(GATE_BUILD)/netlist.v || { echo "gate: no module $(SYNTH_TOP) in $(NETLIST)"; exit 1; }
+
+# every control output known from the third reset cycle on, with all state unknown at the start
+gate-reset: gate-netlist
+	@log=$(GATE_BUILD)/reset_x.log; rc=0; \
+	$(GATE_POPPY) dv/gate/tb_reset_x.sv --top tb_reset_x </dev/null >$$log 2>&1 || rc=$$?; \
+	if [ $$rc -eq 0 ] && [ "$$(grep -cx 'PASS tb_reset_x' $$log)" -eq 1 ]; then \
+	  echo "  PASS  gate reset from x"; \
+	else \
+	  echo "  FAIL  gate reset from x (exit $$rc, see $$log)"; grep -m 5 -i 'unknown\|error' $$log; exit 1; \
+	fi
+
+# one top-level test on the netlist
+gate-top: gate-netlist test-top-vectors
+	@log=$(GATE_BUILD)/top_$(GATE_TEST).log; rc=0; \
+	$(GATE_POPPY) $$(grep -v '^-' dv/tb/sources.f) -Idv/tb --top tb_top +test=$(GATE_TEST) +seed=1 \
+	  +vectors=$(TOPTB_VECTORS) </dev/null >$$log 2>&1 || rc=$$?; \
+	if [ $$rc -eq 0 ] && [ "$$(grep -cx 'PASS tb_top $(GATE_TEST)' $$log)" -eq 1 ]; then \
+	  echo "  PASS  gate top $(GATE_TEST)"; \
+	else \
+	  echo "  FAIL  gate top $(GATE_TEST) (exit $$rc, see $$log)"; grep -m 5 -i 'error\|fatal' $$log; exit 1; \
+	fi
