@@ -58,12 +58,15 @@ SYNTH_TOP ?= fbp_top
 SDC := syn/fbp_top.sdc
 PNR_CONFIG ?= pnr/config.mk
 PNR_STEPS ?= finish
-NETLIST ?= $(BUILD)/synth/$(SYNTH_TOP).v
+PNR_CORNERS ?= WC BC
+SYNTH_DIR = $(BUILD)/synth/$(SYNTH_TOP)
+NETLIST ?= $(SYNTH_DIR)/$(SYNTH_TOP).v
+EQ_NETLIST ?= $(BUILD)/pnr/$(SYNTH_TOP)/results/asap7/$(SYNTH_TOP)/base/6_final.v
 
 COVERAGE_GOAL ?= 90
 
 .PHONY: help check-tools ci lint elab test test-model formal mutants mutants-all \
-  mutants-draw mutants-prune synth pnr eqcheck coverage clean tool-versions test-engine-vectors accuracy
+  mutants-draw mutants-prune synth synth-report pnr pnr-check eqcheck coverage clean tool-versions test-engine-vectors accuracy
 
 help:
 	@echo "make ci          lint, test, elab and the mutants of joined units"
@@ -76,8 +79,12 @@ help:
 	@echo "make mutants     mutant rows of the units in $(MUTANT_JOINED)"
 	@echo "make mutants-draw SEED=N [COUNT=30]   add rows to $(MUTANT_TABLE)"
 	@echo "make synth       synthesis of SYNTH_TOP=$(SYNTH_TOP) with $(SDC)"
+	@echo "make synth-report  timing and cells by unit of the netlist of make synth"
+	@echo "make gate-reset  netlist from unknown state through reset, control outputs known"
+	@echo "make gate-top    one top-level test (GATE_TEST=$(GATE_TEST)) on the netlist"
 	@echo "make pnr         layout of the synthesized netlist with $(PNR_CONFIG)"
-	@echo "make eqcheck     synthesized netlist against the RTL"
+	@echo "make pnr-check   per-corner slack, unrouted nets and reports of the last layout"
+	@echo "make eqcheck     routed netlist against the RTL (EQ_NETLIST=... for another)"
 	@echo "make coverage    line and branch coverage of the unit tests"
 	@echo "make accuracy    fixed-point against floating-point failure rate of the model"
 
@@ -257,7 +264,12 @@ synth:
 	@if ! scripts/rtl_tops.sh $(RTL_LIST) 2>/dev/null | grep -x '$(SYNTH_TOP)' >/dev/null; then \
 	  echo "synth: $(SYNTH_TOP) is not a module of $(RTL_LIST)"; exit 1; fi
 	@$(call write_list,$(SYNTH_TOP))
-	@$(call synth_run,$(SYNTH_TOP),$(LISTS)/$(SYNTH_TOP).f,$(SDC),$(BUILD)/synth)
+	@$(call synth_run,$(SYNTH_TOP),$(LISTS)/$(SYNTH_TOP).f,$(SDC),$(SYNTH_DIR))
+	@$(call synth_report_run,$(SYNTH_TOP),$(NETLIST),$(SDC),$(SYNTH_DIR))
+
+# timing and cell counts of an existing netlist
+synth-report:
+	@$(call synth_report_run,$(SYNTH_TOP),$(NETLIST),$(SDC),$(SYNTH_DIR))
 
 pnr:
 	@if [ ! -f $(NETLIST) ]; then echo "pnr: $(NETLIST) is missing; run make synth first"; exit 1; fi
@@ -268,11 +280,19 @@ pnr:
 	  >$(BUILD)/pnr/$(SYNTH_TOP)/flow.log 2>&1 || { \
 	  echo "pnr: the flow failed, see $(BUILD)/pnr/$(SYNTH_TOP)/flow.log"; \
 	  tail -n 20 $(BUILD)/pnr/$(SYNTH_TOP)/flow.log; exit 1; }
-	@$(PYTHON) scripts/pnr_check.py $(BUILD)/pnr/$(SYNTH_TOP) $(SYNTH_TOP)
+	@$(MAKE) --no-print-directory pnr-check
+
+# per-corner slack, unrouted nets and the flow's reports of an existing layout
+pnr-check:
+	@DESIGN_NAME=$(SYNTH_TOP) PROJECT_ROOT=$(CURDIR) \
+	  $(call pnr_run,$(PNR_CONFIG),$(NETLIST),$(BUILD)/pnr/$(SYNTH_TOP),run RUN_SCRIPT=$(CURDIR)/pnr/corner_slack.tcl) \
+	  >$(BUILD)/pnr/$(SYNTH_TOP)/corners.log 2>&1 || { \
+	  echo "pnr: the corner report failed, see $(BUILD)/pnr/$(SYNTH_TOP)/corners.log"; exit 1; }
+	@$(PYTHON) scripts/pnr_check.py $(BUILD)/pnr/$(SYNTH_TOP) $(SYNTH_TOP) "$(PNR_CORNERS)"
 
 eqcheck:
 	@$(call write_list,$(SYNTH_TOP))
-	@$(call eqcheck_run,$(SYNTH_TOP),$(LISTS)/$(SYNTH_TOP).f,$(NETLIST),$(BUILD)/synth/stages,$(BUILD)/eqcheck/$(SYNTH_TOP))
+	@$(call eqcheck_run,$(SYNTH_TOP),$(LISTS)/$(SYNTH_TOP).f,$(EQ_NETLIST),$(SYNTH_DIR)/stages,$(BUILD)/eqcheck/$(SYNTH_TOP))
 
 coverage:
 	@rm -rf $(BUILD)/coverage; mkdir -p $(BUILD)/coverage; \

@@ -14,9 +14,23 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# RAM macros behind the wrappers
-export ADDITIONAL_LEFS ?=
-export ADDITIONAL_LIBS ?=
+# RAM macros behind the wrappers; the macros have one timing view, which serves both corners
+MACRO_DIR = $(FLOW_HOME)/platforms/asap7
+REGFILE_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+SRAM_MACROS = fakeram7_128x64 fakeram7_256x32 fakeram7_2048x39 fakeram_256x64 fakeram_256x128
+
+# the register files' power stripes touch their signal pins, so the layout reads
+# copies with the stripes pulled back (pnr/trim_macro_power.py)
+TRIMMED_LEF_DIR = $(WORK_HOME)/trimmed_lef
+TRIMMED_LEFS := $(shell python3 $(PROJECT_ROOT)/pnr/trim_macro_power.py $(TRIMMED_LEF_DIR) \
+  $(foreach macro,$(REGFILE_MACROS),$(MACRO_DIR)/lef/$(macro).lef) >/dev/null && \
+  echo $(foreach macro,$(REGFILE_MACROS),$(TRIMMED_LEF_DIR)/$(macro).lef))
+ifneq ($(words $(TRIMMED_LEFS)),$(words $(REGFILE_MACROS)))
+  $(error the trimmed register-file LEFs could not be written to $(TRIMMED_LEF_DIR))
+endif
+
+export ADDITIONAL_LEFS = $(TRIMMED_LEFS) $(foreach macro,$(SRAM_MACROS),$(MACRO_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(REGFILE_MACROS) $(SRAM_MACROS),$(MACRO_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
