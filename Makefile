@@ -79,7 +79,7 @@ help:
 	@echo "make mutants     mutant rows of the units in $(MUTANT_JOINED)"
 	@echo "make mutants-draw SEED=N [COUNT=30]   add rows to $(MUTANT_TABLE)"
 	@echo "make synth       synthesis of SYNTH_TOP=$(SYNTH_TOP) with $(SDC)"
-	@echo "make synth-report  timing and cells by unit of the netlist of make synth"
+	@echo "make synth-report  the netlist of make synth timed as written"
 	@echo "make gate-reset  netlist from unknown state through reset, control outputs known"
 	@echo "make gate-top    one top-level test (GATE_TEST=$(GATE_TEST)) on the netlist"
 	@echo "make pnr         layout of the synthesized netlist with $(PNR_CONFIG)"
@@ -265,9 +265,8 @@ synth:
 	  echo "synth: $(SYNTH_TOP) is not a module of $(RTL_LIST)"; exit 1; fi
 	@$(call write_list,$(SYNTH_TOP))
 	@$(call synth_run,$(SYNTH_TOP),$(LISTS)/$(SYNTH_TOP).f,$(SDC),$(SYNTH_DIR))
-	@$(call synth_report_run,$(SYNTH_TOP),$(NETLIST),$(SDC),$(SYNTH_DIR))
 
-# timing and cell counts of an existing netlist
+# an existing netlist timed as written, with no buffers for the layout to add
 synth-report:
 	@$(call synth_report_run,$(SYNTH_TOP),$(NETLIST),$(SDC),$(SYNTH_DIR))
 

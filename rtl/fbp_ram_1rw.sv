@@ -69,6 +69,7 @@ module fbp_ram_1rw #(
   localparam int unsigned Columns = (WIDTH + MacroBits - 1) / MacroBits;
   localparam int unsigned Rows = (DEPTH + MacroWords - 1) / MacroWords;
   localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+  localparam int unsigned SelectRows = 1 << RowW;
   localparam int unsigned TileW = Columns * MacroBits;
 
   if (WIDTH * DEPTH <= FlopMaxBits) begin : g_flops
@@ -89,10 +90,9 @@ module fbp_ram_1rw #(
     logic [     TileW-1:0]            write_data;
     logic [MacroAddrW-1:0]            word;
     logic [      RowW-1:0]            row;
-    logic [      RowW-1:0]            read_row_q;
     // columns past WIDTH only pad the last tile and are never read
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [      Rows-1:0][TileW-1:0] row_data;
+    logic [SelectRows-1:0][TileW-1:0] row_data;
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign write_data = TileW'(write_data_i);
@@ -103,6 +103,11 @@ module fbp_ram_1rw #(
     end else begin : g_whole
       assign word = MacroAddrW'(addr_i);
       assign row  = '0;
+    end
+
+    // rows past the last tile row read as zero, so the select never leaves the array
+    for (genvar r = Rows; r < SelectRows; r++) begin : g_empty_row
+      assign row_data[r] = '0;
     end
 
     // tiles of one row share an address; only the addressed row is enabled
@@ -123,13 +128,19 @@ module fbp_ram_1rw #(
     end
 
     // the tiles keep their output through writes and idle cycles, so the row select does too
-    always_ff @(posedge clk_i) begin
-      if (enable_i && !write_i) begin
-        read_row_q <= row;
-      end
-    end
+    if (Rows > 1) begin : g_select
+      logic [RowW-1:0] read_row_q;
 
-    assign read_data_o = row_data[read_row_q][WIDTH-1:0];
+      always_ff @(posedge clk_i) begin
+        if (enable_i && !write_i) begin
+          read_row_q <= row;
+        end
+      end
+
+      assign read_data_o = row_data[read_row_q][WIDTH-1:0];
+    end else begin : g_single
+      assign read_data_o = row_data[0][WIDTH-1:0];
+    end
   end
 
 `ifndef SYNTHESIS

@@ -41,35 +41,53 @@ def unit_of(instance):
     return "(top)"
 
 
+def read_netlist(path):
+    modules, current = {}, None
+    with open(path) as text:
+        for line in text:
+            if line.startswith("module "):
+                current = modules.setdefault(line.split()[1].split("(")[0], [])
+                continue
+            if line.startswith("endmodule"):
+                current = None
+                continue
+            match = INSTANCE.match(line) if current is not None else None
+            if match and match.group(1) not in ("module", "input", "output", "inout", "wire", "assign"):
+                current.append(match.groups())
+    return modules
+
+
 def main():
     netlist, top, libraries = sys.argv[1], sys.argv[2], sys.argv[3:]
     areas, flops, macros = read_liberty(libraries)
-    counts = defaultdict(lambda: [0, 0.0, 0, 0])
+    modules = read_netlist(netlist)
+    if top not in modules:
+        sys.exit(f"synth_units: no module {top} in {netlist}")
     unknown = set()
-    inside = False
-    with open(netlist) as text:
-        for line in text:
-            if line.startswith("module "):
-                inside = line.split()[1].split("(")[0] == top
-                continue
-            if not inside:
-                continue
-            match = INSTANCE.match(line)
-            if not match or match.group(1) in ("module", "input", "output", "wire", "assign"):
-                continue
-            cell, instance = match.groups()
-            if cell not in areas:
-                unknown.add(cell)
-                continue
-            entry = counts[unit_of(instance)]
-            entry[0] += 1
-            entry[1] += areas[cell]
-            entry[2] += cell in flops
-            entry[3] += cell in macros
+    sums = {}
+
+    def totals(module):
+        if module not in sums:
+            entry = [0, 0.0, 0, 0]
+            for cell, _ in modules[module]:
+                part = totals(cell) if cell in modules else cell_figures(cell)
+                entry = [a + b for a, b in zip(entry, part)]
+            sums[module] = entry
+        return sums[module]
+
+    def cell_figures(cell):
+        if cell not in areas:
+            unknown.add(cell)
+            return [0, 0.0, 0, 0]
+        return [1, areas[cell], int(cell in flops), int(cell in macros)]
+
+    counts = defaultdict(lambda: [0, 0.0, 0, 0])
+    for cell, instance in modules[top]:
+        part = totals(cell) if cell in modules else cell_figures(cell)
+        unit = unit_of(instance)
+        counts[unit] = [a + b for a, b in zip(counts[unit], part)]
     if unknown:
         sys.exit(f"synth_units: cells without a Liberty model: {' '.join(sorted(unknown)[:10])}")
-    if not counts:
-        sys.exit(f"synth_units: no cell of module {top} in {netlist}")
     total = [sum(entry[i] for entry in counts.values()) for i in range(4)]
     print(f"{'unit':40} {'cells':>9} {'area um2':>11} {'flops':>8} {'macros':>7}")
     for unit, (cells, area, flop_count, macro_count) in sorted(counts.items(), key=lambda item: -item[1][1]):
