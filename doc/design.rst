@@ -159,3 +159,106 @@ the guaranteed budget for the job the engine is about to receive,
 last completed iteration. The engine reports ``idle``, ``ending`` (its decision
 is fixed and it is unloading), a pulse per completed iteration, the iteration
 count and the patch.
+
+Memories
+--------
+
+Every RAM sits behind one of two wrappers. ``fbp_ram_1r1w`` has one read
+port and one write port, and ``fbp_ram_1rw`` has one port that reads or
+writes. Both read synchronously: the word appears one clock after the read
+and holds until the next read, through idle and write cycles. A read of
+``fbp_ram_1r1w`` in the cycle that writes the same address returns the old
+word.
+
+An array of 4,096 bits or less is built from flops. A larger array is tiled
+in width and depth from the ASAP7 platform's macros, register files
+(``fakeregfile``, one read and one write port) for ``fbp_ram_1r1w`` and
+single-port RAMs (``fakeram``, no write mask) for ``fbp_ram_1rw``. The
+wrapper takes the macro whose tiling has the least footprint, counting the 2
+um placement halo around each tile, so a few large tiles win over many small
+ones. The tiles of one depth row share an address and only the addressed row
+is enabled. Where an array has several rows, a row select registered with
+the read picks the read data, and select values past the last row read zero.
+The padding bits of the last column are written as zero and never read. The
+register files' write mask is tied high.
+
+.. list-table:: Arrays of the shipped build (eight patches, four engines)
+   :header-rows: 1
+
+   * - array
+     - wrapper
+     - words x bits
+     - copies
+     - implementation
+   * - engine messages (``fbp_bp_engine``)
+     - 1r1w
+     - 64 x 768
+     - 1 an engine
+     - 12 ``fakeregfile_64x64`` side by side
+   * - walker beat tables (``fbp_graph_walker``)
+     - 1r1w
+     - 256 x 44
+     - 64 an engine
+     - 2 ``fakeregfile_128x64`` deep
+   * - walker prior tables (``fbp_graph_walker``)
+     - 1r1w
+     - 32 x 60
+     - 24 an engine
+     - flops, 1,920 bits
+   * - detector memory (``fbp_window_mgr``)
+     - 1r1w
+     - 128 x 208
+     - 1
+     - 4 ``fakeregfile_128x64`` side by side
+   * - committed history (``fbp_window_mgr``)
+     - 1r1w
+     - 48 x 288
+     - 1
+     - 5 ``fakeregfile_64x64`` side by side
+   * - check history (``fbp_det_former``)
+     - 1r1w
+     - 64 x 288
+     - 1
+     - 5 ``fakeregfile_64x64`` side by side
+   * - detector definitions (``fbp_det_former_table``)
+     - 1rw
+     - 576 x 64
+     - 12 banks
+     - 5 ``fakeram7_128x64`` deep
+   * - commit masks (``fbp_commit``)
+     - 1r1w
+     - 24 x 64
+     - 9
+     - flops, 1,536 bits
+   * - ingress shares (``fbp_syn_ingress``)
+     - 1r1w
+     - 80 x 64
+     - 1
+     - 1 ``fakeregfile_128x64``
+   * - lane check table (``fbp_sched_store_check``)
+     - 1r1w
+     - 12,288 x 42
+     - 1
+     - 96 ``fakeregfile_128x64`` deep
+   * - term check table (``fbp_sched_store_check``)
+     - 1r1w
+     - 6,912 x 52
+     - 1
+     - 54 ``fakeregfile_128x64`` deep
+
+The shipped build holds 667 ``fakeregfile_128x64``, 58 ``fakeregfile_64x64``
+and 60 ``fakeram7_128x64``. The beat tables account for 512 of the register
+files because each 64-bit table word has a RAM of its own, and the prior
+tables are 46,080 bits of flops an engine for the same reason. Both follow
+from the wrappers having no write mask.
+
+The macros have a single timing view, which serves both corners of the
+layout. The platform's register-file abstracts draw their M4 power stripes
+within the corner and end-of-line spacing of the signal pins at the macro
+edge, and the router cannot clear the violations that follow (314 of them
+in the first layout of the ingress). The layout therefore reads copies of
+these abstracts whose power stripes end 0.2 um from the edges
+(``pnr/trim_macro_power.py``). Pins, blockages and timing are unchanged. Their simulation models are in ``dv/macros``, outside the shipped
+file list. The unit tests, the top-level testbench and lint compile them
+from ``dv/macros/sources.f``, and the synthesis check treats them as given
+cells.
