@@ -84,10 +84,14 @@ A round passes through five stages, and each stage holds at most one round.
    stays zero.
 #. Forming. The load window is copied into the forming window and the 24
    definition rows of the round's profile and phase are read, one per cycle.
-   Each row holds the 48 terms of four detectors. In the next cycle every term
-   selects its outcome from the window and the boundary rules decide whether
-   it is used, dropped or disables its detector. In the cycle after that the
-   four parities and enables are merged into the round being assembled.
+   Each row holds the 48 terms of four detectors. A row is read in the cycle
+   before its group issues and is registered, so the first row is read in the
+   cycle before the round starts and the start condition is registered from
+   its next state. In the cycle after the issue every term selects the outcome
+   of its check in each of the seven window rows, and the boundary rules
+   decide whether it is used, dropped or disables its detector. In the cycle
+   after that the row of the term's offset gives its outcome, and the four
+   parities and enables are merged into the round being assembled.
 #. Output. The assembled round enters a two-slot output buffer. A round
    starts forming only when a slot is reserved for it, so backpressure on
    ``det_ready_i`` stops forming between rounds and never inside one.

@@ -127,15 +127,15 @@ module fbp_det_former #(
   );
 
   // patch state
-  logic                                              started_q          [PATCHES];
-  logic                                              active_q           [PATCHES];
-  fbp_pkg::profile_t                                 profile_q          [PATCHES];
-  fbp_pkg::phase_t                                   start_phase_q      [PATCHES];
-  fbp_pkg::phase_t                                   phase_q            [PATCHES];
-  fbp_pkg::round_t                                   start_round_q      [PATCHES];
-  fbp_pkg::round_t                                   boundary_q         [PATCHES];
-  logic                                              start_far_q        [PATCHES];
-  logic                                              swap_far_q         [PATCHES];
+  logic                                              started_q          [    PATCHES];
+  logic                                              active_q           [    PATCHES];
+  fbp_pkg::profile_t                                 profile_q          [    PATCHES];
+  fbp_pkg::phase_t                                   start_phase_q      [    PATCHES];
+  fbp_pkg::phase_t                                   phase_q            [    PATCHES];
+  fbp_pkg::round_t                                   start_round_q      [    PATCHES];
+  fbp_pkg::round_t                                   boundary_q         [    PATCHES];
+  logic                                              start_far_q        [    PATCHES];
+  logic                                              swap_far_q         [    PATCHES];
   logic              [                  PATCHES-1:0] select_taken_q;
 
   // capture
@@ -166,8 +166,6 @@ module fbp_det_former #(
   fbp_pkg::phase_t                                   select_phase;
   fbp_pkg::round_t                                   select_start_round;
   fbp_pkg::round_t                                   select_boundary;
-  logic                                              select_start_far;
-  logic                                              select_swap_far;
   logic              [         fbp_pkg::SINCE_W-1:0] select_since_start;
   logic              [         fbp_pkg::SINCE_W-1:0] select_since_swap;
   logic              [            PHASE_COUNT_W-1:0] select_phase_next;
@@ -194,6 +192,10 @@ module fbp_det_former #(
 
   // forming
   logic                                              start;
+  logic                                              start_q;
+  logic                                              start_next;
+  logic                                              next_loaded_next;
+  logic                                              issuing_next;
   logic                                              issuing_q;
   logic                                              issue;
   logic              [                  GROUP_W-1:0] group_q;
@@ -204,11 +206,10 @@ module fbp_det_former #(
   logic                                              cur_killed_q;
   logic                                              term_valid_q;
   logic              [                  GROUP_W-1:0] term_group_q;
-  logic              [              GROUP_TERMS-1:0] term_used;
+  logic              [             GROUP_DATA_W-1:0] definition_q;
   logic              [              GROUP_TERMS-1:0] term_disable;
   logic                                              parity_valid_q;
   logic              [                  GROUP_W-1:0] parity_group_q;
-  logic              [              GROUP_TERMS-1:0] parity_used_q;
   logic              [              GROUP_TERMS-1:0] parity_disable_q;
   round_meta_t                                       asm_meta_q;
   logic                                              asm_killed_q;
@@ -237,6 +238,11 @@ module fbp_det_former #(
   logic                                              spare_keep;
   logic              [                 CREDIT_W-1:0] credits_q;
   logic              [                 CREDIT_W-1:0] credits_released;
+  logic              [                 CREDIT_W-1:0] credits_next;
+
+  // outcomes of each term by window row
+  logic              [              WINDOW_ROWS-1:0] term_rows          [GROUP_TERMS];
+  logic              [              WINDOW_ROWS-1:0] parity_rows_q      [GROUP_TERMS];
 
   // capture of the five beats
   assign beat_fire   = round_valid_i && round_ready_o;
@@ -320,9 +326,21 @@ module fbp_det_former #(
   end
 
   // profile and phase of the round, in the cycle after its first beat
+  // distances are formed for every patch and then selected, so no subtraction waits
+  // for the patch decode
+  fbp_pkg::round_t pending_ahead[PATCHES];
+  logic [fbp_pkg::SINCE_W-1:0] stored_since_start[PATCHES];
+  logic [fbp_pkg::SINCE_W-1:0] stored_since_swap[PATCHES];
+
+  for (genvar p = 0; p < PATCHES; p++) begin : g_distance
+    assign pending_ahead[p] = cap_meta_q.round - pending_round_i[p];
+    assign stored_since_start[p] = since(cap_meta_q.round, start_round_q[p]);
+    assign stored_since_swap[p] = since(cap_meta_q.round, boundary_q[p]);
+  end
+
   always_comb begin
     select_index = patch_index(cap_meta_q.patch);
-    select_ahead = cap_meta_q.round - pending_round_i[select_index];
+    select_ahead = pending_ahead[select_index];
     select_fresh = !started_q[select_index] || cap_meta_q.start;
     select_take = pending_valid_i[select_index] && (select_fresh || !select_ahead[fbp_pkg::ROUND_W-1]);
     select_commit = cap_select_q && !(cap_killed_q || cap_flushed);
@@ -343,10 +361,16 @@ module fbp_det_former #(
     select_boundary = (select_fresh || select_take) ? cap_meta_q.round : boundary_q[select_index];
 
     // a distance that once reached the maximum stays there, so round numbers may wrap
-    select_start_far = !select_fresh && start_far_q[select_index];
-    select_swap_far = !(select_fresh || select_take) && swap_far_q[select_index];
-    select_since_start = select_start_far ? SINCE_MAX : since(cap_meta_q.round, select_start_round);
-    select_since_swap = select_swap_far ? SINCE_MAX : since(cap_meta_q.round, select_boundary);
+    if (select_fresh) begin
+      select_since_start = '0;
+    end else begin
+      select_since_start = start_far_q[select_index] ? SINCE_MAX : stored_since_start[select_index];
+    end
+    if (select_fresh || select_take) begin
+      select_since_swap = '0;
+    end else begin
+      select_since_swap = swap_far_q[select_index] ? SINCE_MAX : stored_since_swap[select_index];
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -444,17 +468,14 @@ module fbp_det_former #(
     end else begin
       landing_q      <= hist_read;
       landing_last_q <= load_issue && 32'(load_step_q) == WINDOW_ROWS - 1;
+      next_loaded_q  <= next_loaded_next;
       if (handoff) begin
         next_busy_q   <= 1'b1;
-        next_loaded_q <= 1'b0;
         next_killed_q <= cap_flushed;
         load_step_q   <= STEP_W'(1);
       end else begin
         if (start) begin
-          next_busy_q   <= 1'b0;
-          next_loaded_q <= 1'b0;
-        end else if (landing_last_q) begin
-          next_loaded_q <= 1'b1;
+          next_busy_q <= 1'b0;
         end
         if (load_issue) begin
           load_step_q <= load_step_q + STEP_W'(1);
@@ -479,14 +500,22 @@ module fbp_det_former #(
   end
 
   // forming, one group of four detectors per cycle
-  assign start = next_loaded_q && !issuing_q && credits_q < CREDIT_W'(OUT_SLOTS);
+  // start is registered from the next state of its terms, so each definition row is read
+  // a cycle before its group issues and reaches the terms from a register
+  assign next_loaded_next = !handoff && !start && (landing_last_q || next_loaded_q);
+  assign issuing_next = issue && 32'(issue_group) != GROUPS - 1;
+  assign credits_next = credits_q + CREDIT_W'(start) - credits_released;
+  assign start_next = next_loaded_next && !issuing_next && credits_next < CREDIT_W'(OUT_SLOTS);
+
+  assign start = start_q;
   assign issue = start || issuing_q;
   assign issue_group = start ? '0 : group_q;
-  assign definition_read = issue;
-  assign definition_addr = start ? next_base_q : def_addr_q;
+  assign definition_read = start_next || issuing_next;
+  assign definition_addr = start_next ? next_base_q : def_addr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      start_q        <= 1'b0;
       issuing_q      <= 1'b0;
       group_q        <= '0;
       cur_killed_q   <= 1'b0;
@@ -497,7 +526,8 @@ module fbp_det_former #(
       asm_killed_q   <= 1'b0;
       asm_busy_q     <= 1'b0;
     end else begin
-      issuing_q      <= issue && 32'(issue_group) != GROUPS - 1;
+      start_q        <= start_next;
+      issuing_q      <= issuing_next;
       group_q        <= issue_group + GROUP_W'(1);
       term_valid_q   <= issue;
       term_group_q   <= issue_group;
@@ -523,7 +553,8 @@ module fbp_det_former #(
   end
 
   always_ff @(posedge clk_i) begin
-    def_addr_q <= definition_addr + DEF_ADDR_W'(1);
+    def_addr_q   <= definition_addr + DEF_ADDR_W'(1);
+    definition_q <= definition_data;
     if (start) begin
       cur_window_q <= next_window_q;
       cur_meta_q   <= next_meta_q;
@@ -533,40 +564,42 @@ module fbp_det_former #(
     end
   end
 
-  // term selection and boundary rules
+  // term selection and boundary rules, one outcome per window row
   always_comb begin
     for (int unsigned t = 0; t < GROUP_TERMS; t++) begin
       fbp_pkg::fbp_det_term_t term;
-      logic                   outcome;
+      logic                   rule_used;
       logic                   before_start;
       logic                   before_swap;
 
-      term = definition_data[t*TERM_W+:TERM_W];
-      outcome = 1'b0;
-      if (32'(term.offset) < WINDOW_ROWS && 32'(term.check) < fbp_pkg::CHECKS_PER_ROUND) begin
-        outcome = cur_window_q[term.offset][term.check];
-      end
+      term = definition_q[t*TERM_W+:TERM_W];
       before_start = term.offset > cur_meta_q.since_start;
       before_swap = term.offset > cur_meta_q.since_swap;
 
-      term_used[t] = 1'b0;
+      rule_used = 1'b0;
       term_disable[t] = 1'b0;
       if (term.valid) begin
         if (before_start) begin
           term_disable[t] = term.start_rule;
         end else if (before_swap) begin
-          term_used[t] = term.swap_rule == fbp_pkg::SWAP_KEEP;
+          rule_used = term.swap_rule == fbp_pkg::SWAP_KEEP;
           term_disable[t] = term.swap_rule[1];
         end else begin
-          term_used[t] = 1'b1;
+          rule_used = 1'b1;
         end
       end
-      term_used[t] = term_used[t] && outcome;
+
+      for (int unsigned r = 0; r < WINDOW_ROWS; r++) begin
+        term_rows[t][r] = 1'b0;
+        if (32'(term.check) < fbp_pkg::CHECKS_PER_ROUND) begin
+          term_rows[t][r] = rule_used && 32'(term.offset) == r && cur_window_q[r][term.check];
+        end
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    parity_used_q    <= term_used;
+    parity_rows_q    <= term_rows;
     parity_disable_q <= term_disable;
   end
 
@@ -580,7 +613,9 @@ module fbp_det_former #(
       logic                                 enable;
       int unsigned                          detector;
 
-      used = parity_used_q[j*fbp_pkg::DET_TERMS+:fbp_pkg::DET_TERMS];
+      for (int unsigned t = 0; t < fbp_pkg::DET_TERMS; t++) begin
+        used[t] = |parity_rows_q[j*fbp_pkg::DET_TERMS+t];
+      end
       disable_terms = parity_disable_q[j*fbp_pkg::DET_TERMS+:fbp_pkg::DET_TERMS];
       detector = 32'(parity_group_q) * GROUP_DETS + j;
       enable = detector < 32'(asm_meta_q.detectors) && disable_terms == '0;
@@ -631,7 +666,7 @@ module fbp_det_former #(
       spare_valid_q <= 1'b0;
       credits_q     <= '0;
     end else begin
-      credits_q <= credits_q + CREDIT_W'(start) - credits_released;
+      credits_q <= credits_next;
       if (head_keep) begin
         spare_valid_q <= spare_keep || push;
       end else if (spare_keep) begin

@@ -87,9 +87,27 @@ module fbp_det_former_table #(
     end
   end
 
+  // detector and word of the index, divided on the way into the input register
+  logic [fbp_pkg::DET_W-1:0] flit_detector;
+  logic [               1:0] flit_word;
+  logic [fbp_pkg::DET_W-1:0] flit_detector_q;
+  logic [               1:0] flit_word_q;
+
+  always_comb begin
+    logic [ INDEX_W-1:0] index;
+    logic [SCALED_W-1:0] scaled;
+
+    index = INDEX_W'(table_flit_i.index);
+    scaled = SCALED_W'(index) * SCALED_W'(THIRD_MUL);
+    flit_detector = fbp_pkg::DET_W'(scaled >> THIRD_SHIFT);
+    flit_word = 2'(index - INDEX_W'(flit_detector) * INDEX_W'(DET_WORDS));
+  end
+
   always_ff @(posedge clk_i) begin
     if (table_ready_o && table_valid_i) begin
-      flit_q <= table_flit_i;
+      flit_q          <= table_flit_i;
+      flit_detector_q <= flit_detector;
+      flit_word_q     <= flit_word;
     end
   end
 
@@ -97,19 +115,13 @@ module fbp_det_former_table #(
   always_comb begin
     logic                      phase_ok;
     logic                      index_ok;
-    logic [       INDEX_W-1:0] index;
-    logic [      SCALED_W-1:0] scaled;
     logic [fbp_pkg::DET_W-1:0] detector;
-    logic [               1:0] word;
     logic [    BANK_IDX_W-1:0] bank;
 
     phase_ok = 32'(flit_q.phase) < fbp_pkg::PHASES;
     index_ok = 32'(flit_q.index) < TABLE_WORDS;
-    index = INDEX_W'(flit_q.index);
-    scaled = SCALED_W'(index) * SCALED_W'(THIRD_MUL);
-    detector = fbp_pkg::DET_W'(scaled >> THIRD_SHIFT);
-    word = 2'(index - INDEX_W'(detector) * INDEX_W'(DET_WORDS));
-    bank = BANK_IDX_W'(detector[1:0]) * BANK_IDX_W'(DET_WORDS) + BANK_IDX_W'(word);
+    detector = flit_detector_q;
+    bank = BANK_IDX_W'(detector[1:0]) * BANK_IDX_W'(DET_WORDS) + BANK_IDX_W'(flit_word_q);
 
     decode_header = HEADER_W'(flit_q.profile) * HEADER_W'(fbp_pkg::PHASES) + HEADER_W'(flit_q.phase);
     decode_addr = DEF_ADDR_W'(decode_header) * DEF_ADDR_W'(GROUPS) +
