@@ -77,7 +77,8 @@ cycle after the tags arrive, the walker latches the beat and mechanism counts
 and ``alpha`` of every slot, and the posteriors are initialised one window
 slot per cycle from that slot's 288 priors (one read of the prior RAMs). Each
 bank entry has a fixed slot and mechanism, so initialisation needs no
-crossbar and ends nine cycles after the tags. Decoding starts when the packet
+crossbar. A bank writes a slot's posteriors one cycle after the slot's
+``init`` pulse, so initialisation ends ten cycles after the tags. Decoding starts when the packet
 is complete, the initialisation is done and the previous result has left the
 engine. ``job_ready_o`` is high while no packet is stored or decoded, which
 includes the unload of the previous job.
@@ -165,6 +166,12 @@ every posterior is replaced by ``sat_Q(prior + floor(gamma (P - prior) / 16))``
 in its bank, one window slot per cycle, and the walker restarts its slot
 count with messages read as zero. A switch takes 30 cycles from the last slot
 of a leg to the first slot of the next.
+
+A window slot covers at most three consecutive entries of a bank, so a bank
+has three blend units and entry ``e`` is blended by unit ``e mod 3``. In the
+cycle of the slot's ``init`` pulse a unit selects its entry and registers
+``P - prior`` and the prior. The product, shift and saturation follow in the
+next cycle, which writes the entry.
 
 Result packet
 -------------

@@ -18,8 +18,10 @@ module fbp_bp_bank #(
     input  logic signed [DeltaW-1:0] write_delta_i,
     output logic                     flip_o,
 
+    // entries of the slot being initialised, and the same entries one cycle later
     input logic [         Entries-1:0]            init_i,
     input logic [         Entries-1:0][PostW-1:0] init_post_i,
+    input logic [         Entries-1:0]            init_write_i,
     input logic                                   blend_i,
     input logic [fbp_pkg::GAMMA_W-1:0]            gamma_i,
 
@@ -64,24 +66,50 @@ module fbp_bp_bank #(
   assign flip_o = write_i && (old_post[PostW-1] != new_post[PostW-1]);
 
   // restart of a leg: prior + floor(gamma (P - prior) / 16)
+  // a window slot covers at most three consecutive entries of a bank, so entry e is
+  // blended by unit e mod 3, and the difference is registered before the product
+  localparam int unsigned Units = 3;
   localparam int unsigned BlendW = SumW + fbp_pkg::GAMMA_W + 1;
   localparam logic signed [BlendW-1:0] BlendMax = BlendW'((1 << (PostW - 1)) - 1);
 
-  for (genvar e = 0; e < Entries; e++) begin : g_entry
-    logic signed [BlendW-1:0] prior;
+  logic signed [PostW-1:0] unit_value[Units];
+
+  for (genvar u = 0; u < Units; u++) begin : g_unit
+    logic [PostW-1:0] post;
+    logic [PostW-1:0] prior;
+    logic signed [SumW-1:0] difference_q;
+    logic signed [PostW-1:0] prior_q;
     logic signed [BlendW-1:0] scaled;
     logic signed [BlendW-1:0] blended;
-    logic signed [ PostW-1:0] restart;
+    logic signed [PostW-1:0] restart;
 
-    assign prior = BlendW'($signed(init_post_i[e]));
-    assign scaled = (BlendW'(post_q[e]) - prior) * BlendW'({1'b0, gamma_i});
-    assign blended = prior + (scaled >>> 4);
-    assign restart = (blended > BlendMax) ? PostW'(BlendMax)
-        : (blended < -BlendMax) ? PostW'(-BlendMax) : PostW'(blended);
+    always_comb begin
+      post  = '0;
+      prior = '0;
+      for (int e = u; e < Entries; e += Units) begin
+        if (init_i[e]) begin
+          post  = post | post_q[e];
+          prior = prior | init_post_i[e];
+        end
+      end
+    end
 
     always_ff @(posedge clk_i) begin
-      if (init_i[e]) begin
-        post_q[e] <= blend_i ? restart : init_post_i[e];
+      difference_q <= SumW'($signed(post)) - SumW'($signed(prior));
+      prior_q <= prior;
+    end
+
+    assign scaled = BlendW'(difference_q) * BlendW'({1'b0, gamma_i});
+    assign blended = BlendW'(prior_q) + (scaled >>> 4);
+    assign restart = (blended > BlendMax) ? PostW'(BlendMax)
+        : (blended < -BlendMax) ? PostW'(-BlendMax) : PostW'(blended);
+    assign unit_value[u] = blend_i ? restart : prior_q;
+  end
+
+  for (genvar e = 0; e < Entries; e++) begin : g_entry
+    always_ff @(posedge clk_i) begin
+      if (init_write_i[e]) begin
+        post_q[e] <= unit_value[e%Units];
       end else if (write_i && 32'(write_entry_i) == e) begin
         post_q[e] <= new_post;
       end
@@ -103,7 +131,16 @@ module fbp_bp_bank #(
   write_entry_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_i |-> 32'(write_entry_i) < Entries);
   init_write_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (init_i != '0) |-> !write_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (init_write_i != '0) |-> !write_i);
+  // the entries of one slot are consecutive, so no unit takes two of them
+  for (genvar u = 0; u < Units; u++) begin : g_unit_check
+    logic [Entries-1:0] unit_entries;
+    for (genvar e = 0; e < Entries; e++) begin : g_entry
+      assign unit_entries[e] = init_i[e] && e % Units == u;
+    end
+    unit_one_entry_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(unit_entries));
+  end
 `endif
 
 endmodule

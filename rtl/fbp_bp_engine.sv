@@ -200,9 +200,30 @@ module fbp_bp_engine #(
   logic [Lanes-1:0][EntryW-1:0] write_pad_entry_q[PadStages];
   logic signed [DeltaW-1:0] write_pad_delta_q[PadStages][Lanes];
 
+  // initialisation one cycle later, at the blend units' registers
+  logic init_q;
+  logic [fbp_pkg::WINDOW_W-2:0] init_slot_q;
+  logic blend_q;
+  logic [fbp_pkg::GAMMA_W-1:0] gamma_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_q <= 1'b0;
+    end else begin
+      init_q <= init_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    init_slot_q <= init_slot_i;
+    blend_q <= blend_i;
+    gamma_q <= gamma_i;
+  end
+
   for (genvar b = 0; b < Lanes; b++) begin : g_bank
     logic [Entries-1:0] history;
     logic [Entries-1:0] init;
+    logic [Entries-1:0] init_write;
     logic [Entries-1:0][PostW-1:0] init_post;
 
     for (genvar e = 0; e < Entries; e++) begin : g_entry
@@ -217,6 +238,7 @@ module fbp_bp_engine #(
       end
 
       assign init[e] = init_i && 32'(init_slot_i) == Slot;
+      assign init_write[e] = init_q && 32'(init_slot_q) == Slot;
       assign init_post[e] = (32'(init_mechs_i) > Mech) ? PostW'(init_priors_i[Mech]) : '0;
     end
 
@@ -235,8 +257,9 @@ module fbp_bp_engine #(
         .flip_o        (bank_flip[b]),
         .init_i        (init),
         .init_post_i   (init_post),
-        .blend_i       (blend_i),
-        .gamma_i       (gamma_i),
+        .init_write_i  (init_write),
+        .blend_i       (blend_q),
+        .gamma_i       (gamma_q),
         .snapshot_i    (snapshot_i),
         .decision_o    (bank_decision[b])
     );
