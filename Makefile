@@ -5,6 +5,7 @@ SHELL := bash
 
 BUILD ?= build
 RTL_LIST ?= rtl/fbp.f
+MACRO_MODELS := dv/macros/sources.f
 VERILATOR ?= verilator
 VERILATOR_COVERAGE ?= verilator_coverage
 SLANG ?= slang
@@ -57,12 +58,15 @@ SYNTH_TOP ?= fbp_top
 SDC := syn/fbp_top.sdc
 PNR_CONFIG ?= pnr/config.mk
 PNR_STEPS ?= finish
-NETLIST ?= $(BUILD)/synth/$(SYNTH_TOP).v
+PNR_CORNERS ?= WC BC
+SYNTH_DIR = $(BUILD)/synth/$(SYNTH_TOP)
+NETLIST ?= $(SYNTH_DIR)/$(SYNTH_TOP).v
+EQ_NETLIST ?= $(BUILD)/pnr/$(SYNTH_TOP)/results/asap7/$(SYNTH_TOP)/base/6_final.v
 
 COVERAGE_GOAL ?= 90
 
 .PHONY: help check-tools ci lint elab test test-model formal mutants mutants-all \
-  mutants-draw mutants-prune synth pnr eqcheck coverage clean tool-versions test-engine-vectors accuracy
+  mutants-draw mutants-prune synth synth-report pnr pnr-check eqcheck coverage clean tool-versions test-engine-vectors accuracy
 
 help:
 	@echo "make ci          lint, test, elab and the mutants of joined units"
@@ -75,8 +79,12 @@ help:
 	@echo "make mutants     mutant rows of the units in $(MUTANT_JOINED)"
 	@echo "make mutants-draw SEED=N [COUNT=30]   add rows to $(MUTANT_TABLE)"
 	@echo "make synth       synthesis of SYNTH_TOP=$(SYNTH_TOP) with $(SDC)"
+	@echo "make synth-report  the netlist of make synth timed as written"
+	@echo "make gate-reset  netlist from unknown state through reset, control outputs known"
+	@echo "make gate-top    one top-level test (GATE_TEST=$(GATE_TEST)) on the netlist"
 	@echo "make pnr         layout of the synthesized netlist with $(PNR_CONFIG)"
-	@echo "make eqcheck     synthesized netlist against the RTL"
+	@echo "make pnr-check   per-corner slack, unrouted nets and reports of the last layout"
+	@echo "make eqcheck     routed netlist against the RTL (EQ_NETLIST=... for another)"
 	@echo "make coverage    line and branch coverage of the unit tests"
 	@echo "make accuracy    fixed-point against floating-point failure rate of the model"
 
@@ -111,14 +119,14 @@ lint:
 	for top in $(BUILDS); do \
 	  $(call write_list,$$top); \
 	  log=$(BUILD)/lint/$$top.verilator.log; \
-	  if $(VERILATOR) --lint-only -Wall --top-module $$top $(WAIVERS) -f $(LISTS)/$$top.f >$$log 2>&1; then \
+	  if $(VERILATOR) --lint-only -Wall --top-module $$top $(WAIVERS) -f $(LISTS)/$$top.f -f $(MACRO_MODELS) >$$log 2>&1; then \
 	    echo "  PASS  verilator $$top"; passed=$$((passed + 1)); \
 	  else \
 	    echo "  FAIL  verilator $$top (see $$log)"; failed=$$((failed + 1)); \
 	    grep -m 10 '^%' $$log | sed 's/^/        /' || true; \
 	  fi; \
 	  log=$(BUILD)/lint/$$top.slang.log; \
-	  if $(SLANG) --top $$top -Werror -f $(LISTS)/$$top.f >$$log 2>&1; then \
+	  if $(SLANG) --top $$top -Werror -f $(LISTS)/$$top.f -f $(MACRO_MODELS) >$$log 2>&1; then \
 	    echo "  PASS  slang $$top"; passed=$$((passed + 1)); \
 	  else \
 	    echo "  FAIL  slang $$top (see $$log)"; failed=$$((failed + 1)); \
@@ -288,7 +296,11 @@ synth:
 	@if ! scripts/rtl_tops.sh $(RTL_LIST) 2>/dev/null | grep -x '$(SYNTH_TOP)' >/dev/null; then \
 	  echo "synth: $(SYNTH_TOP) is not a module of $(RTL_LIST)"; exit 1; fi
 	@$(call write_list,$(SYNTH_TOP))
-	@$(call synth_run,$(SYNTH_TOP),$(LISTS)/$(SYNTH_TOP).f,$(SDC),$(BUILD)/synth)
+	@$(call synth_run,$(SYNTH_TOP),$(LISTS)/$(SYNTH_TOP).f,$(SDC),$(SYNTH_DIR))
+
+# an existing netlist timed as written, with no buffers for the layout to add
+synth-report:
+	@$(call synth_report_run,$(SYNTH_TOP),$(NETLIST),$(SDC),$(SYNTH_DIR))
 
 pnr:
 	@if [ ! -f $(NETLIST) ]; then echo "pnr: $(NETLIST) is missing; run make synth first"; exit 1; fi
@@ -299,11 +311,19 @@ pnr:
 	  >$(BUILD)/pnr/$(SYNTH_TOP)/flow.log 2>&1 || { \
 	  echo "pnr: the flow failed, see $(BUILD)/pnr/$(SYNTH_TOP)/flow.log"; \
 	  tail -n 20 $(BUILD)/pnr/$(SYNTH_TOP)/flow.log; exit 1; }
-	@$(PYTHON) scripts/pnr_check.py $(BUILD)/pnr/$(SYNTH_TOP) $(SYNTH_TOP)
+	@$(MAKE) --no-print-directory pnr-check
+
+# per-corner slack, unrouted nets and the flow's reports of an existing layout
+pnr-check:
+	@DESIGN_NAME=$(SYNTH_TOP) PROJECT_ROOT=$(CURDIR) \
+	  $(call pnr_run,$(PNR_CONFIG),$(NETLIST),$(BUILD)/pnr/$(SYNTH_TOP),run RUN_SCRIPT=$(CURDIR)/pnr/corner_slack.tcl) \
+	  >$(BUILD)/pnr/$(SYNTH_TOP)/corners.log 2>&1 || { \
+	  echo "pnr: the corner report failed, see $(BUILD)/pnr/$(SYNTH_TOP)/corners.log"; exit 1; }
+	@$(PYTHON) scripts/pnr_check.py $(BUILD)/pnr/$(SYNTH_TOP) $(SYNTH_TOP) "$(PNR_CORNERS)"
 
 eqcheck:
 	@$(call write_list,$(SYNTH_TOP))
-	@$(call eqcheck_run,$(SYNTH_TOP),$(LISTS)/$(SYNTH_TOP).f,$(NETLIST),$(BUILD)/synth/stages,$(BUILD)/eqcheck/$(SYNTH_TOP))
+	@$(call eqcheck_run,$(SYNTH_TOP),$(LISTS)/$(SYNTH_TOP).f,$(EQ_NETLIST),$(SYNTH_DIR)/stages,$(BUILD)/eqcheck/$(SYNTH_TOP))
 
 coverage:
 	@rm -rf $(BUILD)/coverage; mkdir -p $(BUILD)/coverage; \
