@@ -708,7 +708,6 @@ task automatic test_prediction_refuses_extra();
   u_source.begin_stream(0, 2900);
   wait_streams(80000);
   check_all_patches();
-  report_latency(1);
   records = u_sb.observed[0].size();
   if (records != 5) tb_error($sformatf("prediction: patch 0 has %0d records, expected 5", records));
   foreach (u_sb.observed[0][k]) begin
@@ -724,6 +723,7 @@ task automatic test_prediction_refuses_extra();
                "prediction: patch 0 got no extra with no prediction standing: %s", record_text(data)
                ));
   end
+  report_latency(1);
 endtask
 
 // Patches 0 to 3 never converge at the largest weight, their windows 20 cycles apart, so
@@ -741,7 +741,6 @@ task automatic test_revocation_final_jobs();
   for (int p = 4; p < 8; p++) u_source.begin_stream(p, 180 + 10 * (p - 4));
   wait_streams(60000);
   check_all_patches();
-  report_latency(1);
   for (int p = 0; p < 4; p++) begin
     logic [63:0] data = u_sb.observed[p][0].data;
     $display("revocation: patch %0d first record ran %0d iterations", p, data[35:30]);
@@ -749,6 +748,7 @@ task automatic test_revocation_final_jobs();
       tb_error($sformatf("revocation: patch %0d ran no extra iteration in its first window: %s", p,
                          record_text(data)));
   end
+  report_latency(1);
 endtask
 
 task automatic test_random_init();
