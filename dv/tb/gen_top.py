@@ -202,11 +202,11 @@ WEIGHT_MAX = 63
 
 
 def noisy_isolation(base):
-    """Every patch with a weight, patch 0 at the largest weight quiet against never converging."""
+    """Every patch with a weight, patch 7 at the largest weight quiet against never converging."""
     calm = {p: dict(window=8, commit=4, weight=1, runs=[dict(run)]) for p, run in enumerate(base)}
-    calm[0] = dict(window=8, commit=4, weight=WEIGHT_MAX, runs=[dict(base[0])])
+    calm[7] = dict(window=8, commit=4, weight=WEIGHT_MAX, runs=[dict(base[7])])
     loud = {p: dict(v, runs=[dict(r) for r in v["runs"]]) for p, v in calm.items()}
-    loud[0] = dict(window=8, commit=4, weight=WEIGHT_MAX, runs=[dict(base[0], fill="unconverged")])
+    loud[7] = dict(window=8, commit=4, weight=WEIGHT_MAX, runs=[dict(base[7], fill="unconverged")])
     return {"noisy_patch_isolation_a": calm, "noisy_patch_isolation_b": loud}
 
 

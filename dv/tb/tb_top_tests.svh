@@ -628,8 +628,9 @@ task automatic test_early_finish_isolation();
   run_pair("early_finish_isolation", 1);
 endtask
 
+// patch 7 is noisy, because in an aligned wave only the last job placed sees no other waiting
 task automatic test_noisy_patch_isolation();
-  run_pair("noisy_patch_isolation", 1, 5, 0, 1);
+  run_pair("noisy_patch_isolation", 1, 5, 7, 1);
 endtask
 
 task automatic test_profile_swap_isolation();

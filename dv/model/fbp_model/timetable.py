@@ -102,7 +102,8 @@ class Timetable:
             eligible = [e for e in range(self.engines) if reserve[e] <= t]
             if eligible:
                 engine = eligible[0]
-                entered = sum(1 for p in queues if head(p) is not None and head(p).entry is not None)
+                entered = sum(1 for p in queues if head(p) is not None and head(p).entry is not None
+                              and head(p).entry < t)
                 extra = self.extra(job, t, engine, reserve, credit, predicted, entered > 1)
                 credit[job.patch] = min(CREDIT_CAP, credit[job.patch] + self.weights.get(job.patch, 0)) - extra
                 job.placed, job.engine, job.extra = t, engine, extra
@@ -149,10 +150,11 @@ class Timetable:
         limit = min(limit, (job.deadline - t - base - WIND_DOWN - MARGIN) // step)
         if others_waiting:
             limit = 0
-        ranked = sorted((time, p) for p, time in predicted.items() if p != job.patch and time > t and self.predict)
-        for rank, (time, _) in enumerate(ranked, 1):
+        # the placed patch's own prediction keeps its rank but sets no limit
+        ranked = sorted((time, p) for p, time in predicted.items() if time > t and self.predict)
+        for rank, (time, patch) in enumerate(ranked, 1):
             covering = sum(1 for r in reserve if r <= time)
-            if rank >= covering:
+            if rank >= covering and patch != job.patch:
                 limit = min(limit, (time - t - base - MARGIN) // step)
                 break
         return max(limit, 0)
