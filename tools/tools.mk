@@ -51,3 +51,18 @@ test-top-poppy: test-top-vectors
 	  fi; \
 	done; \
 	exit $$status
+
+# one unit with every memory above the register limit cut to one word, then the worst path
+# to each endpoint group of syn/<top>.paths; the figures leave out the macros' access times
+UNIT_PATHS = syn/$(SYNTH_TOP).paths
+.PHONY: synth-unit
+synth-unit:
+	@if [ ! -f $(UNIT_PATHS) ]; then echo "synth-unit: $(UNIT_PATHS) is missing"; exit 1; fi
+	@$(call write_list,$(SYNTH_TOP))
+	@out=$(BUILD)/synth_unit/$(SYNTH_TOP); rm -rf $$out; mkdir -p $$out; \
+	TMPDIR=/tmp $(GATESYN) tools/synth_unit.tcl $(SYNTH_TOP) $(LISTS)/$(SYNTH_TOP).f $(SDC) $$out \
+	  </dev/null >$$out/synth.log 2>&1 || { echo "synth-unit: synthesis failed, see $$out/synth.log"; exit 1; }; \
+	grep '\[FLOW-04[06]\]' $$out/synth.log | sed 's/^/  /'; \
+	TMPDIR=/tmp $(GATESYN) tools/unit_paths.tcl $(SYNTH_TOP) $$out/$(SYNTH_TOP).mock.v $(SDC) $(UNIT_PATHS) \
+	  </dev/null >$$out/paths.txt 2>&1 || { echo "synth-unit: path report failed, see $$out/paths.txt"; exit 1; }; \
+	awk '/^== to /{group=$$3} /^Endpoint /{printf "  %-44s %s\n", group, $$NF; group=""}' $$out/paths.txt
