@@ -117,14 +117,16 @@ The cycles of a beat, counted from the posterior read ``R``:
    * - ``R + 2``
      - ``V = sat_M(P - C_old)``, sign, magnitude and parity inputs
    * - ``R + 3``
-     - segmented prefix and suffix scans of four steps over the lanes
+     - segmented prefix and suffix scans, steps of 1 and 2 lanes
    * - ``R + 4``
-     - min1, min2, index and parities of each check at every lane
+     - scan steps of 4 and 8 lanes
    * - ``R + 5``
-     - ``floor(alpha min / 16)``, new message, delta, unsatisfied checks
+     - min1, min2, index and parities of each check at every lane
    * - ``R + 6``
+     - ``floor(alpha min / 16)``, new message, delta, unsatisfied checks
+   * - ``R + 7``
      - message row write, write crossbar
-   * - ``R + 7`` to ``R + 14``
+   * - ``R + 8`` to ``R + 14``
      - delay registers
    * - ``R + 15``
      - ``P = sat_Q(P + delta)`` in the bank, sign change detection

@@ -75,48 +75,102 @@ module fbp_bp_check_tree #(
     assign own[l].enable = enable_i[l];
   end
 
-  // segmented prefix and suffix scans
+  // segmented prefix and suffix scans, two steps a cycle
+  localparam int unsigned EarlySteps = 2;
+  localparam int unsigned LateSteps = Steps - EarlySteps;
+
   // the scan arrays are levelled by step, so the loop that lint reports is not a real one
   /* verilator lint_off UNOPTFLAT */
-  partial_t prefix[Steps+1][Lanes];
-  partial_t suffix[Steps+1][Lanes];
+  partial_t early_prefix[EarlySteps+1][Lanes];
+  partial_t early_suffix[EarlySteps+1][Lanes];
+  partial_t late_prefix[LateSteps+1][Lanes];
+  partial_t late_suffix[LateSteps+1][Lanes];
   /* verilator lint_on UNOPTFLAT */
-  logic [Steps-1:0][Lanes-1:0] prefix_done;
-  logic [Steps-1:0][Lanes-1:0] suffix_done;
+  logic [EarlySteps:0][Lanes-1:0] early_prefix_done;
+  logic [EarlySteps:0][Lanes-1:0] early_suffix_done;
+  logic [LateSteps-1:0][Lanes-1:0] late_prefix_done;
+  logic [LateSteps-1:0][Lanes-1:0] late_suffix_done;
 
   for (genvar l = 0; l < Lanes; l++) begin : g_scan_in
-    assign prefix[0][l] = own[l];
-    assign suffix[0][l] = own[l];
+    assign early_prefix[0][l] = own[l];
+    assign early_suffix[0][l] = own[l];
   end
-  assign prefix_done[0] = head;
-  assign suffix_done[0] = tail;
+  assign early_prefix_done[0] = head;
+  assign early_suffix_done[0] = tail;
 
-  for (genvar k = 0; k < Steps; k++) begin : g_step
+  for (genvar k = 0; k < EarlySteps; k++) begin : g_early
     for (genvar l = 0; l < Lanes; l++) begin : g_lane
       if (l < (1 << k)) begin : g_prefix_edge
-        assign prefix[k+1][l] = prefix[k][l];
-        if (k + 1 < Steps) begin : g_done
-          assign prefix_done[k+1][l] = 1'b1;
-        end
+        assign early_prefix[k+1][l] = early_prefix[k][l];
+        assign early_prefix_done[k+1][l] = 1'b1;
       end else begin : g_prefix
-        assign prefix[k+1][l] = prefix_done[k][l] ? prefix[k][l] : combine(
-            prefix[k][l-(1<<k)], prefix[k][l]
+        assign early_prefix[k+1][l] = early_prefix_done[k][l] ? early_prefix[k][l] : combine(
+            early_prefix[k][l-(1<<k)], early_prefix[k][l]
         );
-        if (k + 1 < Steps) begin : g_done
-          assign prefix_done[k+1][l] = prefix_done[k][l] || prefix_done[k][l-(1<<k)];
-        end
+        assign early_prefix_done[k+1][l] = early_prefix_done[k][l] || early_prefix_done[k][l-(1<<k)];
       end
       if (l + (1 << k) >= Lanes) begin : g_suffix_edge
-        assign suffix[k+1][l] = suffix[k][l];
-        if (k + 1 < Steps) begin : g_done
-          assign suffix_done[k+1][l] = 1'b1;
+        assign early_suffix[k+1][l] = early_suffix[k][l];
+        assign early_suffix_done[k+1][l] = 1'b1;
+      end else begin : g_suffix
+        assign early_suffix[k+1][l] = early_suffix_done[k][l] ? early_suffix[k][l] : combine(
+            early_suffix[k][l], early_suffix[k][l+(1<<k)]
+        );
+        assign early_suffix_done[k+1][l] = early_suffix_done[k][l] || early_suffix_done[k][l+(1<<k)];
+      end
+    end
+  end
+
+  partial_t middle_prefix_q[Lanes];
+  partial_t middle_suffix_q[Lanes];
+  logic [Lanes-1:0] middle_prefix_done_q;
+  logic [Lanes-1:0] middle_suffix_done_q;
+  logic [Lanes-2:0] middle_tail_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int l = 0; l < Lanes; l++) begin
+      middle_prefix_q[l] <= early_prefix[EarlySteps][l];
+      middle_suffix_q[l] <= early_suffix[EarlySteps][l];
+    end
+    middle_prefix_done_q <= early_prefix_done[EarlySteps];
+    middle_suffix_done_q <= early_suffix_done[EarlySteps];
+    middle_tail_q <= tail[Lanes-2:0];
+  end
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_middle
+    assign late_prefix[0][l] = middle_prefix_q[l];
+    assign late_suffix[0][l] = middle_suffix_q[l];
+  end
+  assign late_prefix_done[0] = middle_prefix_done_q;
+  assign late_suffix_done[0] = middle_suffix_done_q;
+
+  for (genvar j = 0; j < LateSteps; j++) begin : g_late
+    localparam int unsigned Stride = 1 << (EarlySteps + j);
+    for (genvar l = 0; l < Lanes; l++) begin : g_lane
+      if (l < Stride) begin : g_prefix_edge
+        assign late_prefix[j+1][l] = late_prefix[j][l];
+        if (j + 1 < LateSteps) begin : g_done
+          assign late_prefix_done[j+1][l] = 1'b1;
+        end
+      end else begin : g_prefix
+        assign late_prefix[j+1][l] = late_prefix_done[j][l] ? late_prefix[j][l] : combine(
+            late_prefix[j][l-Stride], late_prefix[j][l]
+        );
+        if (j + 1 < LateSteps) begin : g_done
+          assign late_prefix_done[j+1][l] = late_prefix_done[j][l] || late_prefix_done[j][l-Stride];
+        end
+      end
+      if (l + Stride >= Lanes) begin : g_suffix_edge
+        assign late_suffix[j+1][l] = late_suffix[j][l];
+        if (j + 1 < LateSteps) begin : g_done
+          assign late_suffix_done[j+1][l] = 1'b1;
         end
       end else begin : g_suffix
-        assign suffix[k+1][l] = suffix_done[k][l] ? suffix[k][l] : combine(
-            suffix[k][l], suffix[k][l+(1<<k)]
+        assign late_suffix[j+1][l] = late_suffix_done[j][l] ? late_suffix[j][l] : combine(
+            late_suffix[j][l], late_suffix[j][l+Stride]
         );
-        if (k + 1 < Steps) begin : g_done
-          assign suffix_done[k+1][l] = suffix_done[k][l] || suffix_done[k][l+(1<<k)];
+        if (j + 1 < LateSteps) begin : g_done
+          assign late_suffix_done[j+1][l] = late_suffix_done[j][l] || late_suffix_done[j][l+Stride];
         end
       end
     end
@@ -128,10 +182,10 @@ module fbp_bp_check_tree #(
 
   always_ff @(posedge clk_i) begin
     for (int l = 0; l < Lanes; l++) begin
-      prefix_q[l] <= prefix[Steps][l];
-      suffix_q[l] <= suffix[Steps][l];
+      prefix_q[l] <= late_prefix[LateSteps][l];
+      suffix_q[l] <= late_suffix[LateSteps][l];
     end
-    tail_q <= tail[Lanes-2:0];
+    tail_q <= middle_tail_q;
   end
 
   // whole check at every lane

@@ -66,7 +66,9 @@ module fbp_bp_engine #(
   localparam int unsigned MagW = MsgW;
   localparam int unsigned Depth = fbp_pkg::PIPE_DEPTH;
   localparam int unsigned WriteStage = Depth - 1;
-  localparam int unsigned CrossStage = 6;
+  localparam int unsigned TreeStages = 3;
+  localparam int unsigned CheckStage = 3 + TreeStages;
+  localparam int unsigned CrossStage = CheckStage + 1;
   localparam int unsigned PadStages = WriteStage - CrossStage;
   localparam int unsigned HistoryBase = 2 * Mechs;
   localparam logic signed [PostW:0] MsgMax = (PostW + 1)'((1 << (MsgW - 1)) - 1);
@@ -354,11 +356,11 @@ module fbp_bp_engine #(
   logic [Lanes-1:0] tree_first_q;
 
   // lane state beside the check tree, index k is valid in cycle R + 3 + k
-  logic [Lanes-1:0] lane_sign_q[3];
-  logic [Lanes-1:0] lane_active_q[3];
-  logic [Lanes-1:0] lane_first_q[3];
-  logic [Lanes-1:0] lane_valid_q[3];
-  logic signed [MsgW-1:0] lane_old_q[3][Lanes];
+  logic [Lanes-1:0] lane_sign_q[TreeStages+1];
+  logic [Lanes-1:0] lane_active_q[TreeStages+1];
+  logic [Lanes-1:0] lane_first_q[TreeStages+1];
+  logic [Lanes-1:0] lane_valid_q[TreeStages+1];
+  logic signed [MsgW-1:0] lane_old_q[TreeStages+1][Lanes];
 
   always_ff @(posedge clk_i) begin
     tree_magnitude_q <= tree_magnitude_d;
@@ -374,7 +376,7 @@ module fbp_bp_engine #(
       lane_active_q[0][l] <= lane_flags_q[2][l].active;
       lane_old_q[0][l] <= lane_old_d[l];
     end
-    for (int k = 1; k < 3; k++) begin
+    for (int k = 1; k <= TreeStages; k++) begin
       lane_sign_q[k] <= lane_sign_q[k-1];
       lane_active_q[k] <= lane_active_q[k-1];
       lane_first_q[k] <= lane_first_q[k-1];
@@ -415,19 +417,19 @@ module fbp_bp_engine #(
       logic [MagW+fbp_pkg::ALPHA_W-1:0] product;
       logic [MagW-1:0] magnitude;
       logic signed [MsgW-1:0] c2v;
-      product = (MagW + fbp_pkg::ALPHA_W)'(check_magnitude[l]) * (MagW + fbp_pkg::ALPHA_W)'(flags_q[5].alpha);
+      product = (MagW + fbp_pkg::ALPHA_W)'(check_magnitude[l]) * (MagW + fbp_pkg::ALPHA_W)'(flags_q[CheckStage].alpha);
       magnitude = MagW'(product >> 4);
-      if (!lane_active_q[2][l] || !check_enable[l]) begin
+      if (!lane_active_q[TreeStages][l] || !check_enable[l]) begin
         c2v = '0;
-      end else if (check_message_parity[l] ^ lane_sign_q[2][l]) begin
+      end else if (check_message_parity[l] ^ lane_sign_q[TreeStages][l]) begin
         c2v = -MsgW'(magnitude);
       end else begin
         c2v = MsgW'(magnitude);
       end
       message_write_d[l] = c2v;
-      lane_delta_d[l] = DeltaW'(c2v) - DeltaW'(lane_old_q[2][l]);
-      lane_unsatisfied[l] = lane_first_q[2][l] && lane_valid_q[2][l] && check_enable[l]
-          && check_decision_parity[l];
+      lane_delta_d[l] = DeltaW'(c2v) - DeltaW'(lane_old_q[TreeStages][l]);
+      lane_unsatisfied[l] = lane_first_q[TreeStages][l] && lane_valid_q[TreeStages][l]
+          && check_enable[l] && check_decision_parity[l];
     end
   end
 
@@ -457,10 +459,10 @@ module fbp_bp_engine #(
   // observations for the convergence test
   assign read_mark_o = flags_q[0].slot_valid && flags_q[0].iter_start;
   assign read_parity_o = flags_q[0].parity;
-  assign check_valid_o = flags_q[5].beat_valid;
-  assign check_mark_o = flags_q[5].slot_valid && flags_q[5].iter_start;
-  assign check_parity_o = flags_q[5].parity;
-  assign check_fail_o = flags_q[5].beat_valid && |lane_unsatisfied;
+  assign check_valid_o = flags_q[CheckStage].beat_valid;
+  assign check_mark_o = flags_q[CheckStage].slot_valid && flags_q[CheckStage].iter_start;
+  assign check_parity_o = flags_q[CheckStage].parity;
+  assign check_fail_o = flags_q[CheckStage].beat_valid && |lane_unsatisfied;
   assign write_mark_o = flags_q[WriteStage].slot_valid && flags_q[WriteStage].iter_start;
   assign write_leg_first_o = flags_q[WriteStage].leg_first;
   assign write_leg_end_o = flags_q[WriteStage].leg_end;
