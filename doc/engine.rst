@@ -74,11 +74,12 @@ Job reception and initialisation
 The packet is stored flit by flit: header, tags, ``N`` syndrome flits, ``N``
 enable flits and 14 history flits, with ``N`` taken from the header's W. The
 cycle after the tags arrive, the walker latches the beat and mechanism counts
-and ``alpha`` of every slot, and the posteriors are initialised one window
-slot per cycle from that slot's 288 priors (one read of the prior RAMs). Each
-bank entry has a fixed slot and mechanism, so initialisation needs no
-crossbar. A bank writes a slot's posteriors one cycle after the slot's
-``init`` pulse, so initialisation ends ten cycles after the tags. Decoding starts when the packet
+and ``alpha`` of every slot, and a cycle later the first and last beat of
+every slot. The posteriors are initialised one window slot per cycle from
+that slot's 288 priors (one read of the prior RAMs). Each bank entry has a
+fixed slot and mechanism, so initialisation needs no crossbar. A bank writes
+a slot's posteriors one cycle after the slot's ``init`` pulse, so
+initialisation ends ten cycles after the tags. Decoding starts when the packet
 is complete, the initialisation is done and the previous result has left the
 engine. ``job_ready_o`` is high while no packet is stored or decoded, which
 includes the unload of the previous job.

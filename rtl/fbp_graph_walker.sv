@@ -208,8 +208,10 @@ module fbp_graph_walker #(
   assign prior_read_addr = {tags_i[prior_slot_i].profile, tags_i[prior_slot_i].phase};
   assign priors_o = prior_words;
 
-  // window layout
+  // window layout, the slot ends a cycle after the load
   logic [Slots-1:0][BEAT_W:0] slot_beats_d;
+  logic [Slots-1:0][BEAT_W:0] slot_beats_q;
+  logic layout_q;
   logic [Slots-1:0][15:0] slot_mechs_d;
   logic [Slots-1:0][RowW:0] slot_end_d;
   logic [Slots-1:0][RowW:0] slot_end_q;
@@ -220,8 +222,6 @@ module fbp_graph_walker #(
   logic [RowW:0] iteration_slots_q;
 
   always_comb begin
-    logic [RowW:0] running;
-    running = '0;
     for (int s = 0; s < Slots; s++) begin
       if (32'(s) < 32'(window_rounds_i)) begin
         slot_beats_d[s] = phase_beats_q[tags_i[s].profile][tags_i[s].phase];
@@ -234,18 +234,38 @@ module fbp_graph_walker #(
         slot_beats_d[s] = '0;
         slot_mechs_d[s] = '0;
       end
-      running = running + (RowW + 1)'(slot_beats_d[s]);
+    end
+  end
+
+  always_comb begin
+    logic [RowW:0] running;
+    running = '0;
+    for (int s = 0; s < Slots; s++) begin
+      running = running + (RowW + 1)'(slot_beats_q[s]);
       slot_end_d[s] = running;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      layout_q <= 1'b0;
+    end else begin
+      layout_q <= load_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (load_i) begin
       for (int s = 0; s < Slots; s++) begin
-        slot_end_q[s]   <= slot_end_d[s];
-        slot_start_q[s] <= slot_end_d[s] - (RowW + 1)'(slot_beats_d[s]);
+        slot_beats_q[s] <= slot_beats_d[s];
         slot_mechs_q[s] <= slot_mechs_d[s];
         slot_alpha_q[s] <= slot_header_q[tags_i[s].profile].alpha;
+      end
+    end
+    if (layout_q) begin
+      for (int s = 0; s < Slots; s++) begin
+        slot_end_q[s]   <= slot_end_d[s];
+        slot_start_q[s] <= slot_end_d[s] - (RowW + 1)'(slot_beats_q[s]);
       end
       window_beats_q <= slot_end_d[Slots-1];
       iteration_slots_q <= (slot_end_d[Slots-1] > (RowW + 1)'(PIPE_DEPTH))
@@ -471,6 +491,8 @@ module fbp_graph_walker #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) lane_valid_d[0] |-> lane_first_d[0]);
   start_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !running_q && !bubble_q);
+  layout_before_start_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !load_i && !layout_q);
 `endif
 
 endmodule
