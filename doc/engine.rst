@@ -198,3 +198,52 @@ the packet (28 cycles), the start of decoding, the drain of the pipeline
 (19 cycles after the last slot) and the unload of 19 flits.
 ``sched_o.ending`` is high from the cycle after the job ends until its last
 result flit has left, and the next packet can be received in that time.
+
+Timing
+------
+
+``make synth-unit SYNTH_TOP=fbp_engine`` synthesizes one engine at the ASAP7
+slow corner against ``syn/fbp_top.sdc`` (1,667 ps), with the message and
+table RAMs cut to one word, so the figures leave out the macros' access
+times. The worst slack of each stage, timed on the written netlist:
+
+.. list-table::
+   :header-rows: 1
+
+   * - endpoint
+     - stage
+     - slack (ps)
+   * - ``bank_entry_q``, ``bank_lane_q``
+     - bank addresses (``R - 1``)
+     - 475, 557
+   * - ``lane_post_q``
+     - read crossbar (``R + 1``)
+     - 149
+   * - ``tree_magnitude_q``
+     - variable-to-check messages (``R + 2``)
+     - 203
+   * - ``middle_*``, ``prefix_q``, ``suffix_q``
+     - scans (``R + 3``, ``R + 4``)
+     - 96, 81, 111
+   * - ``magnitude_o``
+     - whole check (``R + 5``)
+     - 641
+   * - ``lane_delta_q``, ``message_write_q``
+     - new messages (``R + 6``)
+     - 186, 351
+   * - ``write_pad_delta_q``
+     - write crossbar (``R + 7``)
+     - 336
+   * - bank ``post_q``
+     - update (``R + 15``) and restart blend
+     - -6
+   * - blend unit registers
+     - restart blend, first cycle
+     - 3
+   * - walker ``iteration_slots_q``
+     - slot bounds after a load
+     - -23
+
+The engine has 838,117 cells, 139,771 of them registers, and an area of
+116,617 um2 in this build. The bank update and the walker's iteration length
+still miss the clock by 6 ps and 23 ps.
