@@ -74,11 +74,12 @@ Job reception and initialisation
 The packet is stored flit by flit: header, tags, ``N`` syndrome flits, ``N``
 enable flits and 14 history flits, with ``N`` taken from the header's W. The
 cycle after the tags arrive, the walker latches the beat and mechanism counts
-and ``alpha`` of every slot, and the posteriors are initialised one window
-slot per cycle from that slot's 288 priors (one read of the prior RAMs). Each
-bank entry has a fixed slot and mechanism, so initialisation needs no
-crossbar. A bank writes a slot's posteriors one cycle after the slot's
-``init`` pulse, so initialisation ends ten cycles after the tags. Decoding starts when the packet
+and ``alpha`` of every slot, and a cycle later the first and last beat of
+every slot. The posteriors are initialised one window slot per cycle from
+that slot's 288 priors (one read of the prior RAMs). Each bank entry has a
+fixed slot and mechanism, so initialisation needs no crossbar. A bank writes
+a slot's posteriors one cycle after the slot's ``init`` pulse, so
+initialisation ends ten cycles after the tags. Decoding starts when the packet
 is complete, the initialisation is done and the previous result has left the
 engine. ``job_ready_o`` is high while no packet is stored or decoded, which
 includes the unload of the previous job.
@@ -117,14 +118,16 @@ The cycles of a beat, counted from the posterior read ``R``:
    * - ``R + 2``
      - ``V = sat_M(P - C_old)``, sign, magnitude and parity inputs
    * - ``R + 3``
-     - segmented prefix and suffix scans of four steps over the lanes
+     - segmented prefix and suffix scans, steps of 1 and 2 lanes
    * - ``R + 4``
-     - min1, min2, index and parities of each check at every lane
+     - scan steps of 4 and 8 lanes
    * - ``R + 5``
-     - ``floor(alpha min / 16)``, new message, delta, unsatisfied checks
+     - min1, min2, index and parities of each check at every lane
    * - ``R + 6``
+     - ``floor(alpha min / 16)``, new message, delta, unsatisfied checks
+   * - ``R + 7``
      - message row write, write crossbar
-   * - ``R + 7`` to ``R + 14``
+   * - ``R + 8`` to ``R + 14``
      - delay registers
    * - ``R + 15``
      - ``P = sat_Q(P + delta)`` in the bank, sign change detection
@@ -204,3 +207,52 @@ A revoke pulse that reaches a decoding job past its guaranteed iterations ends
 it in the cycle after the pulse, and with a ready result port the last result
 flit is offered ``2 + result_flits(C)`` cycles after the pulse (21 cycles at
 ``C = 8``), which ``make test-engine`` checks.
+
+Timing
+------
+
+``make synth-unit SYNTH_TOP=fbp_engine`` synthesizes one engine at the ASAP7
+slow corner against ``syn/fbp_top.sdc`` (1,667 ps), with the message and
+table RAMs cut to one word, so the figures leave out the macros' access
+times. The worst slack of each stage, timed on the written netlist:
+
+.. list-table::
+   :header-rows: 1
+
+   * - endpoint
+     - stage
+     - slack (ps)
+   * - ``bank_entry_q``, ``bank_lane_q``
+     - bank addresses (``R - 1``)
+     - 475, 557
+   * - ``lane_post_q``
+     - read crossbar (``R + 1``)
+     - 149
+   * - ``tree_magnitude_q``
+     - variable-to-check messages (``R + 2``)
+     - 203
+   * - ``middle_*``, ``prefix_q``, ``suffix_q``
+     - scans (``R + 3``, ``R + 4``)
+     - 96, 81, 111
+   * - ``magnitude_o``
+     - whole check (``R + 5``)
+     - 641
+   * - ``lane_delta_q``, ``message_write_q``
+     - new messages (``R + 6``)
+     - 186, 351
+   * - ``write_pad_delta_q``
+     - write crossbar (``R + 7``)
+     - 336
+   * - bank ``post_q``
+     - update (``R + 15``) and restart blend
+     - -6
+   * - blend unit registers
+     - restart blend, first cycle
+     - 3
+   * - walker ``iteration_slots_q``
+     - slot bounds after a load
+     - -23
+
+The engine has 838,117 cells, 139,771 of them registers, and an area of
+116,617 um2 in this build. The bank update and the walker's iteration length
+still miss the clock by 6 ps and 23 ps.
