@@ -3,11 +3,13 @@ module fbp_fair_sched_check
 #(
     parameter fbp_cfg_t CFG = FBP_DEFAULT_CFG,
     parameter int unsigned COUNT_W = 14,
-    parameter int unsigned WAIT_BOUND = 4,
+    parameter int unsigned WAIT_BOUND = 16384,
     parameter bit CHECK_SAFETY = 1'b1,
     parameter bit CHECK_WAIT = 1'b1,
     localparam int unsigned OCCUPANCY_W = JOB_LEN_W + 2
 ) (
+    // a checker reads only the fields it judges
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic clk_i,
     input logic rst_ni,
     input stamp_t stamp_i,
@@ -25,7 +27,8 @@ module fbp_fair_sched_check
   localparam int unsigned E = CFG.engines;
   localparam int unsigned FIXED_CHARGE = CHARGE_LOAD + PIPE_DEPTH + CHARGE_UNLOAD;
   localparam int unsigned WAIT_W = $clog2(WAIT_BOUND + 1) + 1;
-  localparam int unsigned PIPE_W = $clog2(CFG.job_stages + 1);
+  localparam int unsigned PATCH_INDEX_W = (P > 1) ? $clog2(P) : 1;
+  localparam int unsigned ENGINE_INDEX_W = (E > 1) ? $clog2(E) : 1;
 
   typedef logic signed [STAMP_W-1:0] distance_t;
   typedef logic [COUNT_W-1:0] count_t;
@@ -38,6 +41,11 @@ module fbp_fair_sched_check
   logic grant_ok;
   logic [P-1:0] grant_patch;
   logic [E-1:0] grant_engine;
+  logic [PATCH_INDEX_W-1:0] grant_index;
+  logic [ENGINE_INDEX_W-1:0] grant_engine_index;
+
+  assign grant_index = grant_i.patch[PATCH_INDEX_W-1:0];
+  assign grant_engine_index = grant_i.engine[ENGINE_INDEX_W-1:0];
 
   assign grant_ok = grant_i.valid && (32'(grant_i.patch) < P) && (32'(grant_i.engine) < E);
 
@@ -97,7 +105,7 @@ module fbp_fair_sched_check
         started_q[engine] <= grant_engine[engine];
         if (grant_engine[engine]) begin
           count_t length;
-          length = iteration_length(request_i[grant_i.patch].window);
+          length = iteration_length(request_i[grant_index].window);
           elapsed_q[engine] <= count_t'(1);
           length_q[engine]  <= length;
           charge_q[engine]  <= count_t'(FIXED_CHARGE) + count_t'(guaranteed_i) * length;
@@ -139,7 +147,7 @@ module fbp_fair_sched_check
     end else begin
       for (int engine = 0; engine < E; engine++) begin
         channel_q[engine] <= channel_q[engine] +
-            (grant_engine[engine] ? OCCUPANCY_W'(request_i[grant_i.patch].flits) : '0) -
+            (grant_engine[engine] ? OCCUPANCY_W'(request_i[grant_index].flits) : '0) -
             OCCUPANCY_W'(drain_i[engine]);
         drain_pipe_q[engine] <= (drain_pipe_q[engine] << 1) | CFG.job_stages'(drain_i[engine]);
       end
@@ -196,8 +204,8 @@ module fbp_fair_sched_check
   always_ff @(posedge clk_i) begin
     if (grant_ok) begin
       grant_stamp_q    <= stamp_i;
-      grant_deadline_q <= request_i[grant_i.patch].deadline;
-      grant_length_q   <= iteration_length(request_i[grant_i.patch].window);
+      grant_deadline_q <= request_i[grant_index].deadline;
+      grant_length_q   <= iteration_length(request_i[grant_index].window);
     end
   end
 
@@ -205,15 +213,8 @@ module fbp_fair_sched_check
       (int'(distance_t'(grant_deadline_q - grant_stamp_q)) >= int'(FIXED_CHARGE + WIND_DOWN) +
        (int'(guaranteed_i) + int'(start_extra)) * int'(grant_length_q));
 
-  // cycles that a lone candidate has waited while an engine was free
-  logic [P-1:0] alone_free;
+  // cycles that each candidate has waited for its grant
   logic [WAIT_W-1:0] wait_q[P];
-
-  always_comb begin
-    for (int patch = 0; patch < P; patch++) begin
-      alone_free[patch] = candidate[patch] && !(|(candidate & ~(P'(1) << patch))) && (|free);
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -222,9 +223,9 @@ module fbp_fair_sched_check
       end
     end else begin
       for (int patch = 0; patch < P; patch++) begin
-        if (!alone_free[patch] || grant_patch[patch]) begin
+        if (!candidate[patch] || grant_patch[patch]) begin
           wait_q[patch] <= '0;
-        end else if (32'(wait_q[patch]) <= WAIT_BOUND) begin
+        end else if (32'(wait_q[patch]) < WAIT_BOUND) begin
           wait_q[patch] <= wait_q[patch] + 1'b1;
         end
       end
@@ -235,11 +236,11 @@ module fbp_fair_sched_check
   if (CHECK_SAFETY) begin : g_safety
     grant_request_p :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !grant_i.valid || (grant_ok && candidate[grant_i.patch]));
+        !grant_i.valid || (grant_ok && candidate[grant_index]));
 
     grant_engine_p :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !grant_i.valid || (grant_ok && free[grant_i.engine]));
+        !grant_i.valid || (grant_ok && free[grant_engine_index]));
 
     start_p :
     assert property (@(posedge clk_i) disable iff (!rst_ni) start == grant_engine_q);
@@ -273,11 +274,11 @@ module fbp_fair_sched_check
   // simulation form
   grant_request_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      grant_i.valid |-> grant_ok && candidate[grant_i.patch]);
+      grant_i.valid |-> grant_ok && candidate[grant_index]);
 
   grant_engine_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      grant_i.valid |-> grant_ok && free[grant_i.engine]);
+      grant_i.valid |-> grant_ok && free[grant_engine_index]);
 
   one_start_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(start));
@@ -310,11 +311,14 @@ module fbp_fair_sched_check
         occupancy_i[engine] == '0 && !grant_engine[engine] |=> occupancy_i[engine] != '1);
   end
 
+  // a request that drops without a grant (its patch halted) ends the wait as well
   for (genvar patch = 0; patch < P; patch++) begin : g_wait_sim
     wait_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        alone_free[patch] |-> ##[1:WAIT_BOUND-1] !alone_free[patch]);
+        $rose(candidate[patch]) |-> ##[0:WAIT_BOUND-1] grant_patch[patch] || !candidate[patch]);
   end
 `endif
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -8,6 +8,10 @@ module fbp_fair_sched_proof
     parameter int unsigned REQUEST_GAP = 3,
     parameter int unsigned GUARANTEED_LIMIT = 2,
     parameter int unsigned MAXIMUM_LIMIT = 4,
+    parameter int unsigned WINDOW_LIMIT = 2,
+    parameter int unsigned DEADLINE_SPAN = 64,
+    parameter int unsigned START_BOUND = 4,
+    parameter int unsigned WAIT_BOUND = 160,
     parameter bit CHECK_SAFETY = 1'b1,
     parameter bit CHECK_WAIT = 1'b0
 ) (
@@ -19,7 +23,9 @@ module fbp_fair_sched_proof
     input logic [PATCHES-1:0] request_final_i,
     input logic [ENGINES-1:0] drain_i,
     input logic [ENGINES-1:0] idle_i,
-    input iter_t [PATCHES-1:0] weight_i
+    input iter_t [PATCHES-1:0] weight_i,
+    input iter_t guaranteed_i,
+    input iter_t maximum_i
 );
 
   localparam fbp_cfg_t CFG = '{
@@ -53,13 +59,15 @@ module fbp_fair_sched_proof
     end
   end
 
-  // iteration limits are registers that are never loaded, so they keep the solver's choice
+  // iteration limits are taken in the first cycle and held
   iter_t guaranteed;
   iter_t maximum;
 
   always_ff @(posedge clk_i) begin
-    guaranteed <= guaranteed;
-    maximum    <= maximum;
+    if (!started_q) begin
+      guaranteed <= guaranteed_i;
+      maximum    <= maximum_i;
+    end
   end
 
   iteration_m :
@@ -113,6 +121,7 @@ module fbp_fair_sched_proof
   fbp_fair_sched_check #(
       .CFG         (CFG),
       .COUNT_W     (8),
+      .WAIT_BOUND  (WAIT_BOUND),
       .CHECK_SAFETY(CHECK_SAFETY),
       .CHECK_WAIT  (CHECK_WAIT)
   ) u_check (
@@ -180,7 +189,36 @@ module fbp_fair_sched_proof
 
     window_m :
     assume property (@(posedge clk_i)
-        request_window_i[patch] >= window_t'(1) && request_window_i[patch] <= window_t'(2));
+        request_window_i[patch] >= window_t'(1) && request_window_i[patch] <= window_t'(WINDOW_LIMIT));
+  end
+
+  // bounded wait only: a new request's deadline lies at most DEADLINE_SPAN cycles ahead, and an
+  // engine starts a placed job within START_BOUND cycles
+  if (CHECK_WAIT) begin : g_wait_env
+    logic [ENGINES-1:0][7:0] start_wait_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        start_wait_q <= '0;
+      end else begin
+        for (int engine = 0; engine < ENGINES; engine++) begin
+          start_wait_q[engine] <= u_check.pending_q[engine] ? start_wait_q[engine] + 1'b1 : '0;
+        end
+      end
+    end
+
+    for (genvar patch = 0; patch < PATCHES; patch++) begin : g_patch
+      deadline_m :
+      assume property (@(posedge clk_i) disable iff (!rst_ni)
+          request_q[patch].valid || !request_valid_i[patch] ||
+          (request_deadline_i[patch] - stamp_q) <= stamp_t'(DEADLINE_SPAN));
+    end
+
+    for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
+      start_m :
+      assume property (@(posedge clk_i) disable iff (!rst_ni)
+          32'(start_wait_q[engine]) < START_BOUND);
+    end
   end
 
   // drains come only from flits placed in the channel
@@ -210,6 +248,11 @@ module fbp_fair_sched_proof
     drain_pipe_l :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         u_sched.g_engine[engine].drain_pipe_q == u_check.drain_pipe_q[engine]);
+
+    // an ended reservation stays ended until the next placement
+    ended_l :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !u_sched.ended_q[engine] || u_check.ended[engine]);
 
     // a saturated count stands for a reservation long past
     reserved_l :
