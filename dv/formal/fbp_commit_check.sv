@@ -4,6 +4,8 @@ module fbp_commit_check
     parameter fbp_cfg_t CFG = FBP_DEFAULT_CFG,
     parameter int unsigned RESPONSE_BOUND = 64
 ) (
+    // a checker reads only the fields it judges
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic clk_i,
     input logic rst_ni,
 
@@ -258,5 +260,7 @@ module fbp_commit_check
         ##[1:RESPONSE_BOUND] !(owe_record_q[patch] || owe_transfer_q[patch]));
   end
 `endif
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -5,3 +5,10 @@ dv/tb/fbp_tb_source.sv
 dv/tb/fbp_tb_consumer.sv
 dv/tb/fbp_tb_scoreboard.sv
 dv/tb/tb_top.sv
+dv/formal/fbp_fair_sched_check.sv
+dv/formal/fbp_commit_check.sv
+dv/formal/fbp_commit_once_check.sv
+dv/tb/sva/fbp_sched_bind.sv
+dv/tb/sva/fbp_commit_bind.sv
+dv/tb/sva/fbp_window_bind.sv
+dv/tb/sva/fbp_top_bind.sv

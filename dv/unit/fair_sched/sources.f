@@ -1,3 +1,5 @@
 rtl/fbp_pkg.sv
 rtl/fbp_fair_sched.sv
 dv/unit/fair_sched/tb_fair_sched.sv
+dv/formal/fbp_fair_sched_check.sv
+dv/tb/sva/fbp_sched_bind.sv
