@@ -51,3 +51,25 @@ test-top-poppy: test-top-vectors
 	  fi; \
 	done; \
 	exit $$status
+
+# the top-level testbench with the proofs' properties bound in, under the simulator, outside CI
+POPPY_SVA_TESTS ?= one_patch final_flush
+.PHONY: test-top-sva-poppy
+test-top-sva-poppy: test-top-vectors
+	@mkdir -p $(BUILD)/poppy_sva; status=0; \
+	for file in $$(grep -E '^dv/(formal|tb/sva)/' dv/tb/sources.f); do \
+	  [ -f $$file ] || { echo "  FAIL  poppy sva: $$file is missing"; exit 1; }; \
+	done; \
+	[ -n "$$(grep -E '^dv/tb/sva/' dv/tb/sources.f)" ] || { echo "  FAIL  poppy sva: dv/tb/sources.f binds no checker"; exit 1; }; \
+	for name in $(POPPY_SVA_TESTS); do \
+	  log=$(BUILD)/poppy_sva/$$name.log; rc=0; \
+	  $(POPPY) sim --threads 1 --cache $(BUILD)/poppy_sva/cache -f $(RTL_LIST) -f dv/tb/sources.f -Idv/tb \
+	    --top tb_top --timescale 1ns/1ps --seed 1 +test=$$name +seed=1 +vectors=$(TOPTB_VECTORS) \
+	    </dev/null >$$log 2>&1 || rc=$$?; \
+	  if [ $$rc -eq 0 ] && [ "$$(grep -cx "PASS tb_top $$name" $$log)" -eq 1 ]; then \
+	    echo "  PASS  poppy sva top $$name"; \
+	  else \
+	    echo "  FAIL  poppy sva top $$name (exit $$rc, see $$log)"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
