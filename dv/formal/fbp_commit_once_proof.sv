@@ -382,6 +382,7 @@ module fbp_commit_once_proof
       .epoch_o       (epoch),
       .packet_busy_o (packet_busy),
       .final_done_o  (),
+      .outstanding_o (),
       .slot_busy_o   (),
       .fault_o       (window_fault),
       .count_job_o   ()

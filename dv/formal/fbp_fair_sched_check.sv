@@ -20,6 +20,7 @@ module fbp_fair_sched_check
     input fbp_sched_to_engine_t [CFG.engines-1:0] engine_o,
     input iter_t guaranteed_i,
     input iter_t maximum_i,
+    input logic [CFG.patches-1:0] flush_i,
     input logic [CFG.engines-1:0][OCCUPANCY_W-1:0] occupancy_i
 );
 
@@ -115,6 +116,8 @@ module fbp_fair_sched_check
           end
           if (started_q[engine]) begin
             charge_q[engine] <= charge_q[engine] + count_t'(engine_o[engine].extra) * length_q[engine];
+          end else if (engine_o[engine].revoke) begin
+            charge_q[engine] <= elapsed_q[engine] + count_t'(REVOKE_CYCLES - 1);
           end
         end
 
@@ -163,6 +166,79 @@ module fbp_fair_sched_check
     end
   end
 
+  // timetable end of each patch's last job, and the requests that have entered the timetable
+  stamp_t end_stamp_q[E];
+  logic [PATCH_INDEX_W-1:0] engine_patch_q[E];
+  stamp_t job_end_q[P];
+  logic [P-1:0] job_end_passed_q;
+  logic [P-1:0] entered_q;
+
+  function automatic logic stamp_passed(stamp_t now, stamp_t mark);
+    stamp_t since;
+    since = now - mark;
+    return !since[STAMP_W-1];
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int engine = 0; engine < E; engine++) begin
+        end_stamp_q[engine]    <= '0;
+        engine_patch_q[engine] <= '0;
+      end
+      for (int patch = 0; patch < P; patch++) begin
+        job_end_q[patch] <= '0;
+      end
+      job_end_passed_q <= '1;
+      entered_q        <= '0;
+    end else begin
+      for (int engine = 0; engine < E; engine++) begin
+        if (grant_engine[engine]) begin
+          end_stamp_q[engine] <= stamp_i + stamp_t'(FIXED_CHARGE) + stamp_t'(guaranteed_i) *
+              stamp_t'(iteration_length(request_i[grant_index].window));
+          engine_patch_q[engine] <= grant_index;
+        end else if (started_q[engine]) begin
+          end_stamp_q[engine] <= end_stamp_q[engine] +
+              stamp_t'(engine_o[engine].extra) * stamp_t'(length_q[engine]);
+        end else if (engine_o[engine].revoke) begin
+          end_stamp_q[engine] <= stamp_i - 1'b1 + stamp_t'(REVOKE_CYCLES);
+        end
+      end
+      for (int patch = 0; patch < P; patch++) begin
+        logic cut;
+        cut = 1'b0;
+        for (int engine = 0; engine < E; engine++) begin
+          if (engine_o[engine].revoke && (32'(engine_patch_q[engine]) == patch) &&
+              (job_end_q[patch] == end_stamp_q[engine] + stamp_t'(WIND_DOWN))) begin
+            cut = 1'b1;
+          end
+        end
+        if (grant_patch[patch]) begin
+          job_end_q[patch] <= stamp_i + stamp_t'(FIXED_CHARGE + WIND_DOWN) + stamp_t'(guaranteed_i) *
+              stamp_t'(iteration_length(request_i[patch].window));
+          job_end_passed_q[patch] <= 1'b0;
+        end else begin
+          for (int engine = 0; engine < E; engine++) begin
+            if (started_q[engine] && (32'(engine_patch_q[engine]) == patch)) begin
+              job_end_q[patch] <= job_end_q[patch] +
+                  stamp_t'(engine_o[engine].extra) * stamp_t'(length_q[engine]);
+            end
+          end
+          if (cut && !job_end_passed_q[patch]) begin
+            job_end_q[patch] <= stamp_i - 1'b1 + stamp_t'(REVOKE_CYCLES + WIND_DOWN);
+          end else if (stamp_passed(stamp_i, job_end_q[patch])) begin
+            job_end_passed_q[patch] <= 1'b1;
+          end
+        end
+        if (flush_i[patch]) begin
+          job_end_passed_q[patch] <= 1'b1;
+        end
+        entered_q[patch] <= candidate[patch] &&
+            (job_end_passed_q[patch] || stamp_passed(stamp_i, job_end_q[patch])) &&
+            stamp_passed(stamp_i, request_i[patch].deadline - stamp_t'(DEADLINE_CYCLES - FORM_ALLOWANCE));
+      end
+    end
+  end
+
   // extras of the last grant, checked against its sideband start
   logic grant_seen_q;
   logic [E-1:0] grant_engine_q;
@@ -181,7 +257,7 @@ module fbp_fair_sched_check
     end else begin
       grant_seen_q     <= grant_ok;
       grant_engine_q   <= grant_engine;
-      others_waiting_q <= |(candidate & ~grant_patch);
+      others_waiting_q <= |(entered_q & ~grant_patch);
     end
   end
 
@@ -296,7 +372,7 @@ module fbp_fair_sched_check
 
   extra_alone_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      grant_ok && |(candidate & ~grant_patch) |=> start_extra == '0);
+      grant_ok && |(entered_q & ~grant_patch) |=> start_extra == '0);
 
   extra_deadline_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_ok |=> extra_fits);

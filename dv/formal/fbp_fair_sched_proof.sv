@@ -115,7 +115,11 @@ module fbp_fair_sched_proof
       .guaranteed_i(guaranteed),
       .maximum_i   (maximum),
       .weight_i    (weight_i),
-      .occupancy_o (occupancy)
+      .commit_i    ('{default: window_t'(1)}),
+      .period_i    ('0),
+      .flush_i     ('0),
+      .occupancy_o (occupancy),
+      .due_o       ()
   );
 
   fbp_fair_sched_check #(
@@ -135,6 +139,7 @@ module fbp_fair_sched_proof
       .engine_o    (engine_control),
       .guaranteed_i(guaranteed),
       .maximum_i   (maximum),
+      .flush_i     ('0),
       .occupancy_i (occupancy)
   );
 

@@ -11,5 +11,6 @@ bind fbp_fair_sched fbp_fair_sched_check #(
     .engine_o    (engine_o),
     .guaranteed_i(guaranteed_i),
     .maximum_i   (maximum_i),
+    .flush_i     (flush_i),
     .occupancy_i (occupancy_o)
 );
