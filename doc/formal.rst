@@ -44,7 +44,7 @@ Proofs
    * - ``commit_once``
      - window manager, its sender and the commit unit, 2 patches, 2 engines,
        W of 2 and 3, C of 1 and 2, reduced round payload (see below)
-     - bounded model check, depth 18
+     - bounded model check, depth 22
      - every job packet, decision transfer and decision record of a patch
        covers the oldest uncommitted rounds in arrival order, with the window,
        commit depth and final flag that the interface chapter gives
@@ -282,8 +282,8 @@ their timetable entry, predicts arrivals and revokes extras.
      - passes to depth 26
      - 457 s
    * - ``commit_once``
-     - passes to depth 18, which reaches job headers only
-     - 149 s
+     - passes to depth 22, which reaches the first transfer and record
+     - 336 s
 
 ``sched_safety`` was proved by k-induction at depth 6 against the earlier
 scheduler, once a lemma that an ended reservation stays ended was added. That
@@ -309,13 +309,14 @@ placement, and its unit test idles for 40,000 cycles to show it.
 in sequence when both commit one round and neither output stalls, so the
 round order is checked on few traces. Each step past 26 cost minutes.
 
-``commit_once`` passes to depth 18, which holds the first job packet of each
-patch and its header check. A run that asserted that no decision record
-appears held to step 18, so the transfer and record properties are not
-reached by this depth and the proof shows the job windows only. Each step past
-18 costs minutes. The property-directed engine (abc pdr) reached no result in
-15 minutes, so the unbounded form is undecided. The transfer and record
-properties are checked in simulation (below).
+``commit_once`` passes to depth 22. A run that asserted that no decision
+transfer or record appears failed at step 21, so this depth holds the first
+job packets with their header checks and only the first decision transfer and
+record of a patch. Order across several jobs of one patch, final jobs after
+regular ones and jobs after a flush lie deeper and are checked in simulation
+only (below). Each step past 22 costs minutes. The property-directed engine
+(abc pdr) reached no result in 15 minutes, so the unbounded form is
+undecided.
 
 Each earlier proof was run against mutated copies of the RTL, and none
 passed. A grant without the grant mask and extras granted while another
