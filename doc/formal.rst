@@ -372,5 +372,5 @@ simulator failed on ``job_window_p`` and ``job_window_a`` of the checker bound
 into ``fbp_top`` and exited 1, so the binds are active there. With the epoch check of ``job_window_p`` inverted in a copy of the
 checker, ``window_mgr`` failed on that property for every seed (run before
 the scheduler rework was merged). The top-level
-tests have not yet been run with the checkers under Verilator
-(``make test-top``).
+tests ``one_patch`` and ``final_flush`` also pass with every checker bound in
+under Verilator, built with the flags of ``make test-top`` for four engines.
