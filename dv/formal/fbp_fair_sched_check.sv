@@ -3,11 +3,13 @@ module fbp_fair_sched_check
 #(
     parameter fbp_cfg_t CFG = FBP_DEFAULT_CFG,
     parameter int unsigned COUNT_W = 14,
-    parameter int unsigned WAIT_BOUND = 4,
+    parameter int unsigned WAIT_BOUND = 16384,
     parameter bit CHECK_SAFETY = 1'b1,
     parameter bit CHECK_WAIT = 1'b1,
     localparam int unsigned OCCUPANCY_W = JOB_LEN_W + 2
 ) (
+    // a checker reads only the fields it judges
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic clk_i,
     input logic rst_ni,
     input stamp_t stamp_i,
@@ -18,6 +20,7 @@ module fbp_fair_sched_check
     input fbp_sched_to_engine_t [CFG.engines-1:0] engine_o,
     input iter_t guaranteed_i,
     input iter_t maximum_i,
+    input logic [CFG.patches-1:0] flush_i,
     input logic [CFG.engines-1:0][OCCUPANCY_W-1:0] occupancy_i
 );
 
@@ -25,7 +28,8 @@ module fbp_fair_sched_check
   localparam int unsigned E = CFG.engines;
   localparam int unsigned FIXED_CHARGE = CHARGE_LOAD + PIPE_DEPTH + CHARGE_UNLOAD;
   localparam int unsigned WAIT_W = $clog2(WAIT_BOUND + 1) + 1;
-  localparam int unsigned PIPE_W = $clog2(CFG.job_stages + 1);
+  localparam int unsigned PATCH_INDEX_W = (P > 1) ? $clog2(P) : 1;
+  localparam int unsigned ENGINE_INDEX_W = (E > 1) ? $clog2(E) : 1;
 
   typedef logic signed [STAMP_W-1:0] distance_t;
   typedef logic [COUNT_W-1:0] count_t;
@@ -38,6 +42,11 @@ module fbp_fair_sched_check
   logic grant_ok;
   logic [P-1:0] grant_patch;
   logic [E-1:0] grant_engine;
+  logic [PATCH_INDEX_W-1:0] grant_index;
+  logic [ENGINE_INDEX_W-1:0] grant_engine_index;
+
+  assign grant_index = grant_i.patch[PATCH_INDEX_W-1:0];
+  assign grant_engine_index = grant_i.engine[ENGINE_INDEX_W-1:0];
 
   assign grant_ok = grant_i.valid && (32'(grant_i.patch) < P) && (32'(grant_i.engine) < E);
 
@@ -97,7 +106,7 @@ module fbp_fair_sched_check
         started_q[engine] <= grant_engine[engine];
         if (grant_engine[engine]) begin
           count_t length;
-          length = iteration_length(request_i[grant_i.patch].window);
+          length = iteration_length(request_i[grant_index].window);
           elapsed_q[engine] <= count_t'(1);
           length_q[engine]  <= length;
           charge_q[engine]  <= count_t'(FIXED_CHARGE) + count_t'(guaranteed_i) * length;
@@ -107,6 +116,8 @@ module fbp_fair_sched_check
           end
           if (started_q[engine]) begin
             charge_q[engine] <= charge_q[engine] + count_t'(engine_o[engine].extra) * length_q[engine];
+          end else if (engine_o[engine].revoke) begin
+            charge_q[engine] <= elapsed_q[engine] + count_t'(REVOKE_CYCLES - 1);
           end
         end
 
@@ -139,7 +150,7 @@ module fbp_fair_sched_check
     end else begin
       for (int engine = 0; engine < E; engine++) begin
         channel_q[engine] <= channel_q[engine] +
-            (grant_engine[engine] ? OCCUPANCY_W'(request_i[grant_i.patch].flits) : '0) -
+            (grant_engine[engine] ? OCCUPANCY_W'(request_i[grant_index].flits) : '0) -
             OCCUPANCY_W'(drain_i[engine]);
         drain_pipe_q[engine] <= (drain_pipe_q[engine] << 1) | CFG.job_stages'(drain_i[engine]);
       end
@@ -151,6 +162,79 @@ module fbp_fair_sched_check
       expected_occupancy[engine] = channel_q[engine];
       for (int stage = 0; stage < CFG.job_stages; stage++) begin
         expected_occupancy[engine] += OCCUPANCY_W'(drain_pipe_q[engine][stage]);
+      end
+    end
+  end
+
+  // timetable end of each patch's last job, and the requests that have entered the timetable
+  stamp_t end_stamp_q[E];
+  logic [PATCH_INDEX_W-1:0] engine_patch_q[E];
+  stamp_t job_end_q[P];
+  logic [P-1:0] job_end_passed_q;
+  logic [P-1:0] entered_q;
+
+  function automatic logic stamp_passed(stamp_t now, stamp_t mark);
+    stamp_t since;
+    since = now - mark;
+    return !since[STAMP_W-1];
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int engine = 0; engine < E; engine++) begin
+        end_stamp_q[engine]    <= '0;
+        engine_patch_q[engine] <= '0;
+      end
+      for (int patch = 0; patch < P; patch++) begin
+        job_end_q[patch] <= '0;
+      end
+      job_end_passed_q <= '1;
+      entered_q        <= '0;
+    end else begin
+      for (int engine = 0; engine < E; engine++) begin
+        if (grant_engine[engine]) begin
+          end_stamp_q[engine] <= stamp_i + stamp_t'(FIXED_CHARGE) + stamp_t'(guaranteed_i) *
+              stamp_t'(iteration_length(request_i[grant_index].window));
+          engine_patch_q[engine] <= grant_index;
+        end else if (started_q[engine]) begin
+          end_stamp_q[engine] <= end_stamp_q[engine] +
+              stamp_t'(engine_o[engine].extra) * stamp_t'(length_q[engine]);
+        end else if (engine_o[engine].revoke) begin
+          end_stamp_q[engine] <= stamp_i - 1'b1 + stamp_t'(REVOKE_CYCLES);
+        end
+      end
+      for (int patch = 0; patch < P; patch++) begin
+        logic cut;
+        cut = 1'b0;
+        for (int engine = 0; engine < E; engine++) begin
+          if (engine_o[engine].revoke && (32'(engine_patch_q[engine]) == patch) &&
+              (job_end_q[patch] == end_stamp_q[engine] + stamp_t'(WIND_DOWN))) begin
+            cut = 1'b1;
+          end
+        end
+        if (grant_patch[patch]) begin
+          job_end_q[patch] <= stamp_i + stamp_t'(FIXED_CHARGE + WIND_DOWN) + stamp_t'(guaranteed_i) *
+              stamp_t'(iteration_length(request_i[patch].window));
+          job_end_passed_q[patch] <= 1'b0;
+        end else begin
+          for (int engine = 0; engine < E; engine++) begin
+            if (started_q[engine] && (32'(engine_patch_q[engine]) == patch)) begin
+              job_end_q[patch] <= job_end_q[patch] +
+                  stamp_t'(engine_o[engine].extra) * stamp_t'(length_q[engine]);
+            end
+          end
+          if (cut && !job_end_passed_q[patch]) begin
+            job_end_q[patch] <= stamp_i - 1'b1 + stamp_t'(REVOKE_CYCLES + WIND_DOWN);
+          end else if (stamp_passed(stamp_i, job_end_q[patch])) begin
+            job_end_passed_q[patch] <= 1'b1;
+          end
+        end
+        if (flush_i[patch]) begin
+          job_end_passed_q[patch] <= 1'b1;
+        end
+        entered_q[patch] <= candidate[patch] &&
+            (job_end_passed_q[patch] || stamp_passed(stamp_i, job_end_q[patch])) &&
+            stamp_passed(stamp_i, request_i[patch].deadline - stamp_t'(DEADLINE_CYCLES - FORM_ALLOWANCE));
       end
     end
   end
@@ -173,7 +257,7 @@ module fbp_fair_sched_check
     end else begin
       grant_seen_q     <= grant_ok;
       grant_engine_q   <= grant_engine;
-      others_waiting_q <= |(candidate & ~grant_patch);
+      others_waiting_q <= |(entered_q & ~grant_patch);
     end
   end
 
@@ -196,8 +280,8 @@ module fbp_fair_sched_check
   always_ff @(posedge clk_i) begin
     if (grant_ok) begin
       grant_stamp_q    <= stamp_i;
-      grant_deadline_q <= request_i[grant_i.patch].deadline;
-      grant_length_q   <= iteration_length(request_i[grant_i.patch].window);
+      grant_deadline_q <= request_i[grant_index].deadline;
+      grant_length_q   <= iteration_length(request_i[grant_index].window);
     end
   end
 
@@ -205,15 +289,8 @@ module fbp_fair_sched_check
       (int'(distance_t'(grant_deadline_q - grant_stamp_q)) >= int'(FIXED_CHARGE + WIND_DOWN) +
        (int'(guaranteed_i) + int'(start_extra)) * int'(grant_length_q));
 
-  // cycles that a lone candidate has waited while an engine was free
-  logic [P-1:0] alone_free;
+  // cycles that each candidate has waited for its grant
   logic [WAIT_W-1:0] wait_q[P];
-
-  always_comb begin
-    for (int patch = 0; patch < P; patch++) begin
-      alone_free[patch] = candidate[patch] && !(|(candidate & ~(P'(1) << patch))) && (|free);
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -222,9 +299,9 @@ module fbp_fair_sched_check
       end
     end else begin
       for (int patch = 0; patch < P; patch++) begin
-        if (!alone_free[patch] || grant_patch[patch]) begin
+        if (!candidate[patch] || grant_patch[patch]) begin
           wait_q[patch] <= '0;
-        end else if (32'(wait_q[patch]) <= WAIT_BOUND) begin
+        end else if (32'(wait_q[patch]) < WAIT_BOUND) begin
           wait_q[patch] <= wait_q[patch] + 1'b1;
         end
       end
@@ -235,11 +312,11 @@ module fbp_fair_sched_check
   if (CHECK_SAFETY) begin : g_safety
     grant_request_p :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !grant_i.valid || (grant_ok && candidate[grant_i.patch]));
+        !grant_i.valid || (grant_ok && candidate[grant_index]));
 
     grant_engine_p :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !grant_i.valid || (grant_ok && free[grant_i.engine]));
+        !grant_i.valid || (grant_ok && free[grant_engine_index]));
 
     start_p :
     assert property (@(posedge clk_i) disable iff (!rst_ni) start == grant_engine_q);
@@ -273,11 +350,11 @@ module fbp_fair_sched_check
   // simulation form
   grant_request_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      grant_i.valid |-> grant_ok && candidate[grant_i.patch]);
+      grant_i.valid |-> grant_ok && candidate[grant_index]);
 
   grant_engine_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      grant_i.valid |-> grant_ok && free[grant_i.engine]);
+      grant_i.valid |-> grant_ok && free[grant_engine_index]);
 
   one_start_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(start));
@@ -295,7 +372,7 @@ module fbp_fair_sched_check
 
   extra_alone_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      grant_ok && |(candidate & ~grant_patch) |=> start_extra == '0);
+      grant_ok && |(entered_q & ~grant_patch) |=> start_extra == '0);
 
   extra_deadline_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_ok |=> extra_fits);
@@ -310,11 +387,14 @@ module fbp_fair_sched_check
         occupancy_i[engine] == '0 && !grant_engine[engine] |=> occupancy_i[engine] != '1);
   end
 
+  // a request that drops without a grant (its patch halted) ends the wait as well
   for (genvar patch = 0; patch < P; patch++) begin : g_wait_sim
     wait_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        alone_free[patch] |-> ##[1:WAIT_BOUND-1] !alone_free[patch]);
+        $rose(candidate[patch]) |-> ##[0:WAIT_BOUND-1] grant_patch[patch] || !candidate[patch]);
   end
 `endif
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

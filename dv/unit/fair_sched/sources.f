@@ -3,3 +3,5 @@ rtl/fbp_fair_sched_order.sv
 rtl/fbp_fair_sched.sv
 dv/unit/fair_sched/lint.vlt
 dv/unit/fair_sched/tb_fair_sched.sv
+dv/formal/fbp_fair_sched_check.sv
+dv/tb/sva/fbp_sched_bind.sv
