@@ -726,12 +726,14 @@ module fbp_fair_sched
   grant_or_revoke_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(grant && revoke));
 
+  logic revoked_past_guaranteed;
+
+  assign revoked_past_guaranteed = reached(stamp_i, guaranteed_end_q[g_revoke_engine_q]);
+
   revoke_candidate_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       revoke |-> !ended_q[g_revoke_engine_q] && has_extra_q[g_revoke_engine_q] &&
-                 reached(
-      stamp_i, guaranteed_end_q[g_revoke_engine_q]
-  ));
+                 revoked_past_guaranteed);
 
   revoke_shortens_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -74,14 +74,14 @@ module fbp_fair_sched_order
       for (int patch = 0; patch < PATCHES; patch++) begin
         stamp_t entry;
         stamp_t ahead;
+        logic   job_ended;
+        logic   round_formed;
         entry = request_i[patch].deadline - stamp_t'(DEADLINE_CYCLES - FORM_ALLOWANCE);
         ahead = prediction_i[patch] - stamp_i;
-        entered_o[patch] <= request_i[patch].valid && !granted_i[patch] &&
-            (job_end_passed_i[patch] || stamp_reached(
-            stamp_i, job_end_i[patch]
-        )) && stamp_reached(
-            stamp_i, entry
-        );
+        job_ended = job_end_passed_i[patch] || stamp_reached(stamp_i, job_end_i[patch]);
+        round_formed = stamp_reached(stamp_i, entry);
+        entered_o[patch] <= request_i[patch].valid && !granted_i[patch] && job_ended &&
+            round_formed;
         live_q[patch] <= predicted_i[patch] && !ahead[STAMP_W-1] && (ahead != '0);
         for (int other = 0; other < PATCHES; other++) begin
           before_q[patch][other] <=
@@ -96,13 +96,12 @@ module fbp_fair_sched_order
       end
       for (int engine = 0; engine < ENGINES; engine++) begin
         stamp_t left;
+        logic   guaranteed_done;
         left = reserved_i[engine] - stamp_i;
+        guaranteed_done = stamp_reached(stamp_i + stamp_t'(FLAG_AGE), guaranteed_end_i[engine]);
         soon_q[engine] <= ended_i[engine] || left[STAMP_W-1] || (left <= stamp_t'(REVOKE_AHEAD));
         candidate_q[engine] <= !ended_i[engine] && !left[STAMP_W-1] &&
-            (left > stamp_t'(REVOKE_AHEAD)) && has_extra_i[engine] &&
-            stamp_reached(
-            stamp_i + stamp_t'(FLAG_AGE), guaranteed_end_i[engine]
-        );
+            (left > stamp_t'(REVOKE_AHEAD)) && has_extra_i[engine] && guaranteed_done;
         for (int other = 0; other < ENGINES; other++) begin
           later_q[engine][other] <= distance_t'(reserved_i[engine] - reserved_i[other]) > 0;
         end
