@@ -161,6 +161,7 @@ module tb_fair_sched;
   int rule4_limited;
   int rule2_exact;
   int late_placements;
+  int flushes;
 
   function automatic int prediction(int p);
     return job_end_valid[p] ? later(prediction_round[p], job_end[p]) : prediction_round[p];
@@ -461,6 +462,7 @@ module tb_fair_sched;
     rule4_limited = 0;
     rule2_exact = 0;
     late_placements = 0;
+    flushes = 0;
     grant_open = 1'b0;
 
     rst_n = 1'b0;
@@ -473,6 +475,27 @@ module tb_fair_sched;
 
     for (cycle = 0; cycle < CYCLES; cycle++) begin
       stamp = stamp_t'(stamp_of(cycle));
+
+      // a flush between experiments, when neither run has a job of the patch
+      flush = '0;
+      if (cycle % 997 == 500) begin
+        int p;
+        int j;
+        p = range(0, P - 1);
+        j = next_job[0][p];
+        if (j > 0 && j < jobs[p].size() && jobs[p][j-1].final_job &&
+            data_ready[0][p] > cycle + 2 && data_ready[1][p] > cycle + 2 && next_job[1][p] == j &&
+            !outstanding[0][p] && !outstanding[1][p] && !granted_seen[0][p] &&
+            !granted_seen[1][p]) begin
+          flush[p] = 1'b1;
+          job_end_valid[p] = 1'b0;
+          predicted[p] = 1'b0;
+          credit[p] = 0;
+          if (waiting[p]) entry_of[p] = jobs[p][j].last_stamp + FORM;
+          flushes++;
+        end
+      end
+
       for (int run = 0; run < RUNS; run++) drive_run(run);
       #0.5;
 
@@ -538,8 +561,9 @@ module tb_fair_sched;
       end
     end
     $display(
-        "%0d grants, %0d with extras, %0d exact under rule 2, %0d limited by rule 4, %0d revocations",
-        grants, extras_granted, rule2_exact, rule4_limited, revocations);
+        "%0d grants, %0d with extras, %0d exact under rule 2, %0d limited by rule 4, %0d revocations, %0d flushes",
+        grants, extras_granted, rule2_exact, rule4_limited, revocations, flushes);
+    if (flushes == 0) $fatal(1, "no flush");
     if (grants < 200) $fatal(1, "only %0d grants", grants);
     if (extras_granted == 0) $fatal(1, "no extra iteration was reserved");
     if (rule2_exact == 0) $fatal(1, "no placement was checked exactly");
