@@ -81,7 +81,7 @@ Extra iterations
 ----------------
 
 Each patch has a credit counter, refilled by its weight (``P_WEIGHT``) when one
-of its jobs is placed and capped at 32. When a job of window length ``W`` is
+of its jobs is placed and capped at 32. A flush clears it. When a job of window length ``W`` is
 placed at cycle ``t``, the scheduler reserves ``x`` extra iterations for it,
 the largest value for which all of the following hold.
 
