@@ -1,7 +1,6 @@
 SHELL := bash
 .SHELLFLAGS := -eu -o pipefail -c
 .DEFAULT_GOAL := help
-.NOTPARALLEL:
 
 BUILD ?= build
 RTL_LIST ?= rtl/fbp.f
@@ -10,7 +9,11 @@ VERILATOR_COVERAGE ?= verilator_coverage
 SLANG ?= slang
 SBY ?= sby
 PYTHON ?= python3
-CI_TOOLS := $(VERILATOR) $(SLANG) $(PYTHON) g++ make shuf timeout
+CI_TOOLS := $(VERILATOR) $(VERILATOR_COVERAGE) $(SLANG) $(SBY) $(PYTHON) g++ make shuf timeout xargs
+
+# runs and builds side by side, one per core unless JOBS is given
+JOBS ?= $(shell nproc 2>/dev/null || echo 2)
+export JOBS
 
 # compiler cache for every Verilator build, when installed
 ifneq ($(shell command -v ccache),)
@@ -23,21 +26,22 @@ endif
 include tools/tools.mk
 -include dv/tb/tb.mk
 
-# lint and elaboration builds
+# lint and elaboration builds, the shipped top and every configuration wrapper
 LINT_TOPS ?= $(shell scripts/rtl_tops.sh $(RTL_LIST) 2>/dev/null)
+WRAPPERS := $(sort $(basename $(notdir $(wildcard dv/lint/fbp_top_*.sv))))
 ifneq ($(wildcard rtl/fbp_top.sv),)
-  BUILDS ?= fbp_top fbp_top_e1
+  BUILDS ?= fbp_top $(WRAPPERS)
 else
   BUILDS ?= $(LINT_TOPS)
 endif
 WAIVERS := $(wildcard rtl/lint/*.vlt)
 LISTS := $(BUILD)/lists
 
-# the one-engine build adds its wrapper to the shipped list
+# a wrapper build adds its own file to the shipped list
 define write_list
 mkdir -p $(LISTS); \
 cp $(RTL_LIST) $(LISTS)/$(1).f; \
-if [ "$(1)" = fbp_top_e1 ]; then echo dv/lint/fbp_top_e1.sv >>$(LISTS)/$(1).f; fi
+if [ -f dv/lint/$(1).sv ]; then echo dv/lint/$(1).sv >>$(LISTS)/$(1).f; fi
 endef
 
 # tests
@@ -59,17 +63,35 @@ PNR_CONFIG ?= pnr/config.mk
 PNR_STEPS ?= finish
 NETLIST ?= $(BUILD)/synth/$(SYNTH_TOP).v
 
+# coverage, from the test runs of an instrumented build
+COVERAGE ?= 0
+COVERAGE_REUSE ?= 0
 COVERAGE_GOAL ?= 90
+COVERAGE_EXCLUSIONS := dv/coverage_exclusions.txt
+TOPTB_COVERAGE_BUILD ?= $(BUILD)/toptb-coverage
+export COVERAGE
+
+# ci steps, in order; test builds with coverage and the coverage step merges its data
+CI_STEPS ?= lint test elab coverage formal mutants
+CI_BESIDE ?= formal
+CI_ARGS_test := COVERAGE=1
+CI_ARGS_coverage := COVERAGE_REUSE=1
+
+# unit runs, one make target per build and per seed
+unit_seeds = $(or $(strip $(shell sed 's/\#.*//' dv/unit/$(1)/seeds 2>/dev/null)),1 2 3)
+UNIT_RUNS := $(foreach name,$(UNIT_TESTS),$(addprefix unit-run.$(name).,$(call unit_seeds,$(name))))
+PARALLEL := $(MAKE) --no-print-directory -k -O -j$(JOBS)
 
 .PHONY: help check-tools ci lint elab test test-model formal mutants mutants-all \
-  mutants-draw mutants-prune synth pnr eqcheck coverage clean tool-versions test-engine-vectors accuracy
+  mutants-draw mutants-prune synth pnr eqcheck coverage clean tool-versions test-engine-vectors accuracy \
+  test-parallel
 
 help:
-	@echo "make ci          lint, test, elab and the mutants of joined units"
+	@echo "make ci          $(CI_STEPS), each timed, then 'ci: N passed, M failed'"
 	@echo "make lint        Verilator -Wall and slang on each build: $(BUILDS)"
 	@echo "                 (BUILDS=fbp_x lints one unit alone)"
 	@echo "make elab        synthesis lint: no latch, loop, undriven or multiply driven net"
-	@echo "make test        every dv/unit test and the Python model tests"
+	@echo "make test        every dv/unit test, the model tests and the top-level tests"
 	@echo "make test-NAME   one dv/unit test"
 	@echo "make formal      every dv/formal/*.sby"
 	@echo "make mutants     mutant rows of the units in $(MUTANT_JOINED)"
@@ -77,8 +99,9 @@ help:
 	@echo "make synth       synthesis of SYNTH_TOP=$(SYNTH_TOP) with $(SDC)"
 	@echo "make pnr         layout of the synthesized netlist with $(PNR_CONFIG)"
 	@echo "make eqcheck     synthesized netlist against the RTL"
-	@echo "make coverage    line and branch coverage of the unit tests"
+	@echo "make coverage    line and branch coverage of rtl/ and the cover points, from unit and top-level runs"
 	@echo "make accuracy    fixed-point against floating-point failure rate of the model"
+	@echo "JOBS=$(JOBS) builds and runs at once"
 
 check-tools:
 	@status=0; \
@@ -91,77 +114,136 @@ check-tools:
 	fi; \
 	exit $$status
 
+# a step named in CI_BESIDE starts with the first step and runs beside the others, to fill idle cores
 ci:
-	@passed=0; failed=0; \
-	for step in lint test elab mutants; do \
-	  echo "== $$step"; \
-	  if $(MAKE) --no-print-directory $$step; then passed=$$((passed + 1)); \
-	  else failed=$$((failed + 1)); echo "== $$step failed"; fi; \
+	@passed=0; failed=0; ci_start=$$(date +%s); \
+	rm -rf $(BUILD)/ci; mkdir -p $(BUILD)/ci; \
+	for step in $(CI_BESIDE); do \
+	  ( start=$$(date +%s); status=0; \
+	    $(MAKE) --no-print-directory $$step </dev/null >$(BUILD)/ci/$$step.log 2>&1 || status=$$?; \
+	    echo $$(( $$(date +%s) - start )) >$(BUILD)/ci/$$step.time; echo $$status >$(BUILD)/ci/$$step.status ) & \
 	done; \
+	for step in $(CI_STEPS); do \
+	  echo "== $$step"; start=$$(date +%s); status=pass; \
+	  case $$step in \
+	    test) args="$(CI_ARGS_test)" ;; \
+	    coverage) args="$(CI_ARGS_coverage)" ;; \
+	    *) args= ;; \
+	  esac; \
+	  if echo " $(CI_BESIDE) " | grep -q " $$step "; then \
+	    while [ ! -f $(BUILD)/ci/$$step.status ]; do sleep 5; done; \
+	    cat $(BUILD)/ci/$$step.log; \
+	    [ "$$(cat $(BUILD)/ci/$$step.status)" = 0 ] || status=fail; \
+	    took=$$(cat $(BUILD)/ci/$$step.time); note=", beside the other steps"; \
+	  else \
+	    $(MAKE) --no-print-directory $$step $$args </dev/null || status=fail; \
+	    took=$$(( $$(date +%s) - start )); note=; \
+	  fi; \
+	  if [ $$status = pass ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	  printf '== %s %s in %dm%02ds%s\n' $$step $$status $$((took / 60)) $$((took % 60)) "$$note"; \
+	done; \
+	wait; \
+	took=$$(( $$(date +%s) - ci_start )); \
+	printf 'ci: %dm%02ds with JOBS=%s\n' $$((took / 60)) $$((took % 60)) $(JOBS); \
 	echo "ci: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
+# one tally line from the result files of a step, a missing file being a failure
+define tally
+passed=0; failed=0; \
+for file in $(2); do \
+  if [ "$$(cat $$file 2>/dev/null)" = pass ]; then passed=$$((passed + 1)); \
+  else failed=$$((failed + 1)); [ -f $$file ] || echo "  FAIL  $$(basename $$file .result) (no result)"; fi; \
+done; \
+echo "$(1): $$passed passed, $$failed failed"; \
+[ $$failed -eq 0 ]
+endef
+
 lint:
-	@mkdir -p $(BUILD)/lint; \
-	passed=0; failed=0; \
-	scripts/rtl_tops.sh $(RTL_LIST) >/dev/null || failed=$$((failed + 1)); \
+	@rm -rf $(BUILD)/lint; mkdir -p $(BUILD)/lint; \
+	if scripts/rtl_tops.sh $(RTL_LIST) >/dev/null; then echo pass >$(BUILD)/lint/rtl_tops.result; \
+	else echo "  FAIL  $(RTL_LIST) and its modules"; echo fail >$(BUILD)/lint/rtl_tops.result; fi; \
 	if [ -z "$(strip $(BUILDS))" ]; then \
-	  echo "lint: $(RTL_LIST) lists no fbp_* module"; failed=$$((failed + 1)); \
+	  echo "lint: $(RTL_LIST) lists no fbp_* module"; echo fail >$(BUILD)/lint/builds.result; \
 	fi; \
-	for top in $(BUILDS); do \
-	  $(call write_list,$$top); \
-	  log=$(BUILD)/lint/$$top.verilator.log; \
-	  if $(VERILATOR) --lint-only -Wall --top-module $$top $(WAIVERS) -f $(LISTS)/$$top.f >$$log 2>&1; then \
-	    echo "  PASS  verilator $$top"; passed=$$((passed + 1)); \
-	  else \
-	    echo "  FAIL  verilator $$top (see $$log)"; failed=$$((failed + 1)); \
-	    grep -m 10 '^%' $$log | sed 's/^/        /' || true; \
-	  fi; \
-	  log=$(BUILD)/lint/$$top.slang.log; \
-	  if $(SLANG) --top $$top -Werror -f $(LISTS)/$$top.f >$$log 2>&1; then \
-	    echo "  PASS  slang $$top"; passed=$$((passed + 1)); \
-	  else \
-	    echo "  FAIL  slang $$top (see $$log)"; failed=$$((failed + 1)); \
-	    grep -m 10 -E 'error|warning' $$log | sed 's/^/        /' || true; \
-	  fi; \
-	done; \
-	echo "lint: $$passed passed, $$failed failed"; \
-	[ $$failed -eq 0 ]
+	$(PARALLEL) $(addprefix lint-one.,$(BUILDS)) || true; \
+	$(call tally,lint,$(BUILD)/lint/rtl_tops.result $(if $(strip $(BUILDS)),,$(BUILD)/lint/builds.result) \
+	  $(foreach top,$(BUILDS),$(BUILD)/lint/$(top).verilator.result $(BUILD)/lint/$(top).slang.result))
+
+lint-one.%:
+	@$(call write_list,$*); \
+	log=$(BUILD)/lint/$*.verilator.log; \
+	if $(VERILATOR) --lint-only -Wall --top-module $* $(WAIVERS) -f $(LISTS)/$*.f >$$log 2>&1; then \
+	  echo "  PASS  verilator $*"; echo pass >$(BUILD)/lint/$*.verilator.result; \
+	else \
+	  echo "  FAIL  verilator $* (see $$log)"; echo fail >$(BUILD)/lint/$*.verilator.result; \
+	  grep -m 10 '^%' $$log | sed 's/^/        /' || true; \
+	fi; \
+	log=$(BUILD)/lint/$*.slang.log; \
+	if $(SLANG) --top $* -Werror -f $(LISTS)/$*.f >$$log 2>&1; then \
+	  echo "  PASS  slang $*"; echo pass >$(BUILD)/lint/$*.slang.result; \
+	else \
+	  echo "  FAIL  slang $* (see $$log)"; echo fail >$(BUILD)/lint/$*.slang.result; \
+	  grep -m 10 -E 'error|warning' $$log | sed 's/^/        /' || true; \
+	fi
 
 elab:
-	@passed=0; failed=0; \
+	@rm -rf $(BUILD)/elab; mkdir -p $(BUILD)/elab; \
 	if [ -z "$(strip $(BUILDS))" ]; then \
-	  echo "elab: $(RTL_LIST) lists no fbp_* module"; failed=$$((failed + 1)); \
+	  echo "elab: $(RTL_LIST) lists no fbp_* module"; echo fail >$(BUILD)/elab/builds.result; \
 	fi; \
-	for top in $(BUILDS); do \
-	  $(call write_list,$$top); \
-	  if $(call elab_run,$$top,$(LISTS)/$$top.f,$(BUILD)/elab); then \
-	    passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
-	done; \
-	echo "elab: $$passed passed, $$failed failed"; \
-	[ $$failed -eq 0 ]
+	$(PARALLEL) $(addprefix elab-one.,$(BUILDS)) || true; \
+	$(call tally,elab,$(if $(strip $(BUILDS)),,$(BUILD)/elab/builds.result) \
+	  $(foreach top,$(BUILDS),$(BUILD)/elab/$(top).result))
 
+elab-one.%:
+	@$(call write_list,$*); \
+	if $(call elab_run,$*,$(LISTS)/$*.f,$(BUILD)/elab); then echo pass >$(BUILD)/elab/$*.result; \
+	else echo fail >$(BUILD)/elab/$*.result; fi
+
+# unit builds and seeds, the model tests, the engine vectors and the top-level tests side by side
 test:
-	@rm -rf $(BUILD)/test; mkdir -p $(BUILD)/test; \
-	results=""; \
-	for name in $(UNIT_TESTS); do \
-	  echo "test $$name"; \
-	  TEST_BUILD=$(BUILD)/test scripts/unit_test.sh $$name || true; \
-	  results="$$results $(BUILD)/test/$$name/result.txt"; \
-	done; \
+	@rm -rf $(BUILD)/test; mkdir -p $(BUILD)/test; start=$$(date +%s); \
+	echo "test: $(words $(UNIT_TESTS)) units, $(words $(UNIT_RUNS)) unit runs, JOBS=$(JOBS), coverage $(COVERAGE)"; \
+	$(PARALLEL) test-parallel || true; \
+	for name in $(UNIT_TESTS); do TEST_BUILD=$(BUILD)/test scripts/unit_test.sh --collect $$name; done; \
+	results="$(foreach name,$(UNIT_TESTS),$(BUILD)/test/$(name)/result.txt)"; \
 	if [ -d dv/model ]; then \
-	  $(MAKE) --no-print-directory test-model || true; \
-	  results="$$results $(BUILD)/test/model/result.txt"; \
-	  $(MAKE) --no-print-directory test-engine-vectors || true; \
-	  results="$$results $(BUILD)/test/engine_vectors/result.txt"; \
+	  results="$$results $(BUILD)/test/model/result.txt $(BUILD)/test/engine_vectors/result.txt"; \
 	fi; \
 	if [ -f dv/tb/tb.mk ]; then \
-	  echo "test top"; \
-	  $(MAKE) --no-print-directory test-top >$(BUILD)/test/top.log 2>&1 || true; \
 	  grep -E '^  (PASS|FAIL)|^        ' $(BUILD)/test/top.log || true; \
-	  results="$$results $(TOPTB_BUILD)/result.txt"; \
+	  results="$$results $(BUILD)/test/top/result.txt"; \
 	fi; \
+	echo "test: $$(( $$(date +%s) - start )) s"; \
 	$(PYTHON) scripts/test_summary.py $(KNOWN_FAILURES) $$results
+
+test-parallel: $(UNIT_RUNS) $(if $(wildcard dv/model),test-parallel-model test-parallel-vectors) \
+  $(if $(wildcard dv/tb/tb.mk),test-parallel-top)
+
+.SECONDEXPANSION:
+unit-build.%:
+	@TEST_BUILD=$(BUILD)/test scripts/unit_test.sh --build $*
+
+unit-run.%: unit-build.$$(word 1,$$(subst ., ,$$*))
+	@TEST_BUILD=$(BUILD)/test scripts/unit_test.sh --run $(subst ., ,$*)
+
+test-parallel-model:
+	@$(MAKE) --no-print-directory test-model
+
+test-parallel-vectors: unit-build.engine
+	@$(MAKE) --no-print-directory test-engine-vectors
+
+# the top-level result file is copied so that the summary finds it in one place
+test-parallel-top:
+	@start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory test-top TOPTB_COVERAGE=$(COVERAGE) >$(BUILD)/test/top.log 2>&1 || status=1; \
+	mkdir -p $(BUILD)/test/top; \
+	if [ "$(COVERAGE)" = 1 ]; then result=$(TOPTB_COVERAGE_BUILD)/result.txt; else result=$(TOPTB_BUILD)/result.txt; fi; \
+	if [ -s $$result ]; then cp $$result $(BUILD)/test/top/result.txt; \
+	else echo "top - fail (no result, see $(BUILD)/test/top.log)" >$(BUILD)/test/top/result.txt; fi; \
+	echo "  top-level tests took $$(( $$(date +%s) - start )) s"; \
+	exit $$status
 
 test-model:
 	@mkdir -p $(BUILD)/test/model; \
@@ -221,23 +303,25 @@ test-%:
 	TEST_BUILD=$(BUILD)/test scripts/unit_test.sh $* || true; \
 	$(PYTHON) scripts/test_summary.py $(KNOWN_FAILURES) $(BUILD)/test/$*/result.txt
 
+FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+
 formal:
-	@mkdir -p $(BUILD)/formal; \
-	passed=0; failed=0; \
-	proofs="$(wildcard dv/formal/*.sby)"; \
-	if [ -z "$$proofs" ]; then echo "formal: dv/formal holds no .sby file"; failed=1; fi; \
-	for proof in $$proofs; do \
-	  name=$$(basename $$proof .sby); log=$(BUILD)/formal/$$name.log; \
-	  status=0; $(SBY) -f -d $(BUILD)/formal/$$name $$proof >$$log 2>&1 </dev/null || status=$$?; \
-	  if [ $$status -eq 0 ] && tail -n 3 $$log | grep -q 'DONE (PASS'; then \
-	    echo "  PASS  formal $$name"; passed=$$((passed + 1)); \
-	  else \
-	    echo "  FAIL  formal $$name (exit $$status, see $$log)"; failed=$$((failed + 1)); \
-	    tail -n 5 $$log | sed 's/^/        /'; \
-	  fi; \
-	done; \
-	echo "formal: $$passed passed, $$failed failed"; \
-	[ $$failed -eq 0 ]
+	@rm -rf $(BUILD)/formal; mkdir -p $(BUILD)/formal; \
+	if [ -z "$(FORMAL_PROOFS)" ]; then echo "formal: dv/formal holds no .sby file"; echo fail >$(BUILD)/formal/proofs.result; fi; \
+	$(PARALLEL) $(addprefix formal-one.,$(FORMAL_PROOFS)) || true; \
+	$(call tally,formal,$(if $(FORMAL_PROOFS),,$(BUILD)/formal/proofs.result) \
+	  $(foreach proof,$(FORMAL_PROOFS),$(BUILD)/formal/$(proof).result))
+
+formal-one.%:
+	@log=$(BUILD)/formal/$*.log; start=$$(date +%s); \
+	status=0; $(SBY) -f -d $(BUILD)/formal/$* dv/formal/$*.sby >$$log 2>&1 </dev/null || status=$$?; \
+	took="$$(( $$(date +%s) - start )) s"; \
+	if [ $$status -eq 0 ] && tail -n 3 $$log | grep -q 'DONE (PASS'; then \
+	  echo "  PASS  formal $* ($$took)"; echo pass >$(BUILD)/formal/$*.result; \
+	else \
+	  echo "  FAIL  formal $* (exit $$status, see $$log)"; echo fail >$(BUILD)/formal/$*.result; \
+	  tail -n 5 $$log | sed 's/^/        /'; \
+	fi
 
 mutants:
 	@$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --joined $(MUTANT_JOINED) --build $(BUILD)/mutants
@@ -274,17 +358,25 @@ eqcheck:
 	@$(call eqcheck_run,$(SYNTH_TOP),$(LISTS)/$(SYNTH_TOP).f,$(NETLIST),$(BUILD)/synth/stages,$(BUILD)/eqcheck/$(SYNTH_TOP))
 
 coverage:
-	@rm -rf $(BUILD)/coverage; mkdir -p $(BUILD)/coverage; \
-	if [ -z "$(UNIT_TESTS)" ]; then echo "coverage: dv/unit holds no test"; exit 1; fi; \
-	for name in $(UNIT_TESTS); do \
-	  echo "coverage $$name"; \
-	  COVERAGE=1 TEST_BUILD=$(BUILD)/coverage scripts/unit_test.sh $$name || true; \
-	done; \
-	data=$$(ls $(BUILD)/coverage/*/coverage_*.dat 2>/dev/null || true); \
-	if [ -z "$$data" ]; then echo "coverage: no run wrote coverage data"; exit 1; fi; \
-	$(VERILATOR_COVERAGE) --write-info $(BUILD)/coverage/merged.info $$data; \
-	$(VERILATOR_COVERAGE) --annotate $(BUILD)/coverage/annotated $$data >/dev/null; \
-	$(PYTHON) scripts/coverage_summary.py $(BUILD)/coverage/merged.info rtl/ $(COVERAGE_GOAL) $(RTL_LIST)
+	@if [ "$(COVERAGE_REUSE)" != 1 ]; then \
+	  echo "coverage: instrumented test run (see $(BUILD)/coverage-test.log)"; \
+	  $(MAKE) --no-print-directory test COVERAGE=1 >$(BUILD)/coverage-test.log 2>&1 || true; \
+	  tail -n 1 $(BUILD)/coverage-test.log; \
+	fi; \
+	rm -rf $(BUILD)/coverage; mkdir -p $(BUILD)/coverage; status=0; \
+	unit=$$(ls $(BUILD)/test/*/coverage_*.dat $(BUILD)/test/engine_vectors/coverage_*.dat 2>/dev/null || true); \
+	top=$$(ls $(TOPTB_COVERAGE_BUILD)/coverage_*.dat 2>/dev/null || true); \
+	if [ -z "$$unit" ]; then echo "coverage: no unit test run wrote coverage data"; status=1; fi; \
+	if [ -z "$$top" ]; then echo "coverage: no top-level run wrote coverage data"; status=1; fi; \
+	echo "coverage: $$(echo $$unit | wc -w) unit runs and $$(echo $$top | wc -w) top-level runs"; \
+	if [ -n "$$unit$$top" ]; then \
+	  $(VERILATOR_COVERAGE) --write $(BUILD)/coverage/merged.dat $$unit $$top || status=1; \
+	  $(VERILATOR_COVERAGE) --annotate $(BUILD)/coverage/annotated $(BUILD)/coverage/merged.dat >/dev/null || status=1; \
+	  $(PYTHON) scripts/coverage_summary.py --data $(BUILD)/coverage/merged.dat --prefix rtl/ \
+	    --goal $(COVERAGE_GOAL) --list $(RTL_LIST) --exclusions $(COVERAGE_EXCLUSIONS) \
+	    --report $(BUILD)/coverage/report.txt || status=1; \
+	fi; \
+	exit $$status
 
 clean:
-	rm -rf $(addprefix $(BUILD)/,lists lint elab test toptb formal mutants synth pnr eqcheck coverage)
+	rm -rf $(addprefix $(BUILD)/,lists lint elab test toptb toptb-coverage formal mutants synth pnr eqcheck coverage)
