@@ -187,6 +187,8 @@ module tb_top;
       .pslverr_i   (pslverr)
   );
 
+  bind fbp_top fbp_tb_coverage #(.CFG(CFG)) u_coverage (.*);
+
   // ports stay quiet in reset and for two edges after it
   int unsigned edges_since_release = 0;
   int unsigned first_ready_edge = 0;
