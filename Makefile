@@ -212,7 +212,7 @@ test:
 	  results="$$results $(BUILD)/test/model/result.txt $(BUILD)/test/engine_vectors/result.txt"; \
 	fi; \
 	if [ -f dv/tb/tb.mk ]; then \
-	  grep -E '^  (PASS|FAIL)|^        ' $(BUILD)/test/top.log || true; \
+	  grep -E '^  (PASS|FAIL|DONE)|^        |^top-level' $(BUILD)/test/top.log || true; \
 	  results="$$results $(BUILD)/test/top/result.txt"; \
 	fi; \
 	echo "test: $$(( $$(date +%s) - start )) s"; \
