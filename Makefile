@@ -231,7 +231,7 @@ unit-run.%: unit-build.$$(word 1,$$(subst ., ,$$*))
 test-parallel-model:
 	@$(MAKE) --no-print-directory test-model
 
-test-parallel-vectors: unit-build.engine
+test-parallel-vectors:
 	@$(MAKE) --no-print-directory test-engine-vectors
 
 # the top-level result file is copied so that the summary finds it in one place
@@ -338,11 +338,14 @@ formal-one.%:
 	  tail -n 5 $$log | sed 's/^/        /'; \
 	fi
 
+# rows run side by side where the script takes a job count
+MUTANT_JOBS := $(if $(shell grep -s -e '"--jobs"' scripts/mutants.py),--jobs $(JOBS))
+
 mutants:
-	@$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --joined $(MUTANT_JOINED) --build $(BUILD)/mutants
+	@$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --joined $(MUTANT_JOINED) --build $(BUILD)/mutants $(MUTANT_JOBS)
 
 mutants-all:
-	@$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --build $(BUILD)/mutants
+	@$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --build $(BUILD)/mutants $(MUTANT_JOBS)
 
 mutants-draw:
 	@if [ -z "$(SEED)" ]; then echo "mutants-draw: give SEED=N"; exit 1; fi
