@@ -256,9 +256,14 @@ module fbp_tb_coverage
 
   reset_group reset_cover = new;
 
+  // the synchroniser asserts its output in the same time step, so the last edge's view is used
+  logic out_of_reset;
+
+  always @(posedge clk_i) out_of_reset <= rst_n === 1'b1;
+
   // an assertion of reset, seen at the port, samples what was in flight
   always @(negedge rst_ni) begin
-    if (!$isunknown(rst_n) && rst_n) begin
+    if (out_of_reset) begin
       reset_syn  = syn_in_packet || s_axis_syn_tvalid;
       reset_frm  = m_axis_frm_tvalid;
       reset_axi  = axi_in_burst;
