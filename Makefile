@@ -218,8 +218,9 @@ test:
 	echo "test: $$(( $$(date +%s) - start )) s"; \
 	$(PYTHON) scripts/test_summary.py $(KNOWN_FAILURES) $$results
 
-test-parallel: $(UNIT_RUNS) $(if $(wildcard dv/model),test-parallel-model test-parallel-vectors) \
-  $(if $(wildcard dv/tb/tb.mk),test-parallel-top)
+# the longest jobs first, since make starts prerequisites in the order given
+test-parallel: $(if $(wildcard dv/tb/tb.mk),test-parallel-top) \
+  $(if $(wildcard dv/model),test-parallel-vectors test-parallel-model) $(UNIT_RUNS)
 
 .SECONDEXPANSION:
 unit-build.%:
