@@ -73,7 +73,7 @@ export COVERAGE
 
 # ci steps, in order; test builds with coverage and the coverage step merges its data
 CI_STEPS ?= lint test elab coverage formal mutants
-CI_BESIDE ?= formal
+CI_BESIDE ?= lint elab formal
 CI_ARGS_test := COVERAGE=1
 CI_ARGS_coverage := COVERAGE_REUSE=1
 
@@ -114,37 +114,36 @@ check-tools:
 	fi; \
 	exit $$status
 
-# a step named in CI_BESIDE starts with the first step and runs beside the others, to fill idle cores
+# steps named in CI_BESIDE start at once and run beside the others to fill idle cores; their
+# output follows the other steps, and the summary lists every step in CI_STEPS order
 ci:
-	@passed=0; failed=0; ci_start=$$(date +%s); \
-	rm -rf $(BUILD)/ci; mkdir -p $(BUILD)/ci; \
-	for step in $(CI_BESIDE); do \
-	  ( start=$$(date +%s); status=0; \
-	    $(MAKE) --no-print-directory $$step </dev/null >$(BUILD)/ci/$$step.log 2>&1 || status=$$?; \
-	    echo $$(( $$(date +%s) - start )) >$(BUILD)/ci/$$step.time; echo $$status >$(BUILD)/ci/$$step.status ) & \
+	@ci_start=$$(date +%s); rm -rf $(BUILD)/ci; mkdir -p $(BUILD)/ci; \
+	run_step() { \
+	  local start=$$(date +%s) status=0 args=; \
+	  case $$1 in test) args="$(CI_ARGS_test)" ;; coverage) args="$(CI_ARGS_coverage)" ;; esac; \
+	  $(MAKE) --no-print-directory $$1 $$args </dev/null || status=$$?; \
+	  echo $$(( $$(date +%s) - start )) >$(BUILD)/ci/$$1.time; echo $$status >$(BUILD)/ci/$$1.status; \
+	}; \
+	for step in $(filter $(CI_BESIDE),$(CI_STEPS)); do \
+	  run_step $$step >$(BUILD)/ci/$$step.log 2>&1 & \
 	done; \
+	for step in $(filter-out $(CI_BESIDE),$(CI_STEPS)); do \
+	  echo "== $$step"; run_step $$step; \
+	done; \
+	for step in $(filter $(CI_BESIDE),$(CI_STEPS)); do \
+	  while [ ! -f $(BUILD)/ci/$$step.status ]; do sleep 5; done; \
+	  echo "== $$step (beside the other steps)"; cat $(BUILD)/ci/$$step.log; \
+	done; \
+	wait; passed=0; failed=0; \
 	for step in $(CI_STEPS); do \
-	  echo "== $$step"; start=$$(date +%s); status=pass; \
-	  case $$step in \
-	    test) args="$(CI_ARGS_test)" ;; \
-	    coverage) args="$(CI_ARGS_coverage)" ;; \
-	    *) args= ;; \
-	  esac; \
-	  if echo " $(CI_BESIDE) " | grep -q " $$step "; then \
-	    while [ ! -f $(BUILD)/ci/$$step.status ]; do sleep 5; done; \
-	    cat $(BUILD)/ci/$$step.log; \
-	    [ "$$(cat $(BUILD)/ci/$$step.status)" = 0 ] || status=fail; \
-	    took=$$(cat $(BUILD)/ci/$$step.time); note=", beside the other steps"; \
-	  else \
-	    $(MAKE) --no-print-directory $$step $$args </dev/null || status=fail; \
-	    took=$$(( $$(date +%s) - start )); note=; \
-	  fi; \
-	  if [ $$status = pass ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
-	  printf '== %s %s in %dm%02ds%s\n' $$step $$status $$((took / 60)) $$((took % 60)) "$$note"; \
+	  took=$$(cat $(BUILD)/ci/$$step.time); \
+	  if [ "$$(cat $(BUILD)/ci/$$step.status)" = 0 ]; then status=pass; passed=$$((passed + 1)); \
+	  else status=fail; failed=$$((failed + 1)); fi; \
+	  printf 'ci: %-9s %s in %dm%02ds%s\n' $$step $$status $$((took / 60)) $$((took % 60)) \
+	    "$$(echo " $(CI_BESIDE) " | grep -q " $$step " && echo ', beside the other steps')"; \
 	done; \
-	wait; \
 	took=$$(( $$(date +%s) - ci_start )); \
-	printf 'ci: %dm%02ds with JOBS=%s\n' $$((took / 60)) $$((took % 60)) $(JOBS); \
+	printf 'ci: %dm%02ds in all with JOBS=%s\n' $$((took / 60)) $$((took % 60)) $(JOBS); \
 	echo "ci: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
