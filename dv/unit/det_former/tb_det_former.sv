@@ -984,6 +984,26 @@ module tb_det_former;
     $display("throughput: an aligned wave of eight rounds drains in %0d cycles", worst);
   endtask
 
+  // counts above 288 checks and 96 detectors are clamped, and detector words from index 288 on
+  // and phase headers of phases 6 and 7 are ignored
+  task automatic table_limits();
+    for (int unsigned pr = 0; pr < PROFILES; pr++) begin
+      send_phase_header(pr, $urandom_range(def_phases[pr] - 1), $urandom_range(65535, C + 1),
+                        $urandom_range(65535, D + 1), 0);
+      for (int unsigned n = 0; n < 8; n++) begin
+        send_flit(TABLE_DETECTORS, pr, $urandom_range(def_phases[pr] - 1),
+                  $urandom_range((1 << TABLE_INDEX_W) - 1, D * WORDS_PER_DET), {$urandom, $urandom}, 0);
+        send_flit(TABLE_PHASE_HEADER, pr, $urandom_range(7, PHASES), 0, {$urandom, $urandom}, 0);
+      end
+      send_fence(pr);
+    end
+    random_traffic(200, 10);
+    drain(20000);
+    for (int unsigned p = 0; p < P; p++) pulse_flush(p);
+    observed.delete();
+    $display("table_limits: %0d rounds checked", outputs_seen);
+  endtask
+
   initial begin
     string only;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1034,6 +1054,7 @@ module tb_det_former;
     if (only == "" || only == "table_while_forming") table_while_forming();
     if (only == "" || only == "throughput") throughput();
     if (only == "" || only == "reset_mid_round") reset_mid_round();
+    if (only == "" || only == "table_limits") table_limits();
 
     $display("PASS tb_det_former");
     $finish;
