@@ -71,7 +71,7 @@ COVERAGE_EXCLUSIONS := dv/coverage_exclusions.txt
 TOPTB_COVERAGE_BUILD ?= $(BUILD)/toptb-coverage
 export COVERAGE
 
-# ci steps, in order; test builds with coverage and the coverage step merges its data
+# ci steps in order, with the test runs instrumented for the coverage step
 CI_STEPS ?= lint test elab coverage formal mutants
 CI_BESIDE ?= lint elab formal
 CI_ARGS_test := COVERAGE=1
@@ -114,8 +114,8 @@ check-tools:
 	fi; \
 	exit $$status
 
-# steps named in CI_BESIDE start at once and run beside the others to fill idle cores; their
-# output follows the other steps, and the summary lists every step in CI_STEPS order
+# Steps named in CI_BESIDE start at once and run beside the others to fill idle cores. Their
+# output follows that of the other steps, and the summary lists every step in CI_STEPS order.
 ci:
 	@ci_start=$$(date +%s); rm -rf $(BUILD)/ci; mkdir -p $(BUILD)/ci; \
 	run_step() { \
