@@ -73,7 +73,7 @@ export COVERAGE
 
 # ci steps in order, with the test runs instrumented for the coverage step
 CI_STEPS ?= lint test elab coverage formal mutants
-CI_BESIDE ?= lint elab formal
+CI_BESIDE ?= formal
 CI_ARGS_test := COVERAGE=1
 CI_ARGS_coverage := COVERAGE_REUSE=1
 
