@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import re
 import sys
 from collections import defaultdict
 from pathlib import Path
@@ -162,11 +163,17 @@ def main():
             path = raw.split("#", 1)[0].split("//", 1)[0].strip()
             if path.startswith(args.prefix) and not path.endswith("_pkg.sv"):
                 listed.append(path)
+    # a file of instances and generate blocks alone has no point to count
     covered = set(line_counts) | set(branch_counts)
     for path in listed:
-        if path not in covered:
+        if path in covered:
+            continue
+        text = Path(path).read_text(errors="replace") if Path(path).exists() else ""
+        if re.search(r"\balways|\bfunction\b|\btask\b|\?", text):
             out.append(f"{path:34} no coverage data from any run")
             status = 1
+        else:
+            out.append(f"{path:34} structural, no line or branch point")
 
     line_share = 100.0 * totals[0] / max(totals[1], 1)
     branch_share = 100.0 * totals[2] / max(totals[3], 1)
