@@ -5,6 +5,7 @@ dv/tb/fbp_tb_axi_master.sv
 dv/tb/fbp_tb_source.sv
 dv/tb/fbp_tb_consumer.sv
 dv/tb/fbp_tb_scoreboard.sv
+dv/tb/fbp_tb_coverage.sv
 dv/tb/tb_top.sv
 dv/formal/fbp_fair_sched_check.sv
 dv/formal/fbp_commit_check.sv
