@@ -450,7 +450,7 @@ Writing 0 returns an unused slot to ``EMPTY``.
    * - 4
      - a term offset or lane ``back`` above 6
    * - 5
-     - a lane layout fault: a valid lane after an invalid one, lane 0 of a valid beat without ``first``, or a check of more than 12 lanes
+     - a lane layout fault: a valid lane after an invalid one, lane 0 of a valid beat without ``first``, a check of more than 12 lanes, or one detector split over two check segments
 
 The phase that a term or lane reads is the profile's phase ``k`` steps earlier,
 modulo the phase count.
@@ -513,7 +513,7 @@ are 32 bits, saturate, and are cleared by reset and by the patch's flush.
    * - 0x014
      - ``STORE_STATUS``
      - RO
-     - state of slot k in bits ``2 k + 1 : 2 k`` (0 empty, 1 loading, 2 checking, 3 active), last error code 11:8, its slot 13:12
+     - state of slot k in bits ``2 k + 1 : 2 k`` (0 empty, 1 loading, 2 checking, 3 active), error code of the last activation 11:8 (0 when it passed), its slot 13:12
    * - 0x018
      - ``MALFORMED``
      - RO
