@@ -35,7 +35,7 @@ Units
    * - ``fbp_window_mgr``
      - detector memory of 16 rounds and committed history per patch, job requests, job packets, final jobs, epochs
    * - ``fbp_fair_sched``
-     - deadlines, dispatch, occupancy counts, iteration budget sideband
+     - timetable entry, deadlines, dispatch, occupancy counts, extra-iteration admission with arrival prediction, revocation, iteration budget sideband
    * - ``fbp_eb_*``
      - elastic buffers, channels, router, arbiter, fork and the job, table and result subnetworks
    * - ``fbp_engine``
