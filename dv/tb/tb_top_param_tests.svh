@@ -59,6 +59,10 @@ task automatic run_passes(string name);
   int number = 0;
   while (scenario_exists($sformatf("%s_%0d", name, number))) begin
     run_load($sformatf("%s_%0d", name, number), 0, 0);
+
+    // Stop the streams before the next pass is loaded. A stream left running sends the next
+    // pass's start round at once, before P_CTRL takes the new W and C.
+    foreach (setting[p]) if (setting[p].used) u_source.stop_stream(p);
     number++;
   end
   if (number == 0) $fatal(1, "no scenario %s_0 in %s", name, vector_dir);
