@@ -315,7 +315,7 @@ def param_experiment(builder, patch, index, spec, selection, msg_width, rng):
     formed = builder.detectors.form_rounds(builder.profiles, chosen, {start + k: outcomes[k] for k in range(count)},
                                            start)
     decoder = builder.window.Decoder(builder.profiles, msg_width, GUARANTEED)
-    _, _, records = builder.window.run_experiment(decoder, formed, spec["window"], spec["commit"], patch=patch)
+    levels = builder.window.outcome_tree(decoder, formed, spec["window"], spec["commit"], GUARANTEED, patch=patch)
     lines = []
     swap = spec.get("swap")
     if swap:
@@ -324,9 +324,16 @@ def param_experiment(builder, patch, index, spec, selection, msg_width, rng):
         words = packet_words(outcomes[k])
         lines.append(f"R {patch:x} {index:x} {(start + k) & 0xFFFF:x} {int(k == 0)} {int(k == count - 1)} "
                      + " ".join(f"{w:x}" for w in words))
-    for r in records:
+    for r in builder.window.guaranteed_path(levels, patch):
         lines.append(f"E {patch:x} {index:x} {r.first_round & 0xFFFF:x} {r.rounds:x} {r.observables:x} "
                      f"{int(r.failed)} {r.iterations:x} {int(r.final)}")
+
+    # weight 0, so every job has exactly one outcome, its guaranteed iterations
+    for job, level in enumerate(levels):
+        for node, listed in enumerate(level.nodes):
+            for o in listed:
+                lines.append(f"O {patch:x} {index:x} {job:x} {node:x} {o.iterations:x} {int(o.failed)} "
+                             f"{o.observables:x} {o.next:x}")
     return lines, after
 
 
