@@ -44,8 +44,8 @@ covers it.
    * - R6
      - A noisy patch's extras made another patch's output differ, and an unpredicted final job waited for a whole pass.
      - high
-     - Engines running a lower-credit patch's extras count as free, revocation ends a job at its last completed iteration, and the final pass is gone.
-     - top-level tests ``noisy_patch_isolation`` (fails, listed as a known issue) and ``profile_swap_isolation``
+     - Jobs enter the scheduler at a time fixed by their stamps and the timetable, admission counts predicted jobs, an unpredicted job revokes reserved extras and the revoked job ends at its last completed iteration, never inside its guaranteed iterations, and the final pass is gone.
+     - top-level tests ``noisy_patch_isolation``, ``noisy_swap_isolation``, ``profile_swap_isolation``, ``prediction_refuses_extra`` (one engine) and ``revocation_final_jobs``
    * - R7
      - Occupancy updates chained a four-way minimum and an add in one cycle, and the count was decremented from the far end of a long channel.
      - high
@@ -74,8 +74,8 @@ covers it.
    * - S1
      - Patch A converging early let a waiting job start sooner, so patch B was granted an extra iteration in one run and refused in the other, and the waiting job's latency changed by half.
      - high
-     - Dispatch and extras follow a timetable that charges each job its worst-case guaranteed time and its reserved extras, whatever it uses.
-     - top-level test ``early_finish_isolation``
+     - Dispatch and extras follow a timetable that charges each job its worst-case guaranteed time and its reserved extras, whatever it uses, and a patch's next job enters at the later of its last round's stamp plus the forming allowance and its previous job's timetable end, so no decision depends on when another patch's job converged or committed.
+     - top-level tests ``early_finish_isolation`` and ``noisy_patch_isolation``, ``fair_sched`` unit test (two schedulers with different engine speeds give identical grants)
    * - S2
      - A swap to the same code with new priors dropped or disabled a detector that compares a plaquette across the swap, so errors went unseen or the detector fired at random.
      - high
