@@ -125,7 +125,7 @@ known issues).
 | isolation, one patch swapping its profile or converging early | bit-identical, at most 5% | identical records, largest latency ratio 1.000 (swap) and 1.021 (early finish) | `make test-top` (`profile_swap_isolation`, `early_finish_isolation`) |
 | extras refused while a predicted job needs the only engine | no extra, no late record | 12 iterations on the four jobs with a prediction standing, 30 on the next, none late (maximum 2,019 cycles) | `make test-top` (`e1_prediction_refuses_extra`) |
 | final jobs revoking the reserved extras of every engine | no late record, revoked records bit-exact | 16 records, maximum 2,136 cycles, none late, the revoked record (27 iterations) matches the model | `make test-top` (`revocation_final_jobs`) |
-| honeycomb and color-code patches side by side at full load | 2,400 cycles | COLOR_MIX | `make test-top` (`color_mix`) |
+| honeycomb and color-code patches side by side at full load | 2,400 cycles | 80 records, mean 1,098, maximum 1,782 cycles, none late | `make test-top` (`color_mix`) |
 | bounded wait, 2 patches, 2 engines, reduced charges | bounded | every waiting request granted within 24 cycles, to depth 32 | `make formal` (`sched_wait`) |
 | rounds committed exactly once and in order, window manager and commit unit | bounded | to depth 22 (first transfer and record of each patch) | `make formal` (`commit_once`) |
 | line and branch coverage of `rtl/`, unit and top-level runs merged | 90% | lines 96.0% (1,567 of 1,633), branches 98.5% (923 of 937), three bins and one branch excluded with their reasons in `dv/coverage_exclusions.txt` | `make coverage` |
@@ -203,7 +203,7 @@ Each item is one line and its reason. Failing tests listed here are also in
 - The unbounded forms of `sched_safety`, `sched_wait` and `commit_once` are undecided (k-induction fails its step, and a property-directed run gave no answer in 15 minutes), so only bounded results are claimed: `sched_safety` to depth 30, `sched_wait` to 32, `commit_once` to 22 and `commit_order` to 26.
 - `commit_once` reaches only the first decision transfer and record of each patch at depth 22. Order across several jobs, final jobs and jobs after a flush is checked in simulation by the bound checkers only. `sched_wait` assumes no prediction (`P_PERIOD` 0) and no flush.
 - The proof checkers run bound into the top-level tests `one_patch` and `final_flush` under the commercial simulator (`make test-top-sva-poppy`); the other top-level tests run them under Verilator only.
-- Mutant rows M16 (`fbp_conv_ctrl`), M18 and M21 (`fbp_window_mgr`) survive, so those two units are not in `dv/mutants/joined.txt` and their rows do not run in CI. M19 and M20 (`fbp_graph_walker`) are waived, the two rows allowed, with their reasons in `dv/mutants/README.rst`. M26 and M27 are proved equivalent with a SymbiYosys miter rather than eqy or mcy, because eqy compares reset values. Two rows left the table when the scheduler rewrite removed their lines, so it holds 28.
+- Mutant rows M16 (`fbp_conv_ctrl`), M18 and M21 (`fbp_window_mgr`) survive, and M17 (`fbp_fair_sched`, a placement that never marks its engine pending) survives the rewritten scheduler's unit test, so those three units are not in `dv/mutants/joined.txt` and their rows do not run in CI. M19 and M20 (`fbp_graph_walker`) are waived, the two rows allowed, with their reasons in `dv/mutants/README.rst`. M26 and M27 are proved equivalent with a SymbiYosys miter rather than eqy or mcy, because eqy compares reset values. Two rows left the table when the scheduler rewrite removed their lines, so it holds 28.
 - Nine reads that can pass an array's end (five in the walker, one in the BP engine, three in the scheduler) pass `make elab` by a per-site waiver in `tools/elab_waivers.txt` whose reason is a guard, with no assertion yet.
 - `fbp_fair_sched.sv` holds about 610 lines of logic, past the size at which a module is split.
 - One patch's packets closer than ten cycles apart can fault it with `SHARE`, a limit stated in the interface chapter.
