@@ -130,8 +130,8 @@ known issues).
 | rounds committed exactly once and in order, window manager and commit unit | bounded | to depth 22 (first transfer and record of each patch) | `make formal` (`commit_once`) |
 | line and branch coverage of `rtl/`, unit and top-level runs merged | 90% | lines 96.0% (1,567 of 1,633), branches 98.5% (923 of 937), three bins and one branch excluded with their reasons in `dv/coverage_exclusions.txt` | `make coverage` |
 | cover points of the test plan | every bin | 42 of 63 bins reached, the 21 others listed by `make coverage` (see the known issues) | `make coverage` |
-| mutant rows | every row killed, at most two waived | MUTANTS | `make mutants` |
-| CI on an eight-core machine | 30 minutes | CITIME | `make ci` |
+| mutant rows | every row killed, at most two waived | of the rows of the joined units, 15 killed, M22, M26 and M27 proved equivalent, M19 and M20 waived; M16, M17, M18 and M21 survive in the units held out (see the known issues) | `make mutants` |
+| CI on an eight-core machine | 30 minutes | 51 min 37 s at `JOBS=8` (lint 2 min, test 35 min, mutants 15 min, formal 7 min beside them), on this machine with other builds running; not met | `make ci` |
 
 Synthesis at the ASAP7 slow corner against `syn/fbp_top.sdc` (1,667 ps), each
 unit alone with its ports at the SDC's 400 ps input delay. "Estimate" is the
@@ -197,6 +197,7 @@ Each item is one line and its reason. Failing tests listed here are also in
 - The interface gives `P_CTRL` a reset value of W 8 and C 4, which a build with a smaller window cannot hold, and does not say what such builds reset to.
 - Twenty-one of the 63 cover-point bins were not reached in the last full run (`make coverage`): no flush of a DISABLED, ARMED, RUNNING, ENDING or FLUSHING patch, no SHARE or DET_FULL fault, no swap at phases 1 to 5 or in mid-window, no reset during a register access or a syndrome packet, and no job with some but not all of its extras. The window and commit-depth bins it missed come from parameter tests that stopped early in that run. The miss is listed as `coverage_points` in `dv/known_failures.txt`.
 - The one- and three-patch builds are left out of `make elab` (`ELAB_SKIP` in the Makefile): their per-patch arrays of no power-of-two size give some 80 reads that can pass an array's end, of which the synthesis lint shows 20 per code, so they cannot all be matched to waivers. Both builds pass lint.
+- `make ci` takes about 52 minutes on eight cores, past the half-hour aim: the five top-level builds with coverage counters take about 25 minutes of the test step, and the mutant rows of the engine rerun its slowest unit test.
 - The data-qubit part of phenomenological noise gives detectors of degree 42 (honeycomb) and 30 to 36 (color code), beyond the check degree of 12, so profiles and accuracy runs use measurement-flip noise only.
 - Min-sum rarely converges when an error lies in the last window slot (honeycomb) or the last four (color code), because mechanisms there share columns inside the window, so most records at realistic error rates carry `failed` and use their whole budget.
 - Packing 864 edges of degree-12 checks needs 8 beats a round, not the 7 aimed at, because a beat holds at most 10 whole checks.
