@@ -203,7 +203,7 @@ Each item is one line and its reason. Failing tests listed here are also in
 - Packing 864 edges of degree-12 checks needs 8 beats a round, not the 7 aimed at, because a beat holds at most 10 whole checks.
 - The unbounded forms of `sched_safety`, `sched_wait` and `commit_once` are undecided (k-induction fails its step, and a property-directed run gave no answer in 15 minutes), so only bounded results are claimed: `sched_safety` to depth 30, `sched_wait` to 32, `commit_once` to 22 and `commit_order` to 26.
 - `commit_once` reaches only the first decision transfer and record of each patch at depth 22. Order across several jobs, final jobs and jobs after a flush is checked in simulation by the bound checkers only. `sched_wait` assumes no prediction (`P_PERIOD` 0) and no flush.
-- The proof checkers run bound into the top-level tests `one_patch` and `final_flush` under the commercial simulator (`make test-top-sva-poppy`); the other top-level tests run them under Verilator only.
+- The proof checkers run bound into the top-level tests `one_patch` and `final_flush` under the commercial simulator (its make target is given in `tools/README.rst`); the other top-level tests run them under Verilator only.
 - Mutant rows M16 (`fbp_conv_ctrl`), M18 and M21 (`fbp_window_mgr`) survive, and M17 (`fbp_fair_sched`, a placement that never marks its engine pending) survives the rewritten scheduler's unit test, so those three units are not in `dv/mutants/joined.txt` and their rows do not run in CI. M19 and M20 (`fbp_graph_walker`) are waived, the two rows allowed, with their reasons in `dv/mutants/README.rst`. M26 and M27 are proved equivalent with a SymbiYosys miter rather than eqy or mcy, because eqy compares reset values. Two rows left the table when the scheduler rewrite removed their lines, so it holds 28.
 - Nine reads that can pass an array's end (five in the walker, one in the BP engine, three in the scheduler) pass `make elab` by a per-site waiver in `tools/elab_waivers.txt` whose reason is a guard, with no assertion yet.
 - `fbp_fair_sched.sv` holds about 610 lines of logic, past the size at which a module is split.
