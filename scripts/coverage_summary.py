@@ -5,6 +5,8 @@ import sys
 from collections import defaultdict
 from pathlib import Path
 
+from test_summary import read_known
+
 ARMS = {"all", "if", "else", "elsif", "cond_then", "cond_else", "case", "block"}
 
 
@@ -76,16 +78,6 @@ def percent(hit, total):
     return f"{100.0 * hit / total:5.1f}%" if total else "    -"
 
 
-def read_known(path):
-    known = {}
-    if path and Path(path).exists():
-        for raw in Path(path).read_text().splitlines():
-            fields = raw.split("#", 1)[0].split(None, 1)
-            if len(fields) == 2:
-                known[fields[0]] = fields[1]
-    return known
-
-
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--data", required=True)
@@ -127,7 +119,7 @@ def main():
     # exclusions
     missed = []
     status = 0
-    known = read_known(args.known)
+    known = read_known(Path(args.known)) if args.known else {}
     notes = []
 
     def miss(name, what):
