@@ -5,14 +5,27 @@ set input_min 50
 set output_max 400
 set output_min 50
 
+# The registers beyond the ports hang on the same clock tree as the unit's own,
+# so the port delays are taken from a virtual clock whose source latency stands
+# for that tree (a unit laid out alone gets a tree of about 110 ps or more).
+# Against an ideal clock the 50 ps minimum input delay missed hold by the whole
+# depth of the tree.
+set tree_latency 110
+
 create_clock -name clk -period $clock_period [get_ports clk_i]
 set_clock_uncertainty 50 [get_clocks clk]
+# ideal latency until the tree is built, so that port paths keep their budget
+set_clock_latency $tree_latency [get_clocks clk]
+
+create_clock -name clk_port -period $clock_period
+set_clock_uncertainty 50 [get_clocks clk_port]
+set_clock_latency -source $tree_latency [get_clocks clk_port]
 
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -max $input_max -clock clk $data_inputs
-set_input_delay -min $input_min -clock clk $data_inputs
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
+set_input_delay -max $input_max -clock clk_port $data_inputs
+set_input_delay -min $input_min -clock clk_port $data_inputs
+set_output_delay -max $output_max -clock clk_port [all_outputs]
+set_output_delay -min $output_min -clock clk_port [all_outputs]
 
 # reset is asserted asynchronously and released through the reset synchronizer,
 # so its port carries no single-cycle path
