@@ -34,5 +34,7 @@ export ADDITIONAL_LIBS = $(foreach macro,$(REGFILE_MACROS) $(SRAM_MACROS),$(MACR
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
+export NUM_CORES ?= 2
+
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
