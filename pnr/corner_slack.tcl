@@ -10,20 +10,26 @@ if { [file exists $spef] } {
   set parasitics "global routing estimate"
 }
 
-# signal nets with two or more pins and no wire
+# signal nets with two or more pins, and those without a wire
+set signal_nets 0
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {
   if { [$net getSigType] in {POWER GROUND} } {
     continue
   }
   set pins [expr { [llength [$net getITerms]] + [llength [$net getBTerms]] }]
-  if { $pins > 1 && [$net getWire] == "NULL" } {
+  if { $pins < 2 } {
+    continue
+  }
+  incr signal_nets
+  if { [$net getWire] == "NULL" } {
     incr unrouted
   }
 }
 
 set report [open $::env(REPORTS_DIR)/6_corner_slack.rpt w]
 puts $report "parasitics $parasitics"
+puts $report "nets $signal_nets"
 puts $report "unrouted $unrouted"
 foreach corner $::env(CORNERS) {
   set setup [worst_slack -max -corner $corner]

@@ -54,6 +54,18 @@ def main():
         problems.append(f"5_route_drc.rpt lists {drc.count('violation type')} violations")
     finish = metrics("6_report.json")
 
+    # size, without fill cells
+    size_keys = ("finish__design__instance__count__stdcell", "finish__design__instance__area__stdcell",
+                 "finish__design__instance__count__macros", "finish__design__instance__area__macros",
+                 "finish__design__core__area")
+    missing = [key for key in size_keys if key not in finish]
+    if missing:
+        problems.append(f"{', '.join(missing)} missing from 6_report.json")
+    else:
+        cells, cell_area, macros, macro_area, core = (finish[key] for key in size_keys)
+        print(f"  cells {cells} ({cell_area:.1f} um2), macros {macros} ({macro_area:.1f} um2), "
+              f"core {core:.1f} um2")
+
     # timing over all corners, then each corner
     for key, good in (("finish__timing__setup__ws", lambda value: value >= 0),
                       ("finish__timing__hold__ws", lambda value: value >= 0),
@@ -79,14 +91,18 @@ def main():
                 seen[match.group(1)] = (float(match.group(2)), float(match.group(3)))
             elif line.startswith("unrouted "):
                 seen["unrouted"] = int(line.split()[1])
+            elif line.startswith("nets "):
+                seen["nets"] = int(line.split()[1])
             elif not line.startswith("parasitics "):
                 problems.append(f"6_corner_slack.rpt: unparsed line '{line}'")
-        if "unrouted" not in seen:
-            problems.append("6_corner_slack.rpt has no count of unrouted nets")
+        if "unrouted" not in seen or "nets" not in seen:
+            problems.append("6_corner_slack.rpt has no count of signal or unrouted nets")
         elif seen["unrouted"]:
-            problems.append(f"{seen['unrouted']} signal nets have no wire")
+            problems.append(f"{seen['unrouted']} of {seen['nets']} signal nets have no wire")
+        elif not seen["nets"]:
+            problems.append("6_corner_slack.rpt counts no signal nets")
         else:
-            print("  unrouted nets 0")
+            print(f"  routed nets {seen['nets']} of {seen['nets']}")
         for corner in corners:
             if corner not in seen:
                 problems.append(f"6_corner_slack.rpt has no corner {corner}")
