@@ -40,9 +40,9 @@ export NUM_CORES ?= 2
 # to 1.6 ps from it at the BC corner, so the repair keeps 10 ps in hand
 export HOLD_SLACK_MARGIN ?= 10
 
-# The stock repair stops adding hold buffers at a fifth of the instance count,
+# the stock repair stops adding hold buffers at a fifth of the instance count,
 # which left the result network 9.7 ps short at BC, so a second hold pass on the
-# global routes may add up to half the instance count.
+# global routes may add up to half the instance count
 export HOLD_BUFFER_PERCENT ?= 50
 export POST_GLOBAL_ROUTE_TCL = $(PROJECT_ROOT)/pnr/hold_repair.tcl
 

@@ -5,11 +5,11 @@ set input_min 50
 set output_max 400
 set output_min 50
 
-# The registers beyond the ports hang on the same clock tree as the unit's own,
+# the registers beyond the ports hang on the same clock tree as the unit's own,
 # so the port delays are taken from a virtual clock whose source latency stands
-# for that tree (a unit laid out alone gets a tree of about 110 ps or more).
-# Against an ideal clock the 50 ps minimum input delay missed hold by the whole
-# depth of the tree.
+# for that tree (a unit laid out alone gets a tree of about 110 ps or more);
+# against an ideal clock the 50 ps minimum input delay missed hold by the whole
+# depth of the tree
 set tree_latency 110
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
