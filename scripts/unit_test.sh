@@ -78,9 +78,14 @@ fi
 
 # build
 build() {
-  local coverage_flags=() extra_flags=() waivers=(rtl/lint/*.vlt) cache_flags=()
+  local coverage_flags=() extra_flags=() waivers=(rtl/lint/*.vlt) cache_flags=() opt_flags=() flag
   [ "$coverage" = 1 ] && coverage_flags=(--coverage-line --coverage-user)
   read -r -a extra_flags <<<"${UNIT_VFLAGS:-}"
+
+  # -O1 compiles the large generated models faster than the default -Os, and the code run once at -O0
+  for flag in ${UNIT_OPT-OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1}; do
+    opt_flags+=(-MAKEFLAGS "$flag")
+  done
   [ -e "${waivers[0]}" ] || waivers=()
 
   # a compiler cache shared by every test build and mutant copy
@@ -95,7 +100,7 @@ build() {
   if ! "$verilator" --binary --timing --assert -Wall \
     --x-assign unique --x-initial unique --timescale 1ns/1ps \
     -j "${UNIT_BUILD_JOBS:-2}" --build-jobs "${UNIT_BUILD_JOBS:-2}" \
-    "${coverage_flags[@]}" "${cache_flags[@]}" "${extra_flags[@]}" \
+    "${coverage_flags[@]}" "${cache_flags[@]}" "${opt_flags[@]}" "${extra_flags[@]}" \
     -Irtl -I"$test_dir" \
     --top-module "$top" -Mdir "$out/obj" \
     "${waivers[@]}" -f "$test_dir/sources.f" >"$build_log" 2>&1; then
