@@ -20,8 +20,12 @@ TOPTB_CONFIG ?=
 # The README of this folder gives the compile times at each level.
 TOPTB_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 TOPTB_VFLAGS ?= --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique --timescale 1ns/1ps -Irtl -Idv/tb \
-  -j $(TOPTB_BUILD_JOBS) --build-jobs $(TOPTB_BUILD_JOBS) --output-groups 16
+  --x-assign unique --x-initial unique --timescale 1ns/1ps -Irtl -Idv/tb --output-groups 16
+
+# builds that start first with more compile jobs, and those that carry coverage counters
+TOPTB_FIRST ?= default e1
+TOPTB_FIRST_JOBS ?= 3
+TOPTB_COVERAGE_CONFIGS ?= default e1
 
 .PHONY: test-top test-top-vectors
 
@@ -40,6 +44,7 @@ NR == FNR {
     else options[name] = options[name] " " $$k
   }
   folder[name] = options[name] == "" ? vectors : vectors "_" name
+  seen[++configs_seen] = name
   next
 }
 $$0 ~ /^#/ || NF == 0 { next }
@@ -60,13 +65,16 @@ configs != "" && index(" " configs " ", " " $$3 " ") == 0 { next }
   used[$$3] = 1
 }
 END {
+  for (k = 1; k <= split(first, names, " "); k++) if (names[k] in used) order = order " " names[k]
+  for (k = 1; k <= configs_seen; k++) if (seen[k] in used && index(order " ", " " seen[k] " ") == 0) order = order " " seen[k]
+  for (k = 1; k <= split(order, names, " "); k++) starts = starts " build." names[k] " vectors." names[k]
   for (name in used) {
     printf "build.%s:\n\t@dv/tb/top.sh build %s%s\n", name, name, gflags[name]
     printf "vectors.%s: vectors_folder.%s\n", name, folder[name]
     folders[folder[name]] = options[name]
   }
   for (dir in folders) printf "vectors_folder.%s:\n\t@dv/tb/top.sh vectors %s%s\n", dir, dir, folders[dir]
-  printf "all:%s\n.PHONY: all%s\n", runs, runs
+  printf "all:%s%s\n.PHONY: all%s\n", starts, runs, runs
 }
 endef
 export TOPTB_RULES_AWK
@@ -75,10 +83,13 @@ test-top:
 	@mkdir -p $(TOPTB_BUILD); rm -rf $(TOPTB_BUILD)/results; \
 	start=$$(date +%s); \
 	awk -v out=$(TOPTB_BUILD) -v vectors=$(TOPTB_VECTORS) -v only="$(TOPTB_ONLY)" -v configs="$(TOPTB_CONFIG)" \
+	  -v first="$(TOPTB_FIRST)" \
 	  "$$TOPTB_RULES_AWK" $(TOPTB_CONFIGS) $(TOPTB_TESTS) >$(TOPTB_BUILD)/runs.mk; \
 	rules=$$(sed -n 's/^\.PHONY: all\(.*\)/\1/p' $(TOPTB_BUILD)/runs.mk | wc -w); \
-	echo "top-level: $$rules runs, $(TOPTB_JOBS) jobs$(if $(filter 1,$(TOPTB_COVERAGE)), with coverage)"; \
+	echo "top-level: $$rules runs, $(TOPTB_JOBS) jobs$(if $(filter 1,$(TOPTB_COVERAGE)), with coverage in $(TOPTB_COVERAGE_CONFIGS))"; \
 	TOPTB_BUILD=$(TOPTB_BUILD) TOPTB_TIMEOUT=$(TOPTB_TIMEOUT) TOPTB_COVERAGE=$(TOPTB_COVERAGE) \
+	TOPTB_COVERAGE_CONFIGS="$(TOPTB_COVERAGE_CONFIGS)" TOPTB_FIRST="$(TOPTB_FIRST)" \
+	TOPTB_FIRST_JOBS=$(TOPTB_FIRST_JOBS) TOPTB_BUILD_JOBS=$(TOPTB_BUILD_JOBS) \
 	TOPTB_VFLAGS='$(TOPTB_VFLAGS) $(foreach flag,$(TOPTB_OPT),-MAKEFLAGS $(flag))' WAIVERS='$(WAIVERS)' RTL_LIST=$(RTL_LIST) \
 	VERILATOR=$(VERILATOR) PYTHON=$(PYTHON) \
 	  $(MAKE) --no-print-directory -k -j $(TOPTB_JOBS) -f $(TOPTB_BUILD)/runs.mk all || true; \

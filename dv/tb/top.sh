@@ -8,11 +8,22 @@ python=${PYTHON:-python3}
 out=${TOPTB_BUILD:?}
 timeout_s=${TOPTB_TIMEOUT:-1500}
 coverage=${TOPTB_COVERAGE:-0}
+coverage_configs=${TOPTB_COVERAGE_CONFIGS-default e1}
+first_configs=${TOPTB_FIRST:-default e1}
 read -r -a vflags <<<"${TOPTB_VFLAGS:-}"
 read -r -a waivers <<<"${WAIVERS:-}"
 
 elapsed() {
   echo $(($(date +%s) - $1))
+}
+
+listed() {
+  [[ " $2 " == *" $1 "* ]]
+}
+
+# counters only in the builds whose runs the coverage step merges
+counted() {
+  [ "$coverage" = 1 ] && listed "$1" "$coverage_configs"
 }
 
 vectors() {
@@ -44,17 +55,26 @@ build() {
   shift
   local dir=$out/$config
   local log=$dir/build.log
-  local coverage_flags=()
+  local coverage_flags=() priority=()
+  local jobs=${TOPTB_BUILD_JOBS:-2}
   local start
   start=$(date +%s)
   mkdir -p "$dir"
   rm -f "$dir/built"
-  [ "$coverage" = 1 ] && coverage_flags=(--coverage-line --coverage-user)
-  if "$verilator" "${vflags[@]}" "${coverage_flags[@]}" --top-module tb_top "$@" -Mdir "$dir/obj" \
+  counted "$config" && coverage_flags=(--coverage-line --coverage-user)
+
+  # The builds with the most runs get more compile jobs, and the others yield the cores to them.
+  if listed "$config" "$first_configs"; then
+    jobs=${TOPTB_FIRST_JOBS:-3}
+  else
+    priority=(nice -n "${TOPTB_LATER_NICE:-5}")
+  fi
+  if "${priority[@]}" "$verilator" "${vflags[@]}" -j "$jobs" --build-jobs "$jobs" "${coverage_flags[@]}" \
+    --top-module tb_top "$@" -Mdir "$dir/obj" \
     "${waivers[@]}" -f "${RTL_LIST:-rtl/fbp.f}" -f dv/tb/sources.f >"$log" 2>&1 </dev/null &&
     [ -x "$dir/obj/Vtb_top" ]; then
     touch "$dir/built"
-    echo "  DONE  build $config ($(elapsed "$start") s)"
+    echo "  DONE  build $config ($(elapsed "$start") s$(counted "$config" && echo ', with coverage'))"
   else
     echo "  FAIL  build $config ($(elapsed "$start") s, see $log)"
     grep -m 10 -E '^%Error|error:' "$log" | sed 's/^/        /'
@@ -81,8 +101,8 @@ run() {
     echo "  FAIL  $name seed $seed (no vectors)"
     return 0
   fi
-  if [ "$coverage" = 1 ]; then
-    rm -f "$out/coverage_${config}_${test}_$seed.dat"
+  rm -f "$out/coverage_${config}_${test}_$seed.dat"
+  if counted "$config"; then
     coverage_run=("+verilator+coverage+file+$out/coverage_${config}_${test}_$seed.dat")
   fi
 
