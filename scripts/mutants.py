@@ -264,6 +264,16 @@ def run_test(tree, test, log, timeout, cache):
         return 3
 
 
+def build_size(test_build, test):
+    # megabytes of C++ in the test step's build of the test, where that build exists
+    log = test_build / test / "build.log"
+    if log.exists():
+        found = re.search(r"into ([0-9.]+) MB in", log.read_text(errors="replace"))
+        if found:
+            return float(found.group(1))
+    return 0.0
+
+
 def mutant_copy(row, number, tree):
     copy_tree(tree)
     target = tree / row["file"]
@@ -349,34 +359,42 @@ def run(args):
         copy_tree(tree)
         code = run_test(tree, test, build / f"baseline_{test}.log", timeout, cache)
         shutil.rmtree(tree, ignore_errors=True)
-        return test, code == 0
-
-    tests = sorted({row["test"] for row in selected
-                    if row["id"] in located and not row["status"].startswith("equivalent")})
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        baseline = dict(pool.map(baseline_of, tests))
-    for test, good in sorted(baseline.items()):
-        if not good:
-            print(f"  test {test} fails without a mutant (see {build / f'baseline_{test}.log'})")
+        return code == 0
 
     def run_row(row):
         number = located[row["id"]]
         if row["status"].startswith("equivalent"):
-            return row["id"], prove(row, number, build, timeout, args.keep)
-        if not baseline[row["test"]]:
-            return row["id"], "baseline-fail"
+            return prove(row, number, build, timeout, args.keep)
         tree = build / row["id"]
         mutant_copy(row, number, tree)
         code = run_test(tree, row["test"], build / f"{row['id']}.log", timeout, cache)
         if not args.keep:
             shutil.rmtree(tree, ignore_errors=True)
-        return row["id"], {0: "survived", 1: "killed", 2: "build-error", 3: "timeout"}.get(code, "killed")
+        return {0: "survived", 1: "killed", 2: "build-error", 3: "timeout"}.get(code, "killed")
 
     for row in selected:
         if row["id"] in located:
             follow(row, located[row["id"]])
+
+    # Baselines and rows start together, the largest test builds first, and a row counts only once
+    # the baseline of its test has passed.
+    tests = sorted({row["test"] for row in selected
+                    if row["id"] in located and not row["status"].startswith("equivalent")})
+    pending = [row for row in selected if row["id"] in located]
+    pending.sort(key=lambda row: -build_size(build.parent / "test", row["test"]))
+    tests.sort(key=lambda test: -build_size(build.parent / "test", test))
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        outcome.update(pool.map(run_row, [row for row in selected if row["id"] in located]))
+        baselines = {test: pool.submit(baseline_of, test) for test in tests}
+        results = {row["id"]: pool.submit(run_row, row) for row in pending}
+        baseline = {test: future.result() for test, future in baselines.items()}
+        for row in pending:
+            result = results[row["id"]].result()
+            if not row["status"].startswith("equivalent") and not baseline[row["test"]]:
+                result = "baseline-fail"
+            outcome[row["id"]] = result
+    for test, good in sorted(baseline.items()):
+        if not good:
+            print(f"  test {test} fails without a mutant (see {build / f'baseline_{test}.log'})")
 
     counts = {}
     for row in selected:
