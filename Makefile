@@ -53,6 +53,18 @@ endef
 
 # tests
 UNIT_TESTS := $(sort $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/))))
+ENGINE_VECTORS := $(BUILD)/test/engine_vectors
+ENGINE_MSG_WIDTHS ?= 5 6 7 8
+ENGINE_UNIT_WIDTH := 6
+ENGINE_LINKED := $(if $(wildcard dv/unit/engine/sources.f),$(filter $(ENGINE_UNIT_WIDTH),$(ENGINE_MSG_WIDTHS)))
+ENGINE_STEPS = env ENGINE_VECTORS=$(ENGINE_VECTORS) ENGINE_UNIT_WIDTH=$(ENGINE_UNIT_WIDTH) WAIVERS='$(WAIVERS)' \
+  PYTHON=$(PYTHON) scripts/engine_vectors.sh
+
+# Work off the longest chain (the engine vectors and the model tests, and lint and elab in CI) runs
+# at a lower priority, so that it takes only the cores that the top-level tests, the unit builds
+# and the proofs leave idle.
+FILL_NICE ?= 10
+FILL := nice -n $(FILL_NICE)
 TEST_TIMEOUT ?= 300
 KNOWN_FAILURES := dv/known_failures.txt
 export TEST_TIMEOUT VERILATOR
@@ -83,18 +95,23 @@ export COVERAGE
 
 # ci steps in order, with the test runs instrumented for the coverage step
 CI_STEPS ?= lint test elab coverage formal mutants
-CI_BESIDE ?= formal
+CI_BESIDE ?= lint elab formal
+CI_BESIDE_FILL ?= lint elab
+CI_AFTER_UNITS ?= mutants
 CI_ARGS_test := COVERAGE=1
 CI_ARGS_coverage := COVERAGE_REUSE=1
+CI_ARGS_mutants := COVERAGE=1
 
 # unit runs, one make target per build and per seed
 unit_seeds = $(or $(strip $(shell sed 's/\#.*//' dv/unit/$(1)/seeds 2>/dev/null)),1 2 3)
 UNIT_RUNS := $(foreach name,$(UNIT_TESTS),$(addprefix unit-run.$(name).,$(call unit_seeds,$(name))))
+UNITS_DONE := $(BUILD)/test/units.done
 PARALLEL := $(MAKE) --no-print-directory -k -O -j$(JOBS)
 
 .PHONY: help check-tools ci lint elab test test-model formal mutants mutants-all \
   mutants-draw mutants-prune synth synth-report pnr pnr-check eqcheck coverage clean tool-versions test-engine-vectors accuracy \
-  test-parallel
+  test-parallel test-parallel-top test-parallel-vectors test-parallel-model test-units-done \
+  engine-prepare-all engine-link engine-runs
 
 help:
 	@echo "make ci          $(CI_STEPS), each timed, then 'ci: N passed, M failed'"
@@ -128,33 +145,45 @@ check-tools:
 	fi; \
 	exit $$status
 
-# Steps named in CI_BESIDE start at once and run beside the others to fill idle cores. Their
-# output follows that of the other steps, and the summary lists every step in CI_STEPS order.
+# Steps named in CI_BESIDE start at once (those also in CI_BESIDE_FILL at a lower priority), and
+# those in CI_AFTER_UNITS once the unit tests of the test step are done. The mutant builds take the
+# same options as the unit builds of the test step, so that their unchanged objects come from the
+# compiler cache. The output of these steps follows that of the others, and the summary lists every
+# step in CI_STEPS order.
+CI_ALONGSIDE = $(filter $(CI_BESIDE) $(CI_AFTER_UNITS),$(CI_STEPS))
+
 ci:
-	@ci_start=$$(date +%s); rm -rf $(BUILD)/ci; mkdir -p $(BUILD)/ci; \
+	@ci_start=$$(date +%s); rm -rf $(BUILD)/ci; mkdir -p $(BUILD)/ci; rm -f $(UNITS_DONE); \
 	run_step() { \
 	  local start=$$(date +%s) status=0 args=; \
-	  case $$1 in test) args="$(CI_ARGS_test)" ;; coverage) args="$(CI_ARGS_coverage)" ;; esac; \
-	  $(MAKE) --no-print-directory $$1 $$args </dev/null || status=$$?; \
+	  case $$1 in test) args="$(CI_ARGS_test)" ;; coverage) args="$(CI_ARGS_coverage)" ;; \
+	    mutants) args="$(CI_ARGS_mutants)" ;; esac; \
+	  $${2:-} $(MAKE) --no-print-directory $$1 $$args </dev/null || status=$$?; \
 	  echo $$(( $$(date +%s) - start )) >$(BUILD)/ci/$$1.time; echo $$status >$(BUILD)/ci/$$1.status; \
 	}; \
 	for step in $(filter $(CI_BESIDE),$(CI_STEPS)); do \
-	  run_step $$step >$(BUILD)/ci/$$step.log 2>&1 & \
+	  priority=; case " $(CI_BESIDE_FILL) " in *" $$step "*) priority="$(FILL)" ;; esac; \
+	  run_step $$step "$$priority" >$(BUILD)/ci/$$step.log 2>&1 & \
 	done; \
-	for step in $(filter-out $(CI_BESIDE),$(CI_STEPS)); do \
+	for step in $(filter $(CI_AFTER_UNITS),$(CI_STEPS)); do \
+	  ( $(if $(filter test,$(CI_STEPS)),while [ ! -f $(UNITS_DONE) ] && [ ! -f $(BUILD)/ci/test.status ]; do sleep 5; done;) \
+	    echo "$$step started $$(( $$(date +%s) - ci_start )) s into the run"; \
+	    run_step $$step ) >$(BUILD)/ci/$$step.log 2>&1 & \
+	done; \
+	for step in $(filter-out $(CI_ALONGSIDE),$(CI_STEPS)); do \
 	  echo "== $$step"; run_step $$step; \
 	done; \
-	for step in $(filter $(CI_BESIDE),$(CI_STEPS)); do \
-	  while [ ! -f $(BUILD)/ci/$$step.status ]; do sleep 5; done; \
+	wait; \
+	for step in $(CI_ALONGSIDE); do \
 	  echo "== $$step (beside the other steps)"; cat $(BUILD)/ci/$$step.log; \
 	done; \
-	wait; passed=0; failed=0; \
+	passed=0; failed=0; \
 	for step in $(CI_STEPS); do \
-	  took=$$(cat $(BUILD)/ci/$$step.time); \
-	  if [ "$$(cat $(BUILD)/ci/$$step.status)" = 0 ]; then status=pass; passed=$$((passed + 1)); \
+	  took=$$(cat $(BUILD)/ci/$$step.time 2>/dev/null || echo 0); \
+	  if [ "$$(cat $(BUILD)/ci/$$step.status 2>/dev/null)" = 0 ]; then status=pass; passed=$$((passed + 1)); \
 	  else status=fail; failed=$$((failed + 1)); fi; \
 	  printf 'ci: %-9s %s in %dm%02ds%s\n' $$step $$status $$((took / 60)) $$((took % 60)) \
-	    "$$(echo " $(CI_BESIDE) " | grep -q " $$step " && echo ', beside the other steps')"; \
+	    "$$(echo " $(CI_ALONGSIDE) " | grep -q " $$step " && echo ', beside the other steps')"; \
 	done; \
 	took=$$(( $$(date +%s) - ci_start )); \
 	printf 'ci: %dm%02ds in all with JOBS=%s\n' $$((took / 60)) $$((took % 60)) $(JOBS); \
@@ -234,7 +263,11 @@ test:
 
 # the longest jobs first, since make starts prerequisites in the order given
 test-parallel: $(if $(wildcard dv/tb/tb.mk),test-parallel-top) \
-  $(if $(wildcard dv/model),test-parallel-vectors test-parallel-model) $(UNIT_RUNS)
+  $(if $(wildcard dv/model),test-parallel-vectors test-parallel-model) $(UNIT_RUNS) test-units-done
+
+# a stamp once every unit build and seed has passed, for the CI steps that wait for them
+test-units-done: $(UNIT_RUNS)
+	@touch $(UNITS_DONE)
 
 .SECONDEXPANSION:
 unit-build.%:
@@ -244,10 +277,14 @@ unit-run.%: unit-build.$$(word 1,$$(subst ., ,$$*))
 	@TEST_BUILD=$(BUILD)/test scripts/unit_test.sh --run $(subst ., ,$*)
 
 test-parallel-model:
-	@$(MAKE) --no-print-directory test-model
+	@$(FILL) $(MAKE) --no-print-directory test-model
 
-test-parallel-vectors:
-	@$(MAKE) --no-print-directory test-engine-vectors
+test-parallel-vectors: $(addprefix engine-build.,$(filter-out $(ENGINE_LINKED),$(ENGINE_MSG_WIDTHS))) \
+  $(if $(ENGINE_LINKED),engine-link) $(addprefix engine-gen.,$(ENGINE_MSG_WIDTHS))
+	@start=$$(date +%s); status=0; \
+	$(FILL) $(MAKE) --no-print-directory engine-runs || status=1; \
+	echo "  engine vectors took $$(( $$(date +%s) - start )) s after their builds"; \
+	exit $$status
 
 # the top-level result file is copied so that the summary finds it in one place
 test-parallel-top:
@@ -281,69 +318,32 @@ accuracy:
 	  $(PYTHON) dv/model/gen_vectors.py accuracy --code $$code --experiments 3000 --q 0.01 </dev/null || exit 1; \
 	done
 
-# the engine testbench against the reference model's job and result packets, one build per message width
-# side by side (the unit test's build serves for width 6 when it exists), compiled at -O1 like the top level
-ENGINE_VECTORS := $(BUILD)/test/engine_vectors
-ENGINE_MSG_WIDTHS ?= 5 6 7 8
+# The engine testbench against the reference model's job and result packets, one build per message
+# width, compiled at -O1 like the top level. Within make test the unit test's build serves for width 6.
 test-engine-vectors:
 	@rm -rf $(ENGINE_VECTORS); mkdir -p $(ENGINE_VECTORS); \
-	result=$(ENGINE_VECTORS)/result.txt; : >$$result; \
-	echo "test engine vectors"; \
-	start=$$(date +%s); \
-	coverage=; [ "$${COVERAGE:-0}" = 1 ] && coverage="--coverage-line --coverage-user"; \
-	pending=; \
-	for width in $(ENGINE_MSG_WIDTHS); do \
-	  out=$(ENGINE_VECTORS)/m$$width; mkdir -p $$out; \
-	  if [ $$width = 6 ] && [ -x $(BUILD)/test/engine/obj/Vtb_engine ]; then \
-	    ln -s $(abspath $(BUILD))/test/engine/obj $$out/obj; continue; \
-	  fi; \
-	  ( begin=$$(date +%s); \
-	    if $(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique --timescale 1ns/1ps \
-	        -j 2 --build-jobs 2 $${OBJCACHE:+-MAKEFLAGS OBJCACHE=$$OBJCACHE} \
-	        -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 $$coverage -GMSG_WIDTH=$$width \
-	        -Irtl -Idv/unit/engine --top-module tb_engine -Mdir $$out/obj $(WAIVERS) -f dv/unit/engine/sources.f \
-	        >$$out/build.log 2>&1 </dev/null; then \
-	      echo "  DONE  engine build m$$width ($$(( $$(date +%s) - begin )) s)"; \
-	    else \
-	      echo "  FAIL  engine build m$$width (see $$out/build.log)"; \
-	      grep -m 5 -E '^%(Error|Warning)' $$out/build.log | sed 's/^/        /'; \
-	    fi ) & pending="$$pending $$!"; \
-	done; \
-	for width in $(ENGINE_MSG_WIDTHS); do \
-	  out=$(ENGINE_VECTORS)/m$$width; \
-	  for code in honeycomb color; do \
-	    ( $(PYTHON) dv/model/gen_vectors.py engine --code $$code --msg-width $$width --out $$out/cases --seed 1 \
-	      >$$out/$$code.gen.log 2>&1 </dev/null || touch $$out/vectors.failed ) & pending="$$pending $$!"; \
-	  done; \
-	done; \
-	for job in $$pending; do wait $$job || true; done; \
-	echo "  engine builds and vectors took $$(( $$(date +%s) - start )) s"; \
-	for width in $(ENGINE_MSG_WIDTHS); do \
-	  out=$(ENGINE_VECTORS)/m$$width; binary=$$out/obj/Vtb_engine; \
-	  cases=$$(ls -d $$out/cases/*/ 2>/dev/null || true); \
-	  if [ -e $$out/vectors.failed ] || [ -z "$$cases" ] || [ ! -x $$binary ]; then \
-	    echo "engine_vectors m$$width fail (no vectors or no engine build, see $$out)" >>$$result; \
-	    echo "  FAIL  engine vectors m$$width (no vectors or no engine build, see $$out)"; \
-	    continue; \
-	  fi; \
-	  for dir in $$cases; do \
-	    name=m$${width}_$$(basename $$dir); log=$$out/$$(basename $$dir).log; rc=0; \
-	    timeout --kill-after=10 $(TEST_TIMEOUT) $$binary +test=none +vectors=$$dir +seed=1 \
-	      +verilator+seed+1 +verilator+coverage+file+$(ENGINE_VECTORS)/coverage_$$name.dat \
-	      </dev/null >$$log 2>&1 || rc=$$?; \
-	    if [ $$rc -eq 0 ] && [ "$$(grep -cx 'PASS tb_engine' $$log)" -eq 1 ] && grep -q 'jobs matched' $$log; then \
-	      echo "engine_vectors $$name pass" >>$$result; echo "  PASS  engine vectors $$name"; \
-	    elif [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then \
-	      echo "engine_vectors $$name fail (wall-clock limit, see $$log)" >>$$result; \
-	      echo "  FAIL  engine vectors $$name (wall-clock limit)"; \
-	    else \
-	      echo "engine_vectors $$name fail (exit $$rc, see $$log)" >>$$result; \
-	      echo "  FAIL  engine vectors $$name (exit $$rc)"; grep -m 3 -E '%(Error|Fatal)' $$log | sed 's/^/        /'; \
-	    fi; \
-	  done; \
-	done; \
-	echo "  engine vectors took $$(( $$(date +%s) - start )) s"; \
-	! grep -q ' fail ' $$result
+	$(MAKE) --no-print-directory -j$(JOBS) engine-prepare-all; \
+	$(MAKE) --no-print-directory engine-runs
+
+engine-prepare-all: $(addprefix engine-build.,$(ENGINE_MSG_WIDTHS)) $(addprefix engine-gen.,$(ENGINE_MSG_WIDTHS))
+
+engine-build.%:
+	@$(FILL) $(ENGINE_STEPS) build $*
+
+engine-link: unit-build.engine
+	@$(FILL) env ENGINE_UNIT_BUILD=$(BUILD)/test/engine/obj $(ENGINE_STEPS) build $(ENGINE_UNIT_WIDTH)
+
+engine-gen.%:
+	@$(FILL) $(ENGINE_STEPS) vectors $* || true
+
+# every case of every width side by side
+engine-runs:
+	@start=$$(date +%s); mkdir -p $(ENGINE_VECTORS); rm -rf $(ENGINE_VECTORS)/results; \
+	for width in $(ENGINE_MSG_WIDTHS); do $(ENGINE_STEPS) cases $$width; done >$(ENGINE_VECTORS)/cases.txt; \
+	echo "test engine vectors: $$(wc -l <$(ENGINE_VECTORS)/cases.txt) runs"; \
+	xargs -P $(JOBS) -L 1 $(ENGINE_STEPS) run <$(ENGINE_VECTORS)/cases.txt || true; \
+	echo "  engine vector runs took $$(( $$(date +%s) - start )) s"; \
+	$(ENGINE_STEPS) collect $(ENGINE_VECTORS)/cases.txt
 
 test-%:
 	@mkdir -p $(BUILD)/test; \
@@ -426,7 +426,7 @@ coverage:
 	  tail -n 1 $(BUILD)/coverage-test.log; \
 	fi; \
 	rm -rf $(BUILD)/coverage; mkdir -p $(BUILD)/coverage; status=0; \
-	unit=$$(ls $(BUILD)/test/*/coverage_*.dat $(BUILD)/test/engine_vectors/coverage_*.dat 2>/dev/null || true); \
+	unit=$$(ls $(BUILD)/test/*/coverage_*.dat 2>/dev/null || true); \
 	top=$$(ls $(TOPTB_COVERAGE_BUILD)/coverage_*.dat 2>/dev/null || true); \
 	if [ -z "$$unit" ]; then echo "coverage: no unit test run wrote coverage data"; status=1; fi; \
 	if [ -z "$$top" ]; then echo "coverage: no top-level run wrote coverage data"; status=1; fi; \
