@@ -27,6 +27,11 @@ TOPTB_FIRST ?= default e1
 TOPTB_FIRST_JOBS ?= 3
 TOPTB_COVERAGE_CONFIGS ?= default e1
 
+# tests that ran longest in the last full run start first, the longest first
+TOPTB_LONGEST ?= profile_swap_isolation noisy_swap_isolation worst_case_one_engine ingress_events \
+  noisy_patch_isolation early_finish_isolation reset_midtraffic four_engines_full_load profile_load \
+  one_patch code_swap color_mix
+
 .PHONY: test-top test-top-vectors
 
 # vectors of the default build alone
@@ -55,6 +60,9 @@ configs != "" && index(" " configs " ", " " $$3 " ") == 0 { next }
   plusargs = ""
   for (k = 4; k <= NF; k++) plusargs = plusargs " " $$k
   runs = runs " " target
+  rank = split(longest, names, " ") + 1
+  for (k = 1; k < rank; k++) if (names[k] == $$1) rank = k
+  ranked[rank] = ranked[rank] " " target
   if (!($$3 in gflags)) {
     printf "%s:\n\t@mkdir -p %s/results; echo \"top_%s_%s %s fail (no configuration %s in %s)\" >%s/results/%s.%s.%s.txt\n",
       target, out, $$3, $$1, $$2, $$3, FILENAME, out, $$3, $$1, $$2
@@ -68,13 +76,14 @@ END {
   for (k = 1; k <= split(first, names, " "); k++) if (names[k] in used) order = order " " names[k]
   for (k = 1; k <= configs_seen; k++) if (seen[k] in used && index(order " ", " " seen[k] " ") == 0) order = order " " seen[k]
   for (k = 1; k <= split(order, names, " "); k++) starts = starts " build." names[k] " vectors." names[k]
+  for (k = 1; k <= split(longest, names, " ") + 1; k++) starts = starts ranked[k]
   for (name in used) {
     printf "build.%s:\n\t@dv/tb/top.sh build %s%s\n", name, name, gflags[name]
     printf "vectors.%s: vectors_folder.%s\n", name, folder[name]
     folders[folder[name]] = options[name]
   }
   for (dir in folders) printf "vectors_folder.%s:\n\t@dv/tb/top.sh vectors %s%s\n", dir, dir, folders[dir]
-  printf "all:%s%s\n.PHONY: all%s\n", starts, runs, runs
+  printf "all:%s\n.PHONY: all%s\n", starts, runs
 }
 endef
 export TOPTB_RULES_AWK
@@ -83,7 +92,7 @@ test-top:
 	@mkdir -p $(TOPTB_BUILD); rm -rf $(TOPTB_BUILD)/results; \
 	start=$$(date +%s); \
 	awk -v out=$(TOPTB_BUILD) -v vectors=$(TOPTB_VECTORS) -v only="$(TOPTB_ONLY)" -v configs="$(TOPTB_CONFIG)" \
-	  -v first="$(TOPTB_FIRST)" \
+	  -v first="$(TOPTB_FIRST)" -v longest="$(TOPTB_LONGEST)" \
 	  "$$TOPTB_RULES_AWK" $(TOPTB_CONFIGS) $(TOPTB_TESTS) >$(TOPTB_BUILD)/runs.mk; \
 	rules=$$(sed -n 's/^\.PHONY: all\(.*\)/\1/p' $(TOPTB_BUILD)/runs.mk | wc -w); \
 	echo "top-level: $$rules runs, $(TOPTB_JOBS) jobs$(if $(filter 1,$(TOPTB_COVERAGE)), with coverage in $(TOPTB_COVERAGE_CONFIGS))"; \
