@@ -58,8 +58,13 @@ class Builder:
         self.words = {slot: compiler.image_words(profile, slot) for slot, profile in compiled.items()}
         self.profiles = compiler.read_image(self.words[0] + self.words[1])
         self.period = self.schedule.period
-        self.decoder = self.window.Decoder(self.profiles, MSG_WIDTH, GUARANTEED)
+        self.decoders = {}
         self.cache = {}
+
+    def decoder(self, guaranteed=GUARANTEED):
+        if guaranteed not in self.decoders:
+            self.decoders[guaranteed] = self.window.Decoder(self.profiles, MSG_WIDTH, guaranteed)
+        return self.decoders[guaranteed]
 
     def outcomes(self, count, fill, rng):
         phases = [k % self.period for k in range(count)]
@@ -90,7 +95,8 @@ class Builder:
                                           start)
 
     def tree(self, patch, spec, outcomes, maximum):
-        return self.window.outcome_tree(self.decoder, self.formed(spec, outcomes), spec["window"], spec["commit"],
+        decoder = self.decoder(spec.get("guaranteed", GUARANTEED))
+        return self.window.outcome_tree(decoder, self.formed(spec, outcomes), spec["window"], spec["commit"],
                                         maximum, patch=patch)
 
     def unconverged(self, patch, spec, rng, maximum):
@@ -108,6 +114,25 @@ class Builder:
                 return outcomes, levels
         raise ValueError(f"patch {patch}: no check found that keeps every job from converging")
 
+    def late_converging(self, patch, spec, rng, maximum):
+        """Sampled rounds on which at least one job converges only in its extra iterations.
+
+        The path taken is the one on which every job runs until it converges, as a job does when
+        its reserved extras reach that far.
+        """
+        guaranteed = spec.get("guaranteed", GUARANTEED)
+        for _ in range(200):
+            outcomes = self.outcomes(spec["rounds"], "sampled", rng)
+            levels = self.tree(patch, spec, outcomes, maximum)
+            node, late = 0, 0
+            for level in levels:
+                outcome = level.nodes[node][-1]
+                late += not outcome.failed and outcome.iterations > guaranteed
+                node = outcome.next
+            if late:
+                return outcomes, levels
+        raise ValueError(f"patch {patch}: no sampled experiment converges in its extras")
+
     def experiment(self, patch, index, spec, rng, maximum):
         """Packet, record and outcome lines of one experiment."""
         key = (patch, index, repr(sorted(spec.items())), maximum, repr(rng.bit_generator.state))
@@ -118,6 +143,8 @@ class Builder:
         fill = spec.get("fill", "sampled")
         if fill == "unconverged":
             outcomes, levels = self.unconverged(patch, spec, rng, maximum)
+        elif fill == "late_converging":
+            outcomes, levels = self.late_converging(patch, spec, rng, maximum)
         else:
             outcomes = self.outcomes(spec["rounds"], fill, rng)
             levels = self.tree(patch, spec, outcomes, maximum)
@@ -196,6 +223,7 @@ def scenarios():
     s.update(worst_case())
     s.update(prediction())
     s.update(revocation())
+    s.update(patch_faults())
     return s
 
 
@@ -238,6 +266,26 @@ def revocation():
         scenario[p] = dict(window=8, commit=4, weight=0, runs=[dict(start=0xC00 + 0x40 * p, rounds=8, window=8,
                                                                     commit=4)])
     return {"revocation_final_jobs": scenario}
+
+
+def patch_faults():
+    """Experiments cut short by a flush or a fault, each followed by one that must decode as if it came first."""
+    def runs(start, *lengths):
+        return [dict(start=start + 0x100 * k, rounds=n, window=8, commit=4) for k, n in enumerate(lengths)]
+
+    return {
+        "flush_states": {0: dict(window=8, commit=4, weight=0, runs=runs(0xD00, 24, 12)),
+                         1: dict(window=8, commit=4, weight=0, runs=runs(0xD40, 10, 12)),
+                         2: dict(window=8, commit=4, weight=0, runs=runs(0xD80, 24, 12))},
+        "share_fault": {3: dict(window=8, commit=4, weight=0, runs=runs(0xE00, 20, 12))},
+        "det_full_fault": {0: dict(window=8, commit=4, weight=0, runs=runs(0xE80, 20, 12))},
+        "extras_converge": {p: dict(window=8, commit=4, weight=WEIGHT_MAX, runs=[
+            dict(start=0xF00 + 0x40 * p, rounds=16, window=8, commit=4, guaranteed=EXTRAS_GUARANTEED,
+                 fill="late_converging")]) for p in range(2)},
+    }
+
+
+EXTRAS_GUARANTEED = 2
 
 
 def worst_case():
@@ -399,6 +447,14 @@ def param_scenarios(patches, window):
                     runs=[dict(start=0x1100 + 0x40 * phase, rounds=2 * PHASE_COUNT + length, window=length,
                                commit=c)])
             for p, (phase, c) in enumerate(group)}
+
+    # swaps to each starting phase other than 0, none of them at a window start
+    if patches >= 5 and window == 8:
+        swaps = [(13, 2, 1), (14, 1, 2), (15, 2, 3), (17, 1, 4), (18, 2, 5)]
+        s["swap_phases"] = {
+            p: dict(window=8, commit=4, weight=0, slot=HONEYCOMB_SLOT, phase=p, runs=[
+                dict(start=0x5100 + 0x80 * p, rounds=offset + 17, window=8, commit=4, swap=(offset, slot, phase))])
+            for p, (offset, slot, phase) in enumerate(swaps)}
     return s
 
 
@@ -464,8 +520,8 @@ def main():
             lines.append(f"C {patch:x} {setting['window']:x} {setting['commit']:x} {setting['weight']:x}")
             # noise of each patch depends on its own seed only, so two runs of a scenario differ only where asked
             rng = np.random.default_rng([args.seed, patch])
-            maximum = MAXIMUM if setting["weight"] else GUARANTEED
             for index, spec in enumerate(setting["runs"]):
+                maximum = MAXIMUM if setting["weight"] else spec.get("guaranteed", GUARANTEED)
                 lines += builder.experiment(patch, index, spec, rng, maximum)
         files[name] = lines
         records = sum(1 for line in lines if line.startswith("E"))
