@@ -58,6 +58,20 @@ module fbp_tb_scoreboard
   bit faulted_since_flush[MaxPatches];
   int unsigned malformed_count;
 
+  // A round holds its share slot for at least seven cycles after its last beat, so a first beat
+  // within ShareHeld cycles of it surely finds it there. Later releases depend on the former's
+  // load, so only tests that send one patch's packets back to back rely on this rule.
+  localparam int unsigned ShareSlots = 2;
+  localparam int unsigned ShareHeld = 6;
+  localparam int unsigned DetectorRounds = 16;
+
+  longint share_arrival[MaxPatches][$];
+
+  // Stored rounds are counted only where a test turns this on, because the count falls at the
+  // commit and the scoreboard sees only the record that follows it.
+  bit memory_check[MaxPatches];
+  int unsigned stored[MaxPatches];
+
   // faults and records
   bit fault_due[MaxPatches];
   int unsigned fault_cause[MaxPatches];
@@ -110,6 +124,9 @@ module fbp_tb_scoreboard
       fault_reported[p] = 0;
       sequence_open[p] = 0;
       node[p] = 0;
+      share_arrival[p].delete();
+      memory_check[p] = 0;
+      stored[p] = 0;
     end
     ctrl_enable = 1;
     malformed_count = 0;
@@ -199,8 +216,25 @@ module fbp_tb_scoreboard
     faulted_since_flush[p] = 1;
   endfunction
 
+  function automatic bit share_full(int p, longint first_beat);
+    int unsigned held = 0;
+    foreach (share_arrival[p][k]) if (first_beat - share_arrival[p][k] <= ShareHeld) held++;
+    return held >= ShareSlots;
+  endfunction
+
+  // an accepted round enters the share, then the detector memory
+  function automatic void store_round(int p, longint stamp);
+    share_arrival[p].push_back(stamp);
+    if (share_arrival[p].size() > ShareSlots) void'(share_arrival[p].pop_front());
+    if (memory_check[p]) begin
+      stored[p]++;
+      if (stored[p] > DetectorRounds) fail_fault(p, FAULT_DET_FULL);
+    end
+  endfunction
+
   // ingress rules, applied when a packet ends
-  function automatic void judge_packet(logic [23:0] user, bit malformed, longint stamp);
+  function automatic void judge_packet(logic [23:0] user, bit malformed, longint stamp,
+                                       longint first_beat);
     int p = int'(user[3:0]);
     int unsigned round = user[19:4];
     bit start = user[20];
@@ -224,6 +258,10 @@ module fbp_tb_scoreboard
           drops_count[p]++;
           return;
         end
+        if (share_full(p, first_beat)) begin
+          fail_fault(p, FAULT_SHARE);
+          return;
+        end
         experiment[p]++;
         expected_round[p] = (round + 1) & 16'hFFFF;
         end_seen[p] = last_round;
@@ -231,6 +269,7 @@ module fbp_tb_scoreboard
         state[p] = last_round ? ST_ENDING : ST_RUNNING;
         rounds_count[p]++;
         arrival[p][round_key(experiment[p], round)] = stamp;
+        store_round(p, stamp);
       end
       ST_RUNNING: begin
         if (start) begin
@@ -238,7 +277,9 @@ module fbp_tb_scoreboard
           return;
         end
         ahead = (round - expected_round[p]) & 16'hFFFF;
-        if (ahead == 0) begin
+        if (ahead == 0 && share_full(p, first_beat)) begin
+          fail_fault(p, FAULT_SHARE);
+        end else if (ahead == 0) begin
           expected_round[p] = (round + 1) & 16'hFFFF;
           rounds_count[p]++;
           arrival[p][round_key(experiment[p], round)] = stamp;
@@ -247,6 +288,7 @@ module fbp_tb_scoreboard
             end_seen[p] = 1;
             end_round[p] = round;
           end
+          store_round(p, stamp);
         end else if (ahead <= 32768) begin
           fail_fault(p, FAULT_MISSING);
         end else begin
@@ -307,6 +349,8 @@ module fbp_tb_scoreboard
         sequence_open[p] = 0;
         end_seen[p] = 0;
         record_experiment[p] = experiment[p] + 1;
+        share_arrival[p].delete();
+        stored[p] = 0;
       end
     end
   endfunction
@@ -395,6 +439,7 @@ module fbp_tb_scoreboard
     end
 
     commits_count[p]++;
+    stored[p] -= stored[p] < rounds ? stored[p] : rounds;
     if (data[26]) failures_count[p]++;
     if (data[27]) late_count[p]++;
     if (latency > max_latency[p]) max_latency[p] = latency;
@@ -443,6 +488,7 @@ module fbp_tb_scoreboard
 
   // monitors sample between the driving edge and the capturing edge
   logic [63:0] syn_user_first;
+  longint syn_first_beat;
   int unsigned syn_beats = 0;
   bit syn_malformed = 0;
   bit frm_offered = 0;
@@ -465,6 +511,7 @@ module fbp_tb_scoreboard
       if (syn_tvalid_i && syn_tready_i) begin
         if (syn_beats == 0) begin
           syn_user_first = 64'(syn_tuser_i);
+          syn_first_beat = now;
           syn_malformed  = 0;
         end else if (syn_tuser_i != syn_user_first[23:0]) begin
           syn_malformed = 1;
@@ -472,7 +519,8 @@ module fbp_tb_scoreboard
         syn_beats++;
         if (syn_tlast_i != (syn_beats == ROUND_BEATS)) syn_malformed = 1;
         if (syn_tlast_i) begin
-          judge_packet(syn_user_first[23:0], syn_malformed || syn_beats != ROUND_BEATS, now);
+          judge_packet(syn_user_first[23:0], syn_malformed || syn_beats != ROUND_BEATS, now,
+                       syn_first_beat);
           syn_beats = 0;
           syn_malformed = 0;
         end
