@@ -27,6 +27,7 @@ module fbp_tb_coverage
     input logic                   s_apb_pwrite,
     input logic [ APB_ADDR_W-1:0] s_apb_paddr,
     input logic [ APB_DATA_W-1:0] s_apb_pwdata,
+    input logic [ APB_DATA_W-1:0] s_apb_prdata,
     input logic                   s_apb_pready,
     input logic                   s_apb_pslverr,
 
@@ -188,10 +189,30 @@ module fbp_tb_coverage
   // flush requests, against the state of the patch they name
   int unsigned flush_state;
   logic        apb_write;
+  logic        apb_read;
   int unsigned apb_patch;
+  logic [P-1:0] flush_open;
 
   assign apb_write = s_apb_psel && s_apb_penable && s_apb_pwrite && s_apb_pready && !s_apb_pslverr;
+  assign apb_read  = s_apb_psel && s_apb_penable && !s_apb_pwrite && s_apb_pready && !s_apb_pslverr;
   assign apb_patch = (int'(s_apb_paddr) - int'(REG_PATCH_BASE)) / int'(REG_PATCH_STRIDE);
+
+  // patch_state holds the ingress codes, which have no FLUSHING, so a flush is followed at the
+  // register port from its write until a read of P_CTRL or P_STATUS shows it over. A flush that
+  // ends unseen between two flush writes still counts as running, so a test aimed at this bin
+  // must read the flush bit set after its second write.
+  always @(posedge clk_i) begin
+    if (!rst_n) begin
+      flush_open <= '0;
+    end else if (s_apb_paddr >= REG_PATCH_BASE && apb_patch < P) begin
+      if (apb_write && s_apb_paddr == patch_reg(apb_patch, P_CTRL) && s_apb_pwdata[16])
+        flush_open[apb_patch] <= 1'b1;
+      if (apb_read && s_apb_paddr == patch_reg(apb_patch, P_CTRL) && !s_apb_prdata[16])
+        flush_open[apb_patch] <= 1'b0;
+      if (apb_read && s_apb_paddr == patch_reg(apb_patch, P_STATUS) && s_apb_prdata[2:0] != 3'd5)
+        flush_open[apb_patch] <= 1'b0;
+    end
+  end
 
   covergroup flush_group;
     state: coverpoint flush_state {
@@ -209,7 +230,7 @@ module fbp_tb_coverage
   always @(posedge clk_i) begin
     if (rst_n && apb_write && s_apb_paddr >= REG_PATCH_BASE && apb_patch < P &&
         s_apb_paddr == patch_reg(apb_patch, P_CTRL) && s_apb_pwdata[16]) begin
-      flush_state = int'(patch_state[apb_patch]);
+      flush_state = flush_open[apb_patch] ? 5 : int'(patch_state[apb_patch]);
       flush_cover.sample();
     end
   end
