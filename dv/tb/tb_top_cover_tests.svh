@@ -38,6 +38,17 @@ task automatic check_stale(int unsigned most);
   if (stale > most) tb_error($sformatf("STALE %0d, at most %0d results could be discarded", stale, most));
 endtask
 
+// while the patch's checked record waits at the frame port
+task automatic check_flush_running(int p);
+  logic [31:0] data;
+  reg_read(patch_reg(p, P_CTRL), data);
+  if (!data[16])
+    tb_error($sformatf("flush of patch %0d ended while its checked record was held at the frame port", p));
+  reg_read(patch_reg(p, P_STATUS), data);
+  if (data[2:0] != 3'(ST_FLUSHING))
+    tb_error($sformatf("P_STATUS of patch %0d: state %0d while its flush runs", p, data[2:0]));
+endtask
+
 // the patch's remaining rounds and records of its first experiment never come
 function automatic void forget_first_experiment(int p);
   u_source.drop_experiment(p, 0);
@@ -64,7 +75,6 @@ endtask
 task automatic test_flush_states();
   logic [63:0] zero[ROUND_BEATS] = '{default: 64'h0};
   logic [63:0] held;
-  logic [31:0] data;
   int unsigned waited = 0;
 
   bring_up(1);
@@ -119,12 +129,11 @@ task automatic test_flush_states();
   end
   held = frm_tdata;
   reg_write(patch_reg(2, P_CTRL), p_ctrl_value(1, 8, 4, 1));
-  reg_read(patch_reg(2, P_CTRL), data);
-  if (!data[16]) tb_error("flush of patch 2 ended while its checked record was held at the frame port");
+  check_flush_running(2);
   reg_write_error(patch_reg(2, P_CTRL), p_ctrl_value(1, 8, 4, 1), 0, "flush of a flushing patch");
+  check_flush_running(2);
   wait_cycles(50);
-  reg_read(patch_reg(2, P_CTRL), data);
-  if (!data[16]) tb_error("flush of patch 2 ended while its checked record was held at the frame port");
+  check_flush_running(2);
   if (!frm_tvalid || frm_tdata != held) tb_error("the held record of patch 2 was withdrawn by the flush");
   u_consumer.ready_percent = 100;
   flush_to(2, 1);
