@@ -46,59 +46,30 @@ module fbp_commit_proof
       result_stages: 1
   };
   localparam int unsigned PATCH_INDEX_W = (PATCHES > 1) ? $clog2(PATCHES) : 1;
-  localparam int unsigned FLIT_COUNT_W = $clog2(MAX_RESULT_FLITS + 1);
-  localparam int unsigned STALL_W = $clog2(STALL_LIMIT + 1) + 1;
 
-  // reset in the first cycle, free afterwards
-  logic started_q = 1'b0;
-  always_ff @(posedge clk_i) started_q <= 1'b1;
-
-  reset_first_m :
-  assume property (@(posedge clk_i) started_q || !rst_ni);
-
-  // patch control: a fault or a flush request halts the patch until its flush pulse
+  // register unit
   logic [PATCHES-1:0] halt_q;
   logic [PATCHES-1:0] flush;
   logic [PATCHES-1:0] holding;
   epoch_t [PATCHES-1:0] epoch_q;
   fbp_fault_event_t fault_event;
-  logic [PATCH_INDEX_W-1:0] fault_patch;
 
-  assign flush = halt_q & flush_go_i & ~holding;
-
-  always_comb begin
-    fault_patch = '0;
-    for (int patch = PATCHES - 1; patch >= 0; patch--) begin
-      if (fault_i[patch]) begin
-        fault_patch = PATCH_INDEX_W'(patch);
-      end
-    end
-    fault_event       = '0;
-    fault_event.valid = |fault_i;
-    fault_event.patch = patch_t'(fault_patch);
-    fault_event.cause = FAULT_MISSING;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      halt_q  <= '0;
-      epoch_q <= '0;
-    end else begin
-      for (int patch = 0; patch < PATCHES; patch++) begin
-        if (flush[patch]) begin
-          halt_q[patch]  <= 1'b0;
-          epoch_q[patch] <= epoch_q[patch] + 1'b1;
-        end else if (flush_request_i[patch] ||
-                     (fault_event.valid && (fault_patch == PATCH_INDEX_W'(patch)))) begin
-          halt_q[patch] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // one fault event per cycle
-  one_fault_m :
-  assume property (@(posedge clk_i) (fault_i & (fault_i - 1'b1)) == '0);
+  fbp_proof_control #(
+      .PATCHES(PATCHES),
+      .CAUSE  (FAULT_MISSING)
+  ) u_control (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .fault_i        (fault_i),
+      .flush_request_i(flush_request_i),
+      .halt_request_i ('0),
+      .flush_go_i     (flush_go_i),
+      .flush_block_i  (holding),
+      .halt_o         (halt_q),
+      .flush_o        (flush),
+      .epoch_o        (epoch_q),
+      .fault_o        (fault_event)
+  );
 
   // window manager: one job outstanding per patch, the next window after the committed rounds
   logic [PATCHES-1:0] outstanding_q;
@@ -112,25 +83,19 @@ module fbp_commit_proof
   logic [PATCHES-1:0] issue;
   logic [PATCHES-1:0] transferred;
 
-  // result sender, one packet at a time as the result network's arbiter delivers them
-  logic sending_q;
-  logic stray_q;
-  logic [PATCH_INDEX_W-1:0] send_patch_q;
-  fbp_result_header_t header_q;
-  logic [FLIT_COUNT_W-1:0] flit_q;
-  logic [FLIT_COUNT_W-1:0] length_q;
-  logic held_q;
+  // result network
+  logic sending;
   logic send_job;
   logic send_stray;
   logic result_valid;
   logic result_ready;
   fbp_result_flit_t result_flit;
-  logic result_last;
+  fbp_result_header_t send_header;
   logic [PATCH_INDEX_W-1:0] pick;
 
   assign pick = send_patch_i[PATCH_INDEX_W-1:0];
-  assign send_job = !sending_q && send_i && (32'(send_patch_i) < PATCHES) && in_flight_q[pick];
-  assign send_stray = !sending_q && !send_job && send_stray_i;
+  assign send_job = !sending && send_i && (32'(send_patch_i) < PATCHES) && in_flight_q[pick];
+  assign send_stray = !sending && !send_job && send_stray_i;
 
   for (genvar patch = 0; patch < PATCHES; patch++) begin : g_issue
     assign issue[patch] = issue_i[patch] && !outstanding_q[patch] && !in_flight_q[patch] &&
@@ -183,57 +148,37 @@ module fbp_commit_proof
         rounds_i[patch] >= window_t'(1) && rounds_i[patch] <= window_t'(COMMIT_LIMIT));
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sending_q    <= 1'b0;
-      stray_q      <= 1'b0;
-      send_patch_q <= '0;
-      header_q     <= '0;
-      flit_q       <= '0;
-      length_q     <= '0;
-      held_q       <= 1'b0;
+  always_comb begin
+    send_header = fbp_result_header_t'({FLIT_W / 8{noise_i}});
+    if (send_job) begin
+      send_header.patch         = patch_t'(pick);
+      send_header.epoch         = job_epoch_q[pick];
+      send_header.window_start  = job_first_q[pick];
+      send_header.commit_rounds = job_rounds_q[pick];
+      send_header.final_job     = job_final_q[pick];
     end else begin
-      held_q <= result_valid && !result_ready;
-      if (send_job || send_stray) begin
-        fbp_result_header_t header;
-        header = fbp_result_header_t'({FLIT_W / 8{noise_i}});
-        if (send_job) begin
-          header.patch         = patch_t'(pick);
-          header.epoch         = job_epoch_q[pick];
-          header.window_start  = job_first_q[pick];
-          header.commit_rounds = job_rounds_q[pick];
-          header.final_job     = job_final_q[pick];
-        end else begin
-          header.patch         = send_patch_i;
-          header.epoch         = stray_epoch_i;
-          header.window_start  = stray_round_i;
-          header.commit_rounds = stray_rounds_i;
-          header.final_job     = stray_final_i;
-        end
-        sending_q    <= 1'b1;
-        stray_q      <= send_stray;
-        send_patch_q <= pick;
-        header_q     <= header;
-        flit_q       <= '0;
-        length_q     <= FLIT_COUNT_W'(result_flits(32'(header.commit_rounds)));
-      end else if (result_valid && result_ready) begin
-        flit_q <= flit_q + 1'b1;
-        if (result_last) begin
-          sending_q <= 1'b0;
-        end
-      end
+      send_header.patch         = send_patch_i;
+      send_header.epoch         = stray_epoch_i;
+      send_header.window_start  = stray_round_i;
+      send_header.commit_rounds = stray_rounds_i;
+      send_header.final_job     = stray_final_i;
     end
   end
 
-  assign result_valid = sending_q && (flit_go_i || held_q);
-  assign result_last  = (flit_q + 1'b1) == length_q;
-
-  always_comb begin
-    result_flit        = '0;
-    result_flit.source = '0;
-    result_flit.last   = result_last;
-    result_flit.data   = (flit_q == '0) ? FLIT_W'(header_q) : {FLIT_W / 8{noise_i}};
-  end
+  fbp_proof_result_source u_source (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .start_i  (send_job || send_stray),
+      .header_i (send_header),
+      .source_i ('0),
+      .flit_go_i(flit_go_i),
+      .noise_i  (noise_i),
+      .busy_o   (sending),
+      .valid_o  (result_valid),
+      .ready_i  (result_ready),
+      .flit_o   (result_flit),
+      .done_o   ()
+  );
 
   // a stray result carries an epoch from before the patch's last flushes, or no patch
   stray_m :
@@ -246,23 +191,15 @@ module fbp_commit_proof
   assume property (@(posedge clk_i)
       stray_rounds_i >= window_t'(1) && stray_rounds_i <= window_t'(COMMIT_LIMIT));
 
-  // consumers stall for at most STALL_LIMIT cycles in a row
-  logic [STALL_W-1:0] frm_stall_q;
-  logic [STALL_W-1:0] wm_stall_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      frm_stall_q <= '0;
-      wm_stall_q  <= '0;
-    end else begin
-      frm_stall_q <= frm_ready_i ? '0 : frm_stall_q + 1'b1;
-      wm_stall_q  <= wm_ready_i ? '0 : wm_stall_q + 1'b1;
-    end
-  end
-
-  stall_m :
-  assume property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(frm_stall_q) < STALL_LIMIT && 32'(wm_stall_q) < STALL_LIMIT);
+  // the frame consumer and the window manager stall for fewer than STALL_LIMIT cycles in a row
+  fbp_proof_stall #(
+      .PORTS(2),
+      .LIMIT(STALL_LIMIT)
+  ) u_stall (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .ready_i({frm_ready_i, wm_ready_i})
+  );
 
   // the unit under proof
   fbp_frm_req_t frm_req;
