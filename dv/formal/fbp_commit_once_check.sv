@@ -42,7 +42,7 @@ module fbp_commit_once_check
   typedef logic [PATCH_INDEX_W-1:0] patch_index_t;
 
   // rounds accepted by the window manager, in arrival order, per patch
-  round_t ring_round_q[P][DET_SLOTS];
+  round_t [P-1:0][DET_SLOTS-1:0] ring_round_q;
   logic [P-1:0][DET_SLOTS-1:0] ring_end_q;
   index_t [P-1:0] tail_q;
   index_t [P-1:0] released_q;
@@ -78,6 +78,7 @@ module fbp_commit_once_check
   logic det_accept;
   patch_index_t det_patch;
   logic [P-1:0] held_full;
+  index_t [P-1:0] held_rounds;
 
   assign det_patch = det_round_i.patch[PATCH_INDEX_W-1:0];
   assign det_accept = det_valid_i && det_ready_i && (32'(det_round_i.patch) < P) &&
@@ -85,7 +86,8 @@ module fbp_commit_once_check
 
   always_comb begin
     for (int p = 0; p < P; p++) begin
-      held_full[p] = 32'(index_t'(tail_q[p] - released_q[p])) >= DET_SLOTS;
+      held_rounds[p] = tail_q[p] - released_q[p];
+      held_full[p] = 32'(held_rounds[p]) >= DET_SLOTS;
     end
   end
 
@@ -187,7 +189,7 @@ module fbp_commit_once_check
       (record.first_round == ring_round_q[record_patch][slot_of(recorded_q[record_patch])]) &&
       run_legal(int'(record_patch), recorded_q[record_patch], record.rounds, record.final_job);
 
-  // ring and the three heads
+  // ring and the three heads, which a flush clears, because the rounds stored before it are dropped
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ring_end_q <= '0;
@@ -198,8 +200,9 @@ module fbp_commit_once_check
     end else begin
       for (int p = 0; p < P; p++) begin
         if (flush_i[p]) begin
-          released_q[p] <= tail_q[p];
-          recorded_q[p] <= tail_q[p];
+          tail_q[p]     <= '0;
+          released_q[p] <= '0;
+          recorded_q[p] <= '0;
           overflow_q[p] <= 1'b0;
         end else begin
           if (det_accept && (32'(det_patch) == p)) begin
@@ -277,6 +280,48 @@ module fbp_commit_once_check
   assign commit_checked = commit_header_fire && !overflow_q[commit_patch];
   assign record_checked = record_decision && !overflow_q[record_patch];
 
+  // one job open per patch from its header to its transfer, and a record owed for each job
+  logic [P-1:0] job_open_q;
+  logic [1:0] records_owed_q[P];
+  logic job_single;
+  logic transfer_single;
+  logic record_single;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_open_q <= '0;
+      for (int p = 0; p < P; p++) begin
+        records_owed_q[p] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < P; p++) begin
+        logic job_here;
+        logic record_here;
+        job_here    = job_header_fire && (32'(job_patch) == p);
+        record_here = record_decision && (32'(record_patch) == p);
+        if (flush_i[p]) begin
+          job_open_q[p]     <= 1'b0;
+          records_owed_q[p] <= '0;
+        end else begin
+          if (job_here) begin
+            job_open_q[p] <= 1'b1;
+          end else if (commit_tail && (32'(commit_patch_q) == p)) begin
+            job_open_q[p] <= 1'b0;
+          end
+          if (job_here && !record_here && records_owed_q[p] != 2'd3) begin
+            records_owed_q[p] <= records_owed_q[p] + 1'b1;
+          end else if (record_here && !job_here && records_owed_q[p] != '0) begin
+            records_owed_q[p] <= records_owed_q[p] - 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign job_single = !job_open_q[job_patch];
+  assign transfer_single = job_open_q[commit_patch];
+  assign record_single = records_owed_q[record_patch] != '0;
+
   // proof form, one expression each
   job_window_p :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !job_checked || job_match);
@@ -287,6 +332,17 @@ module fbp_commit_once_check
   if (CHECK_RECORDS) begin : g_record
     record_rounds_p :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !record_checked || record_match);
+  end
+
+  job_single_p :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !job_checked || job_single);
+
+  transfer_single_p :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !commit_checked || transfer_single);
+
+  if (CHECK_RECORDS) begin : g_record_single
+    record_single_p :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !record_checked || record_single);
   end
 
   if (CHECK_RESPONSE) begin : g_response
@@ -307,6 +363,17 @@ module fbp_commit_once_check
   if (CHECK_RECORDS) begin : g_record_sim
     record_rounds_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) record_checked |-> record_match);
+  end
+
+  job_single_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_checked |-> job_single);
+
+  transfer_single_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_checked |-> transfer_single);
+
+  if (CHECK_RECORDS) begin : g_record_single_sim
+    record_single_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) record_checked |-> record_single);
   end
 
   if (CHECK_RESPONSE) begin : g_response_sim
