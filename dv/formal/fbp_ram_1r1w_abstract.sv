@@ -19,12 +19,11 @@ module fbp_ram_1r1w #(
   localparam int unsigned KEEP_W = (WIDTH == DET_ROW_W) ? ROUND_W : 0;
   localparam int unsigned FREE_W = WIDTH - KEEP_W;
 
+  // left undriven, so that the proof script's setundef gives a free value in every cycle
   logic [FREE_W-1:0] free;
 
-  assign free = FREE_W'(fbp_commit_once_proof.ram_noise_i);
-
   if (KEEP_W > 0) begin : g_keep
-    logic [KEEP_W-1:0] memory_q[DEPTH];
+    logic [DEPTH-1:0][KEEP_W-1:0] memory_q;
     logic [KEEP_W-1:0] kept_q;
 
     always_ff @(posedge clk_i) begin
