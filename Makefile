@@ -92,7 +92,7 @@ unit_seeds = $(or $(strip $(shell sed 's/\#.*//' dv/unit/$(1)/seeds 2>/dev/null)
 UNIT_RUNS := $(foreach name,$(UNIT_TESTS),$(addprefix unit-run.$(name).,$(call unit_seeds,$(name))))
 PARALLEL := $(MAKE) --no-print-directory -k -O -j$(JOBS)
 
-.PHONY: help check-tools ci lint elab test test-model formal mutants mutants-all \
+.PHONY: help check-tools ci lint elab test test-model formal formal-extra mutants mutants-all \
   mutants-draw mutants-prune synth synth-report pnr pnr-check eqcheck coverage clean tool-versions test-engine-vectors accuracy \
   test-parallel
 
@@ -104,6 +104,7 @@ help:
 	@echo "make test        every dv/unit test, the model tests and the top-level tests"
 	@echo "make test-NAME   one dv/unit test"
 	@echo "make formal      every dv/formal/*.sby"
+	@echo "make formal-extra  every dv/formal/extra/*.sby, 15 minutes at most each, outside CI"
 	@echo "make mutants     mutant rows of the units in $(MUTANT_JOINED)"
 	@echo "make mutants-draw SEED=N [COUNT=30]   add rows to $(MUTANT_TABLE)"
 	@echo "make synth       synthesis of SYNTH_TOP=$(SYNTH_TOP) with $(SDC)"
@@ -358,6 +359,27 @@ formal:
 	$(PARALLEL) $(addprefix formal-one.,$(FORMAL_PROOFS)) || true; \
 	$(call tally,formal,$(if $(FORMAL_PROOFS),,$(BUILD)/formal/proofs.result) \
 	  $(foreach proof,$(FORMAL_PROOFS),$(BUILD)/formal/$(proof).result))
+
+# longer runs outside CI, one at a time: the reach of the bounded proofs and the unbounded attempts
+FORMAL_EXTRA ?= $(basename $(notdir $(wildcard dv/formal/extra/*.sby)))
+FORMAL_EXTRA_LIMIT ?= 900
+
+formal-extra:
+	@mkdir -p $(BUILD)/formal_extra; status=0; \
+	for proof in $(FORMAL_EXTRA); do \
+	  log=$(BUILD)/formal_extra/$$proof.log; start=$$(date +%s); rc=0; \
+	  timeout $(FORMAL_EXTRA_LIMIT) $(SBY) -f -d $(BUILD)/formal_extra/$$proof dv/formal/extra/$$proof.sby \
+	    >$$log 2>&1 </dev/null || rc=$$?; \
+	  took="$$(( $$(date +%s) - start )) s"; \
+	  if [ $$rc -eq 0 ] && tail -n 3 $$log | grep -q 'DONE (PASS'; then \
+	    echo "  PASS  formal-extra $$proof ($$took)"; \
+	  elif [ $$rc -eq 124 ]; then \
+	    echo "  FAIL  formal-extra $$proof (undecided after $(FORMAL_EXTRA_LIMIT) s, see $$log)"; status=1; \
+	  else \
+	    echo "  FAIL  formal-extra $$proof (exit $$rc, see $$log)"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
 
 formal-one.%:
 	@log=$(BUILD)/formal/$*.log; start=$$(date +%s); \
