@@ -4,15 +4,22 @@ Formal proofs
 The scheduler, the commit unit and the window manager with the commit unit
 are proved with SymbiYosys at small sizes, beside the proofs of the elastic
 fabric. Each proof places the units in a wrapper (``fbp_fair_sched_proof``,
-``fbp_commit_proof``, ``fbp_commit_once_proof``) that drives their inputs from
-free signals under the environment assumptions below, and checks them with a
-checker module (``fbp_fair_sched_check``, ``fbp_commit_check``,
-``fbp_commit_once_check``) that watches the units' ports only. A checker
-carries each property twice: as a clocked assertion of one expression, which
-the proof reads, and as a concurrent SVA property under ```ifndef FORMAL``,
-which the simulations run. Every proof resets the units in its first cycle and
-leaves ``rst_ni`` free afterwards. ``make formal`` runs every ``.sby`` file in
-``dv/formal``.
+``fbp_commit_proof``, ``fbp_commit_once_proof``, ``fbp_window_once_proof``)
+that drives their inputs from free signals under the environment assumptions
+below, and checks them with a checker module (``fbp_fair_sched_check``,
+``fbp_commit_check``, ``fbp_commit_once_check``) that watches the units' ports
+only. A checker carries each property twice: as a clocked assertion of one
+expression, which the proof reads, and as a concurrent SVA property under
+```ifndef FORMAL``, which the simulations run. Every proof resets the units in
+its first cycle and leaves ``rst_ni`` free afterwards. ``make formal`` runs
+every ``.sby`` file in ``dv/formal``.
+
+The wrappers of the commit unit and the window manager share four models:
+the register unit's halt, flush and epoch rules (``fbp_proof_control``), a
+consumer that stalls for a bounded time (``fbp_proof_stall``), the result
+network's packet sender (``fbp_proof_result_source``) and the round source
+(``fbp_proof_rounds``). The two wrappers of the window manager also share
+their lemmas and cover properties (``fbp_commit_once_reach.svh``).
 
 Proofs
 ------
@@ -43,11 +50,26 @@ Proofs
        transfer length, bounded response
    * - ``commit_once``
      - window manager, its sender and the commit unit, 2 patches, 2 engines,
-       W of 2 and 3, C of 1 and 2, reduced round payload (see below)
-     - bounded model check, depth 22
+       W of 2 and 3, C of 1 and 2, reduced package (see below)
+     - bounded model check, depth 30
      - every job packet, decision transfer and decision record of a patch
        covers the oldest uncommitted rounds in arrival order, with the window,
-       commit depth and final flag that the interface chapter gives
+       commit depth and final flag that the interface chapter gives, one job
+       open per patch, one transfer per job, no record that no job owes
+   * - ``window_once``
+     - window manager and its sender, the engines and the commit unit
+       replaced by a model, sizes as ``commit_once``
+     - bounded model check, depth 24
+     - as ``commit_once``, without the records
+   * - ``window_once_prove``
+     - as ``window_once``
+     - property-directed reachability (abc pdr), unbounded
+     - one job open per patch, one transfer per job, and the lemmas on the
+       window memory's count and head, the outstanding flag and overflow
+   * - ``commit_once_cover``, ``window_once_cover``
+     - as ``commit_once`` and ``window_once``
+     - cover, to the depth of the bounded check
+     - the cases that the bounded check reaches (see below)
 
 Proofs with reduced sizes read a copy of the package that
 ``dv/formal/proof_pkg.py`` writes into the proof's own folder when the proof
@@ -62,15 +84,19 @@ as shipped.
    * - ``sched_wait``
      - ``CHARGE_LOAD = 3``, ``CHARGE_UNLOAD = 3``, ``PIPE_DEPTH = 4``,
        ``WIND_DOWN = 4``, ``MAX_EXTRA = 2``
-   * - ``commit_once``
+   * - ``commit_once``, ``window_once``
      - ``DETS_PER_ROUND = 32``, ``MECHS_PER_ROUND = 128``,
-       ``HISTORY_ROUNDS = 2``, ``DET_SLOTS = 8``
+       ``HISTORY_ROUNDS = 2``, ``DET_SLOTS = 4``, ``MAX_WINDOW = 4``,
+       ``ROUND_W = 4``, ``EPOCH_W = 5``, ``STAMP_W = 4``
 
 The reduced charges make a job of one round with one guaranteed iteration and
 one extra cost at most 18 cycles, so a wait of several reservations fits in
 a bounded check. The reduced payload makes a job packet 6 flits and a result
 packet 2 to 4 flits, and leaves the control of the window manager and the
-commit unit as shipped.
+commit unit as shipped. A round number of 4 bits still tells apart the 4
+rounds that a patch can hold. An epoch of 5 bits repeats only after 32
+flushes, which take more than 64 cycles, far beyond the depths below. The
+stamp only feeds the deadlines, which the proof cuts.
 
 Scheduler
 ---------
@@ -191,8 +217,11 @@ unit, and replaces the scheduler, the engines and the networks by the
 environment below. The checker keeps the rounds that the window manager
 accepts, with their round numbers and end flags, in a ring per patch and three
 heads into it: the next round that a decision transfer must start with, the
-next round that a decision record must start with, and the tail. A flush moves
-both heads to the tail, because the rounds stored before it are dropped.
+next round that a decision record must start with, and the tail. A flush
+clears the tail and both heads, because the rounds stored before it are
+dropped. The checker also counts the jobs of each patch from the job header to
+the last flit of its decision transfer, and the decision records that the
+jobs owe.
 
 .. list-table::
    :header-rows: 1
@@ -211,21 +240,54 @@ both heads to the tail, because the rounds stored before it are dropped.
        flag, and commits only rounds that were accepted
    * - ``record_rounds_p``
      - the same rule for every decision record, against its own head
+   * - ``job_single_p``
+     - no job header for a patch while an earlier job of the patch has not
+       been transferred back, unless the patch was flushed since
+   * - ``transfer_single_p``
+     - a decision transfer only for a patch with a job open
+   * - ``record_single_p``
+     - a decision record only for a patch with a job that has not yet been
+       recorded
+
+Together the properties give the rule of the interface chapter: every
+accepted round of a patch is committed exactly once, in arrival order, by one
+transfer and one record, unless a flush drops it first. A round that is never
+committed is a matter of progress, which the response property checks in
+simulation (below).
+
+The wrappers assert lemmas that tie the window manager's state to the
+checker's ring. They are checked with the properties in every proof.
+
+.. list-table::
+   :header-rows: 1
+
+   * - lemma
+     - rule
+   * - ``stored_l``
+     - the window memory's count equals the rounds between the transfer head
+       and the tail
+   * - ``head_l``
+     - the window memory's head is the slot of the transfer head
+   * - ``overflow_l``
+     - the checker never sees an overflow, which the round source excludes
+   * - ``outstanding_l``
+     - a patch with a job open has a job outstanding in the window manager
+   * - ``end_l``, ``round_l``
+     - every slot between the head and the tail holds the end flag and the
+       round number that the ring holds
 
 .. list-table::
    :header-rows: 1
 
    * - assumption
      - reason
-   * - W is 2 or 3 and C is 1 to W - 1, per patch, taken in the reset cycle
-       and held
+   * - W is 2 or 3 and C is 1 to W - 1, per patch, taken in reset and held
      - the proof's size, and software changes ``P_CTRL`` only in ``ARMED``
-   * - rounds of a patch count up by one from a free 5-bit start, the first
-       round after reset, a flush or an end round has ``start``, ``end`` is
-       free
+   * - rounds of a patch count up by one from a free start, the first round
+       after reset, a flush or an end round has ``start``, ``end`` is free
      - the ingress passes an experiment's rounds in order and a new
        experiment after an end round
-   * - no round for a halted patch, and none while the patch holds 8 rounds
+   * - no round for a halted patch, and none while the patch holds 4 rounds
        that have not been transferred back
      - the ingress drops rounds of faulted and flushing patches, and an
        overflow is a fault of its own that the unit tests cover
@@ -242,48 +304,174 @@ both heads to the tail, because the rounds stored before it are dropped.
        patch, epoch, first round, commit depth and final flag
      - the engine copies these fields from the job header
    * - results go to the commit unit whole, one at a time, with gaps, held
-       while stalled, in any order across engines; a result of an older epoch
-       may also be dropped
+       while stalled, in any order across engines, and a result of an older
+       epoch may also be dropped
      - the result network's arbiter, and a revoked or flushed job
-   * - the job network and the frame consumer stall at most 2 cycles in a
-       row
+   * - the job network and the frame consumer stall for one cycle at a time
      - keeps traces short
    * - the detector and history memories keep only the round field, every
        other bit reads as a free value, and the sender's syndrome, enable,
-       history and tag buffers and the commit unit's decision buffer are cut
-       to free values
+       history and tag buffers, the window manager's deadlines and the commit
+       unit's decision buffer are cut to free values
      - the data does not steer the control, and these bits make the model
        several times larger
 
-The round numbers are a 5-bit count because they only identify rounds, and 5
-bits exceed the 8 rounds that a patch can hold, so a skipped, repeated or
-reordered round changes the number that the checker expects.
+``window_once`` keeps the window manager and its sender and replaces the
+engines, the result network and the commit unit by a model of what
+``commit_order`` proves of the commit unit. An engine takes the packet
+addressed to it, and at its last flit the job's patch, epoch, first round,
+commit depth and final flag become owed to the patch. The model sends an owed
+transfer whole, with gaps, at any time while the patch is not halted, and a
+flush drops the owed transfer of its patch. The flush pulse waits while a
+transfer of the patch is being sent. Every other assumption is that of
+``commit_once``, and the records are not checked. A job of a patch then takes
+about 6 cycles less than through the commit unit, so the same depth reaches
+further.
+
+Each wrapper covers these cases on patch 0, and a bound that does not reach a
+case proves nothing about it. The table gives the first step at which the
+cover run reached each case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case on patch 0
+     - cover
+     - ``commit_once``
+     - ``window_once``
+   * - first decision transfer
+     - ``first_transfer_c``
+     - 21
+     - 15
+   * - first transfer of a final job
+     - ``first_final_c``
+     - 21
+     - 15
+   * - header of the second job
+     - ``second_job_c``
+     - 28
+     - 22
+   * - second transfer
+     - ``second_transfer_c``
+     - not by 36
+     - 29
+   * - final job after a regular one
+     - ``regular_then_final_c``
+     - not by 36
+     - 29
+   * - transfer of a new experiment after a final job
+     - ``after_final_c``
+     - not by 36
+     - 29
+   * - transfer after a flush that dropped stored rounds
+     - ``restart_c``
+     - not by 36
+     - 31
+   * - header of the third job
+     - ``third_job_c``
+     - not by 36
+     - 36
+   * - third transfer
+     - ``third_transfer_c``
+     - not by 36
+     - 43
+
+``commit_once_cover`` and ``window_once_cover`` enable the cases that the
+bounded checks reach (``COVERS`` of 7, the first three rows) and run to the
+same depths, 30 and 24, so they fail if a change moves a case past the depth.
+The other entries come from the cover runs ``commit_once_reach`` and
+``window_once_reach`` of ``make formal-extra``.
 
 Results
 -------
 
-The scheduler proofs were run against the scheduler that places jobs from
-their timetable entry, predicts arrivals and revokes extras.
+The figures come from ``make formal`` and ``make formal-extra`` runs of single
+proofs on a machine shared with other jobs, with a load of about 19 on 8
+cores, so the times are longer than on an idle machine.
 
 .. list-table::
    :header-rows: 1
 
    * - proof
      - result
-     - time, on a machine shared with other jobs
+     - time
    * - ``sched_safety``
-     - passes to depth 30, the unbounded form is undecided
+     - passes to depth 30
      - 308 s
    * - ``sched_wait``
-     - passes to depth 32 with a bound of 24 cycles, the unbounded form is
-       undecided
+     - passes to depth 32 with a bound of 24 cycles
      - 169 s
    * - ``commit_order``
      - passes to depth 26
-     - 457 s
+     - 222 s
    * - ``commit_once``
-     - passes to depth 22, which reaches the first transfer and record
-     - 336 s
+     - passes to depth 30
+     - 420 s
+   * - ``window_once``
+     - passes to depth 24
+     - 127 s
+   * - ``window_once_prove``
+     - passes, unbounded
+     - 333 s
+   * - ``commit_once_cover``
+     - reaches its cases
+     - 76 s
+   * - ``window_once_cover``
+     - reaches its cases
+     - 28 s
+
+The scheduler proofs were run against the scheduler that places jobs from
+their timetable entry, predicts arrivals and revokes extras, and were not run
+again after the commit proofs changed. The times add up to about 1,700 s, so
+``make formal`` on two cores takes about a quarter of an hour at this load,
+more than the ten minutes aimed at. The whole of ``make formal`` was not run
+after these changes.
+
+``make formal-extra`` runs the proofs in ``dv/formal/extra``, each for 15
+minutes at most, outside CI. Its property-directed runs (abc pdr) give up
+after that time, but the engine reports every property that it proves on the
+way, and these are listed below. A property proved there holds in every
+reachable state of the proof's environment, without the help of the
+properties that remained open.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+     - properties proved unbounded
+   * - ``sched_safety_prove``
+     - undecided after 15 minutes
+     - ``grant_request_p``, ``extra_headroom_p``, both ``occupancy_p``,
+       ``granted_l``, ``pending_l``, ``drain_pipe_l``
+   * - ``sched_wait_prove``
+     - undecided after 15 minutes
+     - ``granted_l``, ``pending_l``, ``drain_pipe_l``, neither ``wait_p``
+   * - ``commit_once_prove``
+     - undecided after 15 minutes
+     - ``head_l``, ``stored_l`` and ``overflow_l`` of both patches
+   * - ``window_once_prove_all``
+     - undecided after 15 minutes
+     - ``job_single_p``, ``transfer_single_p``, ``head_l``, ``stored_l``,
+       ``overflow_l`` and ``outstanding_l`` of both patches, ``end_l`` of
+       slots 0 and 1 of patch 0 and slot 0 of patch 1, not ``job_window_p``
+       or ``transfer_rounds_p``
+   * - ``window_once_reach``
+     - passes, every case reached by step 43, in 751 s
+     - (cover run, see the table of cases)
+   * - ``commit_once_reach``
+     - undecided after 15 minutes, at step 37, with no case past the second job's header
+     - (cover run, see the table of cases)
+
+``window_once_prove`` keeps the properties that ``window_once_prove_all``
+proved and drops the rest, so that it ends within CI. The runs of
+``commit_once_prove`` and ``window_once_prove_all`` were made with the same
+logic as the committed wrappers, before the round source moved into its own
+module and the covers gained their enable mask, and were not repeated after. The unbounded forms of
+``sched_safety``, ``sched_wait``, ``commit_once`` and ``window_once`` as a
+whole remain undecided. The k-induction of the scheduler proofs was not run
+again, because the step failed before on states that the lemmas do not
+exclude (below) and the lemmas are unchanged.
 
 ``sched_safety`` was proved by k-induction at depth 6 against the earlier
 scheduler, once a lemma that an ended reservation stays ended was added. That
@@ -292,38 +480,51 @@ without the lemma the induction step started from a state in which a
 reservation had ended in the scheduler but not in the checker. Against the
 pipelined scheduler the induction step fails on ``extra_deadline_p`` from a
 state that the lemmas do not exclude, and the base case at depth 6 is
-shorter than the seven stages before a first grant. The proof is therefore a
-bounded model check, and its unbounded form is undecided.
+shorter than the seven stages before a first grant.
 
 ``sched_wait`` also held with a bound of 16 cycles to depth 40 against the
 earlier scheduler. No bound was shown to be the least one against the
-pipelined scheduler. Its unbounded form (k-induction at depth 32, earlier
-scheduler) is undecided, because the induction step starts from unreachable
-timetable states. The earlier form of this proof found that a reservation
-that ended more than 32,767 cycles ago read as not yet ended, because
-eligibility took the sign of the 16-bit difference between the stamp and
-``R_e``. The scheduler now keeps an ended reservation ended until the next
-placement, and its unit test idles for 40,000 cycles to show it.
+pipelined scheduler. Its k-induction at depth 32 (earlier scheduler) was
+undecided, because the induction step starts from unreachable timetable
+states. The earlier form of this proof found that a reservation that ended
+more than 32,767 cycles ago read as not yet ended, because eligibility took
+the sign of the 16-bit difference between the stamp and ``R_e``. The
+scheduler now keeps an ended reservation ended until the next placement, and
+its unit test idles for 40,000 cycles to show it.
 
 ``commit_order`` passes to its depth. Depth 26 holds two jobs of one patch
 in sequence when both commit one round and neither output stalls, so the
 round order is checked on few traces. Each step past 26 cost minutes.
 
-``commit_once`` passes to depth 22. A run that asserted that no decision
-transfer or record appears failed at step 21, so this depth holds the first
-job packets with their header checks and only the first decision transfer and
-record of a patch. Order across several jobs of one patch, final jobs after
-regular ones and jobs after a flush lie deeper and are checked in simulation
-only (below). Each step past 22 costs minutes. The property-directed engine
-(abc pdr) reached no result in 15 minutes, so the unbounded form is
-undecided.
+``commit_once`` passes to depth 30 and ``window_once`` to depth 24. Both
+reach the first job of a patch from its rounds to its transfer and record,
+a first job that is final, and the header of the second job, which
+``job_window_p`` checks against the rounds that the first transfer left. They
+do not reach the second transfer, a final job after a regular one, a new
+experiment after a final job, a restart after a flush or the third job. These
+cases lie at steps 29 to 43 of ``window_once`` and past step 36 of
+``commit_once``, and each step there costs several minutes, so a bounded
+proof of them does not fit in CI. A run of ``window_once`` to depth 32, which
+would have reached every case but the third job, was stopped after step 23,
+because each step took about a third longer than the one before, so the
+remaining eight would have taken most of an hour.
+For these cases the proofs give only the unbounded results of
+``window_once_prove`` (one job open per patch, one transfer per job, the
+window memory's count and head), and the round order across jobs is checked
+in simulation (below). The bounded checks falling short of these cases is a
+known issue.
+
+The reduced package (see above) and the cut deadlines brought the check of
+``commit_once`` to depth 22 from 336 s to under a minute. In a run without
+the lemmas, ``window_once`` took three to five times as long to reach steps
+17 to 19.
 
 Each earlier proof was run against mutated copies of the RTL, and none
 passed. A grant without the grant mask and extras granted while another
 request waits gave counterexamples, a grant ignoring the pending flag and
 occupancy updated without the drain pipe failed induction, and the commit
 unit without its epoch check gave a counterexample at step 10. The proofs
-added here were not run against mutants.
+added since were not run against mutants.
 
 Simulation
 ----------
@@ -348,7 +549,8 @@ simulator.
      - response bound 4,096 cycles
    * - ``fbp_window_bind.sv``
      - ``fbp_commit_once_check`` into ``fbp_window_mgr``
-     - job and transfer properties, no records
+     - job and transfer properties, one job open and one transfer per job, no
+       records
    * - ``fbp_top_bind.sv``
      - ``fbp_commit_once_check`` into ``fbp_top``
      - every property, response bound 8,192 cycles
@@ -365,12 +567,18 @@ deadlines and loads are.
 
 The unit tests of ``fair_sched``, ``window_mgr`` and ``commit`` pass with
 their checkers bound in (``make test-fair_sched``, ``make test-window_mgr``,
-``make test-commit``, three seeds each). The top-level tests ``one_patch`` and
-``final_flush`` pass with every checker bound in under the commercial
-simulator. With the same epoch check inverted, ``one_patch`` under that
+``make test-commit``, three seeds each). After the single-job properties were
+added and a flush was made to clear the checker's heads, ``make
+test-window_mgr`` passed again for its three seeds, and the top-level tests
+``one_patch`` and ``final_flush`` passed with every checker bound in under the
+commercial simulator (``make test-top-sva-poppy``). The unit tests of
+``fair_sched`` and ``commit`` and the Verilator runs of the top-level tests
+were not repeated after that change.
+
+The binds were shown to be active under the commercial simulator. With
+``job_single_p`` inverted in a copy of the checker, ``one_patch`` failed on
+``job_single_p`` and ``job_single_a`` of both checkers, the one bound into
+``fbp_window_mgr`` and the one bound into ``fbp_top``, and exited 1. Earlier,
+with the epoch check of ``job_window_p`` inverted, ``one_patch`` under that
 simulator failed on ``job_window_p`` and ``job_window_a`` of the checker bound
-into ``fbp_top`` and exited 1, so the binds are active there. With the epoch check of ``job_window_p`` inverted in a copy of the
-checker, ``window_mgr`` failed on that property for every seed (run before
-the scheduler rework was merged). The top-level
-tests ``one_patch`` and ``final_flush`` also pass with every checker bound in
-under Verilator, built with the flags of ``make test-top`` for four engines.
+into ``fbp_top``, and ``window_mgr`` failed on that property for every seed.
