@@ -385,9 +385,10 @@ The other entries come from the cover runs ``commit_once_reach`` and
 Results
 -------
 
-The figures come from ``make formal`` and ``make formal-extra`` runs of single
-proofs on a machine shared with other jobs, with a load of about 19 on 8
-cores, so the times are longer than on an idle machine.
+The figures come from one run of ``make formal`` with ``JOBS=2`` on a machine
+shared with other jobs, with a load of 12 to 19 on 8 cores, and the times are
+longer than on an idle machine. All 13 proofs passed, and the run took 1,050
+s, well above the ten minutes aimed at.
 
 .. list-table::
    :header-rows: 1
@@ -397,35 +398,32 @@ cores, so the times are longer than on an idle machine.
      - time
    * - ``sched_safety``
      - passes to depth 30
-     - 308 s
+     - 107 s
    * - ``sched_wait``
      - passes to depth 32 with a bound of 24 cycles
-     - 169 s
+     - 139 s
    * - ``commit_order``
      - passes to depth 26
-     - 222 s
+     - 142 s
    * - ``commit_once``
      - passes to depth 30
-     - 420 s
+     - 325 s
    * - ``window_once``
      - passes to depth 24
-     - 127 s
+     - 100 s
    * - ``window_once_prove``
      - passes, unbounded
-     - 333 s
+     - 582 s
    * - ``commit_once_cover``
      - reaches its cases
-     - 76 s
+     - 59 s
    * - ``window_once_cover``
      - reaches its cases
-     - 28 s
+     - 21 s
 
 The scheduler proofs were run against the scheduler that places jobs from
-their timetable entry, predicts arrivals and revokes extras, and were not run
-again after the commit proofs changed. The times add up to about 1,700 s, so
-``make formal`` on two cores takes about a quarter of an hour at this load,
-more than the ten minutes aimed at. The whole of ``make formal`` was not run
-after these changes.
+their timetable entry, predicts arrivals and revokes extras. A separate run
+of ``window_once_prove`` took 333 s, so its time varies with the load.
 
 ``make formal-extra`` runs the proofs in ``dv/formal/extra``, each for 15
 minutes at most, outside CI. Its property-directed runs (abc pdr) give up
