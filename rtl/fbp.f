@@ -22,6 +22,8 @@ rtl/fbp_sched_store.sv
 rtl/fbp_window_sender.sv
 rtl/fbp_window_mgr.sv
 rtl/fbp_fair_sched_order.sv
+rtl/fbp_fair_sched_choice.sv
+rtl/fbp_fair_sched_timetable.sv
 rtl/fbp_fair_sched.sv
 rtl/fbp_graph_walker.sv
 rtl/fbp_bp_bank.sv

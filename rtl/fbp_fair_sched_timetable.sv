@@ -1,0 +1,301 @@
+module fbp_fair_sched_timetable
+  import fbp_pkg::*;
+#(
+    parameter fbp_cfg_t CFG = FBP_DEFAULT_CFG,
+    localparam int unsigned PATCHES = CFG.patches,
+    localparam int unsigned ENGINES = CFG.engines,
+    localparam int unsigned PATCH_INDEX_W = (PATCHES > 1) ? $clog2(PATCHES) : 1,
+    localparam int unsigned ENGINE_INDEX_W = (ENGINES > 1) ? $clog2(ENGINES) : 1,
+    localparam int unsigned OCCUPANCY_W = JOB_LEN_W + 2,
+    localparam int unsigned CREDIT_W = $clog2(MAX_EXTRA + 1),
+    localparam int unsigned CHARGE_W = 13
+) (
+    input logic   clk_i,
+    input logic   rst_ni,
+    input stamp_t stamp_i,
+
+    input logic [PATCHES-1:0] request_valid_i,
+    input logic [PATCHES-1:0] flush_i,
+    input logic [ENGINES-1:0] drain_i,
+    input logic [ENGINES-1:0] idle_i,
+    input logic               settled_i,
+
+    input logic                         grant_i,
+    input logic    [ PATCH_INDEX_W-1:0] grant_patch_i,
+    input logic    [     JOB_LEN_W-1:0] grant_flits_i,
+    input iter_t                        grant_extra_i,
+    input stamp_t                       grant_reserved_i,
+    input logic    [      CHARGE_W-1:0] grant_lead_i,
+    input logic    [      CREDIT_W-1:0] grant_available_i,
+    input logic                         grant_predict_i,
+    input stamp_t                       grant_predicted_round_i,
+    input logic                         revoke_i,
+    input logic    [ENGINE_INDEX_W-1:0] revoke_engine_i,
+    input stamp_t                       revoke_reserved_i,
+
+    output logic   [ENGINES-1:0]                   eligible_o,
+    output logic                                   engine_found_o,
+    output logic   [ENGINE_INDEX_W-1:0]            engine_pick_o,
+    output stamp_t [ENGINES-1:0]                   reserved_o,
+    output logic   [ENGINES-1:0]                   ended_o,
+    output stamp_t [ENGINES-1:0]                   guaranteed_end_o,
+    output logic   [ENGINES-1:0]                   has_extra_o,
+    output logic   [ENGINES-1:0][OCCUPANCY_W-1:0]  occupancy_o,
+    output logic   [PATCHES-1:0]                   granted_o,
+    output logic   [PATCH_INDEX_W-1:0]             round_robin_o,
+    output stamp_t [PATCHES-1:0]                   job_end_o,
+    output logic   [PATCHES-1:0]                   job_end_passed_o,
+    output logic   [PATCHES-1:0]                   predicted_o,
+    output stamp_t [PATCHES-1:0]                   prediction_o,
+    output logic   [PATCHES-1:0][CREDIT_W-1:0]     credit_o
+);
+
+  typedef logic signed [STAMP_W-1:0] distance_t;
+  typedef logic [PATCH_INDEX_W-1:0] patch_index_t;
+  typedef logic [ENGINE_INDEX_W-1:0] engine_index_t;
+
+  function automatic logic reached(stamp_t now, stamp_t mark);
+    stamp_t since;
+    since = now - mark;
+    return !since[STAMP_W-1];
+  endfunction
+
+  // engine state
+  stamp_t [ENGINES-1:0] reserved_q;
+  logic [ENGINES-1:0] ended_q;
+  stamp_t [ENGINES-1:0] guaranteed_end_q;
+  logic [ENGINES-1:0] has_extra_q;
+  patch_index_t engine_patch_q[ENGINES];
+  logic [ENGINES-1:0] pending_q;
+  logic [ENGINES-1:0][OCCUPANCY_W-1:0] occupancy_q;
+
+  // patch state
+  stamp_t [PATCHES-1:0] job_end_q;
+  logic [PATCHES-1:0] job_end_passed_q;
+  logic [PATCHES-1:0] predicted_q;
+  stamp_t predicted_round_q[PATCHES];
+  stamp_t [PATCHES-1:0] prediction_q;
+  logic [PATCHES-1:0] granted_q;
+  logic [CREDIT_W-1:0] credit_q[PATCHES];
+  patch_index_t round_robin_q;
+
+  // prediction time, max(round part, job end)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int patch = 0; patch < PATCHES; patch++) begin
+        prediction_q[patch] <= '0;
+      end
+    end else begin
+      for (int patch = 0; patch < PATCHES; patch++) begin
+        if (job_end_passed_q[patch] || reached(predicted_round_q[patch], job_end_q[patch])) begin
+          prediction_q[patch] <= predicted_round_q[patch];
+        end else begin
+          prediction_q[patch] <= job_end_q[patch];
+        end
+      end
+    end
+  end
+
+  // placement: eligible engine with the lowest occupancy
+  logic [ENGINES-1:0] eligible;
+  logic [ENGINES-1:0] still_running;
+  logic engine_found;
+  engine_index_t engine_pick;
+
+  always_comb begin
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      stamp_t since_reserved;
+      since_reserved = stamp_i - reserved_q[engine];
+      still_running[engine] = since_reserved[STAMP_W-1];
+      eligible[engine] = !pending_q[engine] && (ended_q[engine] || !still_running[engine]);
+    end
+  end
+
+  always_comb begin
+    engine_found = 1'b0;
+    engine_pick  = '0;
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      if (eligible[engine] && (!engine_found || (occupancy_q[engine] < occupancy_q[engine_pick])))
+      begin
+        engine_found = 1'b1;
+        engine_pick  = engine_index_t'(engine);
+      end
+    end
+  end
+
+  // per-patch state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      granted_q        <= '0;
+      round_robin_q    <= '0;
+      job_end_passed_q <= '1;
+      predicted_q      <= '0;
+      for (int patch = 0; patch < PATCHES; patch++) begin
+        credit_q[patch]          <= '0;
+        job_end_q[patch]         <= '0;
+        predicted_round_q[patch] <= '0;
+      end
+    end else begin
+      for (int patch = 0; patch < PATCHES; patch++) begin
+        logic placed;
+        logic cut;
+        placed = grant_i && (grant_patch_i == patch_index_t'(patch));
+        // a flushed patch may already own a newer job end than the revoked job
+        cut = revoke_i && (engine_patch_q[revoke_engine_i] == patch_index_t'(patch)) &&
+            (job_end_q[patch] == reserved_q[revoke_engine_i] + stamp_t'(WIND_DOWN));
+
+        if (placed) begin
+          granted_q[patch] <= 1'b1;
+        end else if (!request_valid_i[patch]) begin
+          granted_q[patch] <= 1'b0;
+        end
+
+        if (placed) begin
+          credit_q[patch]          <= grant_available_i - CREDIT_W'(grant_extra_i);
+          job_end_q[patch]         <= grant_reserved_i + stamp_t'(WIND_DOWN);
+          job_end_passed_q[patch]  <= 1'b0;
+          predicted_q[patch]       <= grant_predict_i;
+          predicted_round_q[patch] <= grant_predicted_round_i;
+        end else begin
+          if (cut && !job_end_passed_q[patch]) begin
+            job_end_q[patch] <= revoke_reserved_i + stamp_t'(WIND_DOWN);
+          end else if (reached(stamp_i, job_end_q[patch])) begin
+            job_end_passed_q[patch] <= 1'b1;
+          end
+          // the prediction time follows a placement by two cycles, which the settling time covers
+          if (settled_i && predicted_q[patch] && reached(stamp_i, prediction_q[patch])) begin
+            predicted_q[patch] <= 1'b0;
+          end
+        end
+
+        if (flush_i[patch]) begin
+          credit_q[patch]         <= '0;
+          job_end_passed_q[patch] <= 1'b1;
+          predicted_q[patch]      <= 1'b0;
+        end
+      end
+      if (grant_i) begin
+        round_robin_q <= (32'(grant_patch_i) == PATCHES - 1) ? '0 : grant_patch_i + 1'b1;
+      end
+    end
+  end
+
+  // engine timetable, occupancy and the drain pipe
+  logic [ENGINES-1:0] drain_out;
+
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
+    logic [CFG.job_stages-1:0] drain_pipe_q;
+    logic engine_grant;
+    logic engine_revoke;
+
+    assign engine_grant  = grant_i && (engine_pick == engine_index_t'(engine));
+    assign engine_revoke = revoke_i && (revoke_engine_i == engine_index_t'(engine));
+
+    if (CFG.job_stages > 1) begin : g_pipe
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          drain_pipe_q <= '0;
+        end else begin
+          drain_pipe_q <= {drain_pipe_q[CFG.job_stages-2:0], drain_i[engine]};
+        end
+      end
+    end else begin : g_single
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          drain_pipe_q <= '0;
+        end else begin
+          drain_pipe_q <= drain_i[engine];
+        end
+      end
+    end
+
+    assign drain_out[engine] = drain_pipe_q[CFG.job_stages-1];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        reserved_q[engine]       <= '0;
+        ended_q[engine]          <= 1'b1;
+        guaranteed_end_q[engine] <= '0;
+        has_extra_q[engine]      <= 1'b0;
+        engine_patch_q[engine]   <= '0;
+        pending_q[engine]        <= 1'b0;
+        occupancy_q[engine]      <= '0;
+      end else begin
+        if (engine_grant) begin
+          reserved_q[engine]       <= grant_reserved_i;
+          ended_q[engine]          <= 1'b0;
+          guaranteed_end_q[engine] <= stamp_i + stamp_t'(grant_lead_i);
+          has_extra_q[engine]      <= grant_extra_i != '0;
+          engine_patch_q[engine]   <= grant_patch_i;
+        end else begin
+          if (engine_revoke) begin
+            reserved_q[engine]  <= revoke_reserved_i;
+            has_extra_q[engine] <= 1'b0;
+          end else if (!still_running[engine]) begin
+            ended_q[engine] <= 1'b1;
+          end
+        end
+        if (engine_grant) begin
+          pending_q[engine] <= 1'b1;
+        end else if (!idle_i[engine]) begin
+          pending_q[engine] <= 1'b0;
+        end
+        occupancy_q[engine] <= occupancy_q[engine] +
+            (engine_grant ? OCCUPANCY_W'(grant_flits_i) : '0) - OCCUPANCY_W'(drain_out[engine]);
+      end
+    end
+  end
+
+  assign eligible_o       = eligible;
+  assign engine_found_o   = engine_found;
+  assign engine_pick_o    = engine_pick;
+  assign reserved_o       = reserved_q;
+  assign ended_o          = ended_q;
+  assign guaranteed_end_o = guaranteed_end_q;
+  assign has_extra_o      = has_extra_q;
+  assign occupancy_o      = occupancy_q;
+  assign granted_o        = granted_q;
+  assign round_robin_o    = round_robin_q;
+  assign job_end_o        = job_end_q;
+  assign job_end_passed_o = job_end_passed_q;
+  assign predicted_o      = predicted_q;
+  assign prediction_o     = prediction_q;
+
+  always_comb begin
+    for (int patch = 0; patch < PATCHES; patch++) begin
+      credit_o[patch] = credit_q[patch];
+    end
+  end
+
+`ifndef SYNTHESIS
+  // the engine tables are read at the revoked engine
+  revoke_engine_in_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(revoke_engine_i) < ENGINES);
+
+  logic revoked_past_guaranteed;
+
+  assign revoked_past_guaranteed = reached(stamp_i, guaranteed_end_q[revoke_engine_i]);
+
+  revoke_candidate_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      revoke_i |-> !ended_q[revoke_engine_i] && has_extra_q[revoke_engine_i] &&
+                   revoked_past_guaranteed);
+
+  revoke_shortens_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      revoke_i |-> distance_t'(reserved_q[revoke_engine_i] - revoke_reserved_i) > 0);
+
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_occupancy_check
+    occupancy_no_underflow_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        drain_out[engine] |-> (occupancy_q[engine] != '0) ||
+                              (grant_i && (engine_pick == engine_index_t'(engine))));
+
+    // under the timetable an engine has taken its job's packet before its reservation ends
+    revoke_to_started_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        revoke_i && (revoke_engine_i == engine_index_t'(engine)) |-> !pending_q[engine]);
+  end
+`endif
+
+endmodule
