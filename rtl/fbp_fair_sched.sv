@@ -21,6 +21,7 @@ module fbp_fair_sched
     input window_t [CFG.patches-1:0]       commit_i,
     input logic    [CFG.patches-1:0][15:0] period_i,
     input logic    [CFG.patches-1:0]       flush_i,
+    input logic    [CFG.patches-1:0]       halt_i,
 
     output logic [CFG.engines-1:0][JOB_LEN_W+1:0] occupancy_o,
     output logic [CFG.patches-1:0]                due_o
@@ -50,6 +51,11 @@ module fbp_fair_sched
   logic [ENGINES-1:0] ended;
   stamp_t [ENGINES-1:0] guaranteed_end;
   logic [ENGINES-1:0] has_extra;
+  logic [ENGINES-1:0] pending;
+  logic halted_found;
+  engine_index_t halted_engine;
+  logic halted_late;
+  stamp_t halted_floor;
   logic [PATCHES-1:0] granted;
   patch_index_t round_robin;
   stamp_t [PATCHES-1:0] job_end;
@@ -60,9 +66,13 @@ module fbp_fair_sched
 
   logic grant;
   logic revoke;
+  logic halted_revoke;
+  logic cut;
+  engine_index_t cut_engine;
   iter_t grant_extra;
   stamp_t grant_reserved;
   stamp_t revoke_reserved;
+  stamp_t cut_reserved;
   logic settled;
 
   always_comb begin
@@ -190,6 +200,7 @@ module fbp_fair_sched
       .stamp_i                (stamp_i),
       .request_valid_i        (request_valid),
       .flush_i                (flush_i),
+      .halt_i                 (halt_i),
       .drain_i                (drain_i),
       .idle_i                 (engine_idle),
       .settled_i              (settled),
@@ -202,9 +213,9 @@ module fbp_fair_sched
       .grant_available_i      (available),
       .grant_predict_i        (predict),
       .grant_predicted_round_i(predicted_round),
-      .revoke_i               (revoke),
-      .revoke_engine_i        (revoke_engine),
-      .revoke_reserved_i      (revoke_reserved),
+      .revoke_i               (cut),
+      .revoke_engine_i        (cut_engine),
+      .revoke_reserved_i      (cut_reserved),
       .eligible_o             (eligible),
       .engine_found_o         (engine_found),
       .engine_pick_o          (engine_pick),
@@ -212,6 +223,7 @@ module fbp_fair_sched
       .ended_o                (ended),
       .guaranteed_end_o       (guaranteed_end),
       .has_extra_o            (has_extra),
+      .pending_o              (pending),
       .occupancy_o            (occupancy_o),
       .granted_o              (granted),
       .round_robin_o          (round_robin),
@@ -219,7 +231,11 @@ module fbp_fair_sched
       .job_end_passed_o       (job_end_passed),
       .predicted_o            (predicted),
       .prediction_o           (prediction),
-      .credit_o               (credit)
+      .credit_o               (credit),
+      .halted_found_o         (halted_found),
+      .halted_engine_o        (halted_engine),
+      .halted_late_o          (halted_late),
+      .halted_floor_o         (halted_floor)
   );
 
   // the staged job still stands only while its request is unchanged
@@ -244,6 +260,13 @@ module fbp_fair_sched
   assign grant_reserved = stamp_i + stamp_t'(grant_charge);
   assign revoke_reserved = stamp_i + stamp_t'(REVOKE_CYCLES);
 
+  // a halted patch's job gives up its extras when no placement or urgent revocation is due; the
+  // engine still completes the guaranteed iterations, so the cut never ends before them
+  assign halted_revoke = settled && !grant && !revoke && halted_found;
+  assign cut = revoke || halted_revoke;
+  assign cut_engine = revoke ? revoke_engine : halted_engine;
+  assign cut_reserved = (revoke || halted_late) ? revoke_reserved : halted_floor;
+
   always_comb begin
     grant_o        = '0;
     grant_o.valid  = grant;
@@ -254,7 +277,7 @@ module fbp_fair_sched
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       settle_q <= '0;
-    end else if (grant || revoke) begin
+    end else if (grant || cut) begin
       settle_q <= 4'(SETTLE);
     end else if (!settled) begin
       settle_q <= settle_q - 1'b1;
@@ -271,7 +294,7 @@ module fbp_fair_sched
         engine_o[engine].start      <= grant && (engine_pick == engine_index_t'(engine));
         engine_o[engine].guaranteed <= guaranteed_i;
         engine_o[engine].extra      <= grant_extra;
-        engine_o[engine].revoke     <= revoke && (revoke_engine == engine_index_t'(engine));
+        engine_o[engine].revoke     <= cut && (cut_engine == engine_index_t'(engine));
       end
     end
   end
@@ -313,10 +336,22 @@ module fbp_fair_sched
 
   settle_after_decision_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (grant || revoke) |=> !(grant || revoke) [* SETTLE]);
+      (grant || cut) |=> !(grant || cut) [* SETTLE]);
 
   grant_or_revoke_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(grant && revoke));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(grant && cut));
+
+  logic revoked_past_guaranteed;
+
+  assign revoked_past_guaranteed = distance_t'(stamp_i - guaranteed_end[revoke_engine]) >= 0;
+
+  revoke_candidate_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      revoke |-> !ended[revoke_engine] && has_extra[revoke_engine] && revoked_past_guaranteed);
+
+  // under the timetable an engine has taken its job's packet before its reservation ends
+  revoke_to_started_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) revoke |-> !pending[revoke_engine]);
 
   no_extras_while_others_wait_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

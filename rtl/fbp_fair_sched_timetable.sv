@@ -16,6 +16,7 @@ module fbp_fair_sched_timetable
 
     input logic [PATCHES-1:0] request_valid_i,
     input logic [PATCHES-1:0] flush_i,
+    input logic [PATCHES-1:0] halt_i,
     input logic [ENGINES-1:0] drain_i,
     input logic [ENGINES-1:0] idle_i,
     input logic               settled_i,
@@ -40,6 +41,7 @@ module fbp_fair_sched_timetable
     output logic   [ENGINES-1:0]                   ended_o,
     output stamp_t [ENGINES-1:0]                   guaranteed_end_o,
     output logic   [ENGINES-1:0]                   has_extra_o,
+    output logic   [ENGINES-1:0]                   pending_o,
     output logic   [ENGINES-1:0][OCCUPANCY_W-1:0]  occupancy_o,
     output logic   [PATCHES-1:0]                   granted_o,
     output logic   [PATCH_INDEX_W-1:0]             round_robin_o,
@@ -47,7 +49,12 @@ module fbp_fair_sched_timetable
     output logic   [PATCHES-1:0]                   job_end_passed_o,
     output logic   [PATCHES-1:0]                   predicted_o,
     output stamp_t [PATCHES-1:0]                   prediction_o,
-    output logic   [PATCHES-1:0][CREDIT_W-1:0]     credit_o
+    output logic   [PATCHES-1:0][CREDIT_W-1:0]     credit_o,
+
+    output logic                      halted_found_o,
+    output logic [ENGINE_INDEX_W-1:0] halted_engine_o,
+    output logic                      halted_late_o,
+    output stamp_t                    halted_floor_o
 );
 
   typedef logic signed [STAMP_W-1:0] distance_t;
@@ -120,6 +127,52 @@ module fbp_fair_sched_timetable
         engine_found = 1'b1;
         engine_pick  = engine_index_t'(engine);
       end
+    end
+  end
+
+  // jobs of halted patches, taken one cycle ahead of their revocation
+  logic halted_found;
+  engine_index_t halted_engine;
+  stamp_t halted_floor;
+  logic halted_found_q;
+  engine_index_t halted_engine_q;
+  logic halted_late_q;
+  stamp_t halted_floor_q;
+
+  always_comb begin
+    halted_found  = 1'b0;
+    halted_engine = '0;
+    halted_floor  = '0;
+    for (int engine = ENGINES - 1; engine >= 0; engine--) begin
+      stamp_t left;
+      logic   patch_halted;
+      left = reserved_q[engine] - stamp_i;
+      patch_halted = 1'b0;
+      for (int patch = 0; patch < PATCHES; patch++) begin
+        if ((engine_patch_q[engine] == patch_index_t'(patch)) && halt_i[patch]) begin
+          patch_halted = 1'b1;
+        end
+      end
+      if (!ended_q[engine] && has_extra_q[engine] && patch_halted && !left[STAMP_W-1] &&
+          (left > stamp_t'(REVOKE_CYCLES + 1))) begin
+        halted_found  = 1'b1;
+        halted_engine = engine_index_t'(engine);
+        halted_floor  = guaranteed_end_q[engine] + stamp_t'(CHARGE_UNLOAD);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      halted_found_q  <= 1'b0;
+      halted_engine_q <= '0;
+      halted_late_q   <= 1'b0;
+      halted_floor_q  <= '0;
+    end else begin
+      halted_found_q  <= halted_found;
+      halted_engine_q <= halted_engine;
+      halted_late_q   <= reached(stamp_i + stamp_t'(REVOKE_CYCLES + 1), halted_floor);
+      halted_floor_q  <= halted_floor;
     end
   end
 
@@ -253,6 +306,7 @@ module fbp_fair_sched_timetable
   assign ended_o          = ended_q;
   assign guaranteed_end_o = guaranteed_end_q;
   assign has_extra_o      = has_extra_q;
+  assign pending_o        = pending_q;
   assign occupancy_o      = occupancy_q;
   assign granted_o        = granted_q;
   assign round_robin_o    = round_robin_q;
@@ -260,6 +314,11 @@ module fbp_fair_sched_timetable
   assign job_end_passed_o = job_end_passed_q;
   assign predicted_o      = predicted_q;
   assign prediction_o     = prediction_q;
+
+  assign halted_found_o   = halted_found_q;
+  assign halted_engine_o  = halted_engine_q;
+  assign halted_late_o    = halted_late_q;
+  assign halted_floor_o   = halted_floor_q;
 
   always_comb begin
     for (int patch = 0; patch < PATCHES; patch++) begin
@@ -272,29 +331,19 @@ module fbp_fair_sched_timetable
   revoke_engine_in_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(revoke_engine_i) < ENGINES);
 
-  logic revoked_past_guaranteed;
-
-  assign revoked_past_guaranteed = reached(stamp_i, guaranteed_end_q[revoke_engine_i]);
-
-  revoke_candidate_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      revoke_i |-> !ended_q[revoke_engine_i] && has_extra_q[revoke_engine_i] &&
-                   revoked_past_guaranteed);
-
   revoke_shortens_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       revoke_i |-> distance_t'(reserved_q[revoke_engine_i] - revoke_reserved_i) > 0);
+
+  revoke_running_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      revoke_i |-> !ended_q[revoke_engine_i] && has_extra_q[revoke_engine_i]);
 
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_occupancy_check
     occupancy_no_underflow_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         drain_out[engine] |-> (occupancy_q[engine] != '0) ||
                               (grant_i && (engine_pick == engine_index_t'(engine))));
-
-    // under the timetable an engine has taken its job's packet before its reservation ends
-    revoke_to_started_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        revoke_i && (revoke_engine_i == engine_index_t'(engine)) |-> !pending_q[engine]);
   end
 `endif
 

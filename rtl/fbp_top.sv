@@ -399,6 +399,7 @@ module fbp_top
       .commit_i    (patch_commit),
       .period_i    (patch_period),
       .flush_i     (flush),
+      .halt_i      (patch_halt),
       .occupancy_o (occupancy),
       .due_o       (job_due)
   );

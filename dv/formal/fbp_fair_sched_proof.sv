@@ -118,6 +118,7 @@ module fbp_fair_sched_proof
       .commit_i    ('{default: window_t'(1)}),
       .period_i    ('0),
       .flush_i     ('0),
+      .halt_i      ('0),
       .occupancy_o (occupancy),
       .due_o       ()
   );
