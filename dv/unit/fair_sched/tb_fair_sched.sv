@@ -60,6 +60,7 @@ module tb_fair_sched;
         .commit_i    (commit),
         .period_i    (period),
         .flush_i     (flush),
+        .halt_i      ('0),
         .occupancy_o (occupancy[run]),
         .due_o       (due[run])
     );
@@ -406,6 +407,244 @@ module tb_fair_sched;
     return int'(control[0][e].extra);
   endfunction
 
+
+  // directed cases on schedulers of their own: a stalled engine and a halted patch
+  localparam int STALL_ENGINE = 2;
+  localparam int STALL_RELEASE = 2000;
+  localparam int DIRECTED_END = 4000;
+
+  fbp_job_request_t [P-1:0] stall_request;
+  fbp_job_grant_t stall_grant;
+  fbp_engine_to_sched_t [E-1:0] stall_status;
+  fbp_sched_to_engine_t [E-1:0] stall_control;
+  logic [E-1:0][OCCUPANCY_W-1:0] stall_occupancy;
+  logic [P-1:0] stall_due;
+
+  fbp_fair_sched #(
+      .CFG(CFG)
+  ) stall_dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .stamp_i     (stamp),
+      .request_i   (stall_request),
+      .grant_o     (stall_grant),
+      .drain_i     ('0),
+      .engine_i    (stall_status),
+      .engine_o    (stall_control),
+      .guaranteed_i(guaranteed),
+      .maximum_i   (guaranteed),
+      .weight_i    (weight),
+      .commit_i    (commit),
+      .period_i    (period),
+      .flush_i     ('0),
+      .halt_i      ('0),
+      .occupancy_o (stall_occupancy),
+      .due_o       (stall_due)
+  );
+
+  iter_t [P-1:0] halt_weight;
+  logic [P-1:0] halt;
+  fbp_job_request_t [P-1:0] halt_request;
+  fbp_job_grant_t halt_grant;
+  fbp_engine_to_sched_t [E-1:0] halt_status;
+  fbp_sched_to_engine_t [E-1:0] halt_control;
+  logic [E-1:0][OCCUPANCY_W-1:0] halt_occupancy;
+  logic [P-1:0] halt_due;
+
+  fbp_fair_sched #(
+      .CFG(CFG)
+  ) halt_dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .stamp_i     (stamp),
+      .request_i   (halt_request),
+      .grant_o     (halt_grant),
+      .drain_i     ('0),
+      .engine_i    (halt_status),
+      .engine_o    (halt_control),
+      .guaranteed_i(guaranteed),
+      .maximum_i   (maximum),
+      .weight_i    (halt_weight),
+      .commit_i    (commit),
+      .period_i    (period),
+      .flush_i     ('0),
+      .halt_i      (halt),
+      .occupancy_o (halt_occupancy),
+      .due_o       (halt_due)
+  );
+
+  // one job per patch, the last stamp in cycles from the start
+  int stall_stamp[P];
+  int halt_stamp[P];
+  bit stall_placed[P];
+  bit halt_placed[P];
+  int stall_engine_of[P];
+  int stall_placed_at[P];
+  bit stall_pending[E];
+  int halt_engine_of[P];
+  int halt_placed_at[P];
+  int halt_busy_until[E];
+  int halt_busy_from[E];
+  fbp_job_grant_t stall_grant_seen;
+  fbp_job_grant_t halt_grant_seen;
+  int halt_delay;
+  int halt_at;
+  int halt_revoked_at;
+  int halt_freed_at;
+  int halt_due_at;
+
+  task automatic directed_setup();
+    for (int p = 0; p < P; p++) begin
+      stall_stamp[p] = (p <= E) ? 20 * p : NEVER;
+      // patch 0 holds extras on engine 0, the next three fill the other engines, the last waits
+      halt_stamp[p] = (p <= E) ? ((p == 0) ? 0 : 100 * (p + 1)) : NEVER;
+      halt_weight[p] = iter_t'((p == 0) ? 30 : 0);
+      stall_placed[p] = 1'b0;
+      halt_placed[p] = 1'b0;
+      stall_engine_of[p] = -1;
+      halt_engine_of[p] = -1;
+    end
+    for (int e = 0; e < E; e++) begin
+      stall_pending[e] = 1'b0;
+      halt_busy_from[e] = NEVER;
+      halt_busy_until[e] = 0;
+    end
+    halt = '0;
+    halt_at = NEVER;
+    halt_revoked_at = NEVER;
+    halt_freed_at = NEVER;
+    halt_due_at = NEVER;
+  endtask
+
+  task automatic directed_drive();
+    for (int p = 0; p < P; p++) begin
+      stall_request[p] = '0;
+      halt_request[p]  = '0;
+      if (stall_stamp[p] != NEVER) begin
+        stall_request[p].deadline = stamp_t'(stamp_of(stall_stamp[p] + int'(DEADLINE_CYCLES)));
+        stall_request[p].window = window_t'(8);
+        stall_request[p].flits = JOB_LEN_W'(job_flits(8));
+        stall_request[p].valid = cycle >= stall_stamp[p] + 30 && !stall_placed[p];
+      end
+      if (halt_stamp[p] != NEVER) begin
+        halt_request[p].deadline = stamp_t'(stamp_of(halt_stamp[p] + int'(DEADLINE_CYCLES)));
+        halt_request[p].window = window_t'(8);
+        halt_request[p].flits = JOB_LEN_W'(job_flits(8));
+        halt_request[p].valid = cycle >= halt_stamp[p] + 30 && !halt_placed[p] && !halt[p];
+      end
+    end
+    // the stalled engines never start their jobs, but one starts after the release
+    for (int e = 0; e < E; e++) begin
+      stall_status[e] = '0;
+      stall_status[e].idle = !(e == STALL_ENGINE && cycle >= STALL_RELEASE &&
+                               cycle < STALL_RELEASE + 20);
+      halt_status[e] = '0;
+      halt_status[e].idle = !(cycle >= halt_busy_from[e] && cycle < halt_busy_until[e]);
+    end
+  endtask
+
+  task automatic directed_check();
+    // an engine whose placed job has not started takes no other job
+    if (stall_grant.valid) begin
+      int p;
+      int e;
+      p = int'(stall_grant.patch);
+      e = int'(stall_grant.engine);
+      if (stall_pending[e]) begin
+        $fatal(1, "cycle %0d: patch %0d placed on engine %0d, whose last job has not started",
+               cycle, p, e);
+      end
+      if (stall_placed[p] || stall_stamp[p] == NEVER)
+        $fatal(1, "cycle %0d: patch %0d placed without a request", cycle, p);
+      stall_engine_of[p] = e;
+      stall_placed_at[p] = cycle;
+    end
+    for (int e = 0; e < E; e++) begin
+      if (stall_control[e].revoke) $fatal(1, "cycle %0d: revocation without extras", cycle);
+    end
+
+    // a halted patch's job gives up its extras, down to the guaranteed part
+    if (halt_grant.valid) begin
+      int p;
+      int e;
+      p = int'(halt_grant.patch);
+      e = int'(halt_grant.engine);
+      if (halt_placed[p] || halt_stamp[p] == NEVER || halt[p])
+        $fatal(1, "cycle %0d: halt case placed patch %0d without a request", cycle, p);
+      halt_engine_of[p] = e;
+      halt_placed_at[p] = cycle;
+    end
+    if (halt_placed[0] && cycle == halt_placed_at[0] + 1 &&
+        halt_control[halt_engine_of[0]].extra == '0) begin
+      $fatal(1, "patch 0 got no extras, so the halt case cannot run");
+    end
+    for (int e = 0; e < E; e++) begin
+      if (halt_control[e].revoke) begin
+        int placed;
+        if (cycle <= halt_at || e != halt_engine_of[0] || halt_revoked_at != NEVER) begin
+          $fatal(1, "cycle %0d: revocation of engine %0d, halt at %0d", cycle, e, halt_at);
+        end
+        if (cycle > halt_at + 12) $fatal(1, "revocation %0d cycles after the halt", cycle - halt_at);
+        halt_revoked_at = cycle - 1;
+        placed = halt_placed_at[0];
+        halt_freed_at = later(halt_revoked_at + REVOKE,
+                              placed + int'(CHARGE_LOAD) + int'(guaranteed) * slots(8) +
+                              int'(PIPE_DEPTH) + int'(CHARGE_UNLOAD));
+      end
+    end
+    if (halt_due[0] && halt_due_at == NEVER && halt_placed[0]) halt_due_at = cycle;
+    stall_grant_seen = stall_grant;
+    halt_grant_seen  = halt_grant;
+  endtask
+
+  task automatic directed_update();
+    for (int e = 0; e < E; e++) begin
+      if (!stall_status[e].idle) stall_pending[e] = 1'b0;
+    end
+    if (stall_grant_seen.valid) begin
+      stall_placed[int'(stall_grant_seen.patch)] = 1'b1;
+      stall_pending[int'(stall_grant_seen.engine)] = 1'b1;
+    end
+    if (halt_grant_seen.valid) begin
+      int e;
+      e = int'(halt_grant_seen.engine);
+      halt_placed[int'(halt_grant_seen.patch)] = 1'b1;
+      halt_busy_from[e] = cycle + 5;
+      halt_busy_until[e] = cycle + 100;
+    end
+    if (halt_placed[0] && halt_at == NEVER && cycle == halt_placed_at[0] + halt_delay) begin
+      halt[0] = 1'b1;
+      halt_at = cycle + 1;
+    end
+  endtask
+
+  task automatic directed_finish();
+    int last;
+    int free;
+    last = E;
+    if (stall_engine_of[last] != STALL_ENGINE || stall_placed_at[last] < STALL_RELEASE) begin
+      $fatal(1, "stalled case: patch %0d placed on engine %0d at %0d, expected engine %0d after %0d",
+             last, stall_engine_of[last], stall_placed_at[last], STALL_ENGINE, STALL_RELEASE);
+    end
+    for (int p = 0; p < last; p++) begin
+      if (!stall_placed[p]) $fatal(1, "stalled case: patch %0d never placed", p);
+    end
+    if (halt_revoked_at == NEVER) $fatal(1, "halt case: no revocation after the halt at %0d", halt_at);
+    free = later(halt_freed_at, halt_stamp[last] + FORM + 7);
+    if (halt_engine_of[last] != halt_engine_of[0] || halt_placed_at[last] < halt_freed_at ||
+        halt_placed_at[last] > free + 12) begin
+      $fatal(1, "halt case: patch %0d placed on engine %0d at %0d, expected engine %0d from %0d",
+             last, halt_engine_of[last], halt_placed_at[last], halt_engine_of[0], free);
+    end
+    if (halt_due_at < halt_freed_at + int'(WIND_DOWN) ||
+        halt_due_at > halt_freed_at + int'(WIND_DOWN) + 2) begin
+      $fatal(1, "halt case: job end of patch 0 passed at %0d, expected %0d", halt_due_at,
+             halt_freed_at + int'(WIND_DOWN));
+    end
+    $display("stalled engine: patch %0d placed at %0d; halt at %0d, revoked at %0d, engine free at %0d",
+             last, stall_placed_at[last], halt_at, halt_revoked_at, halt_freed_at);
+  endtask
+
   // main loop
   int seed;
   int grant_cycle;
@@ -431,6 +670,9 @@ module tb_fair_sched;
     period[P-1] = '0;
     flush = '0;
     make_jobs();
+    // the halt falls in the guaranteed part or after it, drawn apart from the random stream
+    halt_delay = 40 + (seed * 97) % (charge(8, 0) + 21);
+    directed_setup();
     for (int p = 0; p < P; p++) begin
       credit[p] = 0;
       job_end_valid[p] = 1'b0;
@@ -469,6 +711,7 @@ module tb_fair_sched;
     cycle = 0;
     stamp = stamp_t'(stamp_of(0));
     for (int run = 0; run < RUNS; run++) drive_run(run);
+    directed_drive();
     repeat (3) @(posedge clk);
     #0.5;
     rst_n = 1'b1;
@@ -497,7 +740,9 @@ module tb_fair_sched;
       end
 
       for (int run = 0; run < RUNS; run++) drive_run(run);
+      if (cycle < DIRECTED_END) directed_drive();
       #0.5;
+      if (cycle < DIRECTED_END) directed_check();
 
       // both runs decide alike
       if (grant[0] != grant[1]) begin
@@ -550,6 +795,8 @@ module tb_fair_sched;
       @(posedge clk);
       #0.1;
       for (int run = 0; run < RUNS; run++) update_run(run);
+      if (cycle < DIRECTED_END) directed_update();
+      if (cycle == DIRECTED_END - 1) directed_finish();
     end
 
     for (int run = 0; run < RUNS; run++) begin
