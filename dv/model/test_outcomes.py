@@ -122,6 +122,25 @@ class TimetableTest(unittest.TestCase):
         self.assertIsNotNone(jobs[0].revoked)
         self.assertLessEqual(jobs[1].placed + timetable.charge(8, 12, 0) + timetable.WIND_DOWN, jobs[1].deadline)
 
+    def test_halted_patch_gives_up_its_extras(self):
+        def jobs():
+            return [timetable.TimedJob(0, 100, 8, 4, False), timetable.TimedJob(1, 300, 8, 4, False)]
+        plain = jobs()
+        timetable.Timetable(1, maximum=18, weights={0: 63}).run(plain)
+        self.assertGreater(plain[0].extra, 0)
+        self.assertEqual(plain[1].placed, plain[0].placed + timetable.charge(8, 12, plain[0].extra))
+        # halted in the guaranteed part, the engine is free after the guaranteed charge
+        early = jobs()
+        timetable.Timetable(1, maximum=18, weights={0: 63}, halts={0: 100 + timetable.FORM + 200}).run(early)
+        self.assertEqual(early[0].extra, plain[0].extra)
+        self.assertEqual(early[1].placed, early[0].placed + timetable.charge(8, 12, 0))
+        # halted after it, the engine is free REVOKE cycles after the revocation
+        late_halt = plain[0].placed + timetable.charge(8, 12, 0) + 100
+        late = jobs()
+        timetable.Timetable(1, maximum=18, weights={0: 63}, halts={0: late_halt}).run(late)
+        self.assertEqual(late[0].revoked, late_halt)
+        self.assertEqual(late[1].placed, late_halt + timetable.REVOKE)
+
 
 if __name__ == "__main__":
     unittest.main()

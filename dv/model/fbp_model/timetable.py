@@ -60,6 +60,8 @@ class Timetable:
     beats: int = 5
     record_delay: int = 12
     predict: bool = True
+    # cycle from which a patch is halted (faulted or flushing), by patch
+    halts: dict = field(default_factory=dict)
 
     def run(self, jobs, horizon=None):
         queues = {}
@@ -77,8 +79,28 @@ class Timetable:
         settle = 0
         last_patch = -1
 
+        def halted(p, t):
+            return p in self.halts and self.halts[p] <= t
+
         def head(p):
+            if p in self.halts and heads[p] < len(queues[p]) and queues[p][heads[p]].placed is None \
+                    and queues[p][heads[p]].stamp + FORM >= self.halts[p]:
+                return None
             return queues[p][heads[p]] if heads[p] < len(queues[p]) else None
+
+        def release(t):
+            # a halted patch's job gives up its extras, but keeps its guaranteed iterations
+            for e in range(self.engines):
+                job = running[e]
+                if job is None or not extras[e] or not halted(job.patch, t) or reserve[e] <= t + REVOKE:
+                    continue
+                reserve[e] = max(t + REVOKE, guaranteed_end[e] + UNLOAD)
+                extras[e] = 0
+                job_end[job.patch] = reserve[e] + WIND_DOWN
+                job.revoked = t
+                self.finish(job)
+                return True
+            return False
 
         for t in range(horizon):
             for p in queues:
@@ -94,7 +116,11 @@ class Timetable:
             waiting = [head(p) for p in queues if head(p) is not None and head(p).entry is not None
                        and head(p).entry + self.latency <= t]
             if not waiting:
-                if all(head(p) is None for p in queues):
+                if release(t):
+                    settle = SETTLE
+                elif all(head(p) is None for p in queues) and \
+                        not any(running[e] and extras[e] and job_end[running[e].patch] > t
+                                for e in range(self.engines)):
                     break
                 continue
             # earliest deadline, then round-robin from the patch after the last one placed
@@ -121,14 +147,12 @@ class Timetable:
                 self.finish(job)
                 settle = SETTLE
                 continue
-            if any(r <= t + REVOKE for r in reserve):
-                continue
             spare = job.deadline - t - charge(job.window, self.guaranteed, 0) - WIND_DOWN - MARGIN
-            if spare > REVOKE + MARGIN:
-                continue
             candidates = [e for e in range(self.engines)
                           if extras[e] and guaranteed_end[e] <= t and reserve[e] > t + REVOKE]
-            if not candidates:
+            if any(r <= t + REVOKE for r in reserve) or spare > REVOKE + MARGIN or not candidates:
+                if release(t):
+                    settle = SETTLE
                 continue
             victim = max(candidates, key=lambda e: (reserve[e], -e))
             reserve[victim] = t + REVOKE
