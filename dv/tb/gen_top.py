@@ -196,6 +196,7 @@ def scenarios():
     s.update(worst_case())
     s.update(prediction())
     s.update(revocation())
+    s.update(fault_revocation())
     return s
 
 
@@ -238,6 +239,14 @@ def revocation():
         scenario[p] = dict(window=8, commit=4, weight=0, runs=[dict(start=0xC00 + 0x40 * p, rounds=8, window=8,
                                                                     commit=4)])
     return {"revocation_final_jobs": scenario}
+
+
+def fault_revocation():
+    """Patch 0 never converging at the largest weight and patch 1 without a weight, for the one-engine build."""
+    return {"fault_revocation": {
+        0: dict(window=8, commit=4, weight=WEIGHT_MAX, runs=[dict(start=0xD00, rounds=16, window=8, commit=4,
+                                                                  fill="unconverged")]),
+        1: dict(window=8, commit=4, weight=0, runs=[dict(start=0xD40, rounds=16, window=8, commit=4)])}}
 
 
 def worst_case():

@@ -752,6 +752,83 @@ task automatic test_revocation_final_jobs();
   report_latency(1);
 endtask
 
+// One engine, period 600. Patch 0's first job holds extras when a missing round faults the patch
+// during its guaranteed part, while patch 1's first job waits for the engine.
+task automatic test_fault_revocation();
+  int unsigned Period = 600;
+  int unsigned Lead0 = 50;
+  int unsigned Lead1 = 450;
+  int unsigned Base = CHARGE_LOAD + Guaranteed * 64 + PIPE_DEPTH + CHARGE_UNLOAD;
+  observed_t plain[$];
+  int unsigned last0;
+  int unsigned last1;
+  int unsigned fault;
+  int unsigned free;
+  int unsigned bound;
+  if (CFG.engines != 1) $fatal(1, "fault_revocation needs the one-engine build (ENGINES=1)");
+
+  // without a fault
+  bring_up(1);
+  u_consumer.ready_percent = 100;
+  load_scenario("fault_revocation");
+  enable_patches();
+  for (int p = 0; p < 2; p++) set_period(p, Period);
+  u_source.begin_stream(0, Lead0);
+  u_source.begin_stream(1, Lead1);
+  wait_streams(60000);
+  check_all_patches();
+  report_latency(0);
+  plain = u_sb.observed[1];
+
+  // the round after patch 0's first window is skipped, and the next one faults the patch
+  bring_up(1);
+  u_consumer.ready_percent = 100;
+  load_scenario("fault_revocation");
+  enable_patches();
+  for (int p = 0; p < 2; p++) set_period(p, Period);
+  u_source.begin_stream(0, Lead0);
+  u_source.begin_stream(1, Lead1);
+  while (u_source.sent[0] < 8) @(negedge clk_i);
+  u_source.skip_count[0] = 1;
+  wait_sent(0, 9);
+  if (u_sb.state[0] != ST_FAULTED) $fatal(1, "the skipped round did not fault the model");
+  u_source.stop_stream(0);
+  wait_streams(60000);
+  check_all_patches();
+  report_latency(0);
+
+  // patch 1's records keep their contents
+  if (u_sb.observed[1].size() != plain.size() || plain.size() == 0) begin
+    tb_error($sformatf("fault: patch 1 has %0d records, %0d without the fault",
+                       u_sb.observed[1].size(), plain.size()));
+  end else begin
+    foreach (plain[k]) begin
+      if (record_key(plain[k].data) != record_key(u_sb.observed[1][k].data))
+        tb_error($sformatf("fault: patch 1 record %0d differs\n  plain   %s\n  faulted %s", k,
+                           record_text(plain[k].data), record_text(u_sb.observed[1][k].data)));
+    end
+
+    // The revoked job frees the engine REVOKE cycles after the fault, but not before its
+    // guaranteed charge ends. Patch 0 is placed at most 16 cycles after its entry, and patch 1
+    // at most 9 cycles after the engine is free, and its record follows within its own charge
+    // and the wind-down. Times count from the stream start, with 16 cycles for the fault to
+    // reach the scheduler.
+    last0 = Lead0 + 7 * Period;
+    last1 = Lead1 + 7 * Period;
+    fault = Lead0 + 8 * Period + 16;
+    free = fault + REVOKE_CYCLES;
+    if (free < last0 + FORM_ALLOWANCE + 16 + Base) free = last0 + FORM_ALLOWANCE + 16 + Base;
+    bound = free + 9 + Base + WIND_DOWN - last1;
+    $display("fault: patch 1 first latency %0d without the fault, %0d with it, bound %0d",
+             plain[0].latency, u_sb.observed[1][0].latency, bound);
+    if (plain[0].latency <= bound)
+      tb_error("fault: patch 1 did not wait behind patch 0's extras in the run without the fault");
+    if (u_sb.observed[1][0].latency > bound)
+      tb_error($sformatf("fault: patch 1's first record came %0d cycles after its last round, past %0d",
+                         u_sb.observed[1][0].latency, bound));
+  end
+endtask
+
 task automatic test_random_init();
   wait_cycles(4);
   #3;
@@ -800,3 +877,4 @@ bit test_known = 0;
 `TB_TOP_TEST(worst_case_one_engine)
 `TB_TOP_TEST(prediction_refuses_extra)
 `TB_TOP_TEST(revocation_final_jobs)
+`TB_TOP_TEST(fault_revocation)
