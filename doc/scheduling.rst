@@ -163,6 +163,22 @@ the revocation (22 cycles at ``C = 8``), within the cut reservation. A revoke
 pulse that reaches an engine whose job has already ended is cleared by the
 next job's start.
 
+Halted patches
+~~~~~~~~~~~~~~
+
+A patch that is faulted or being flushed (``patch_halt``) raises no request,
+and the result of its job on an engine is discarded. Its reserved extras are
+therefore revoked at once through the same path. An engine is a candidate when
+its job belongs to a halted patch, has reserved extras and ``R_e > t + REVOKE``,
+and the lowest such index is revoked in the first cycle in which neither a
+placement nor a revocation for a waiting job is made. The guaranteed
+iterations still run to their end, so ``R_e`` is cut to
+``max(t + REVOKE, g_e + UNLOAD)``, where ``g_e`` is the recorded end of the
+guaranteed part, and ``E_p`` follows as for any revocation. A job without
+reserved extras keeps its reservation, because the engine would end it at the
+same time. The candidate flags are registered one cycle ahead of the
+revocation, and the settling time follows it as after any other decision.
+
 Isolation
 ---------
 
@@ -204,8 +220,7 @@ Pipeline
 --------
 
 The choice is spread over seven registered stages so that no stage holds more
-than one 17-bit addition or comparison. Stages 1 and 2 sit in the submodule
-``fbp_fair_sched_order``.
+than one 17-bit addition or comparison.
 
 .. list-table::
    :header-rows: 1
@@ -245,6 +260,28 @@ After every placement and every revocation no decision is taken in the eight
 cycles that follow, so every stage works from the new timetable. Placements
 are therefore at least nine cycles apart.
 
+Structure
+---------
+
+The scheduler is split into three submodules below ``fbp_fair_sched``, which
+keeps the placement decision, the settling counter and the engines' sideband
+registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``fbp_fair_sched_order``
+     - stages 1 and 2
+   * - ``fbp_fair_sched_choice``
+     - stages 3 to 7, the products ``G * L_max(W)`` and ``C_p * P_p``
+   * - ``fbp_fair_sched_timetable``
+     - ``R_e``, guaranteed ends, reserved extras, pending flags, occupancies
+       and the drain pipes of the engines, ``E_p``, predictions, credits and
+       the round-robin pointer of the patches, eligibility and the engine
+       choice, and the candidates of a halted patch's revocation
+
 Budget
 ------
 
@@ -280,3 +317,23 @@ deadline 3,000 cycles after the aligned round (its own last round arrives 600
 cycles later). A final job of five rounds is charged
 ``35 + 12 * 40 + 16 + 37 = 568`` cycles and never gets extras while other jobs
 wait. The top-level test ``aligned_final_flush`` measures this case.
+
+Loads above the budget
+----------------------
+
+A patch's jobs follow one another no faster than its charge, ``WIND_DOWN`` and
+the seven cycles of the pipeline, because each job enters at ``E_p`` of the
+one before. With ``W = 2``, ``C = 1`` and ``G = 12`` that is
+``280 + 67 + 7 = 354`` cycles for one committed round. Rounds that arrive
+faster than that build a backlog in the detector memory, and each later job
+of the experiment is placed longer after its last round than the one before.
+The deadline is only promised at the load of the interface chapter, so such a
+patch can deliver late records.
+
+Patch 0 of the top-level test ``final_flush`` sends a round every 150 cycles.
+Its requests rise before ``E_p`` every time, so the frame port's backpressure
+does not delay them, and its eleven jobs are placed exactly 354 cycles apart.
+The gap between a job's last round and its placement grows by 204 cycles per
+job, from 279 cycles for the first job to 2,319 for the final job, whose
+record comes 2,575 cycles after its last round. The regular job before it
+stays under the deadline, so the final record is the only late one.
