@@ -309,6 +309,8 @@ module tb_fair_sched;
     for (int p = 0; p < P; p++) begin
       if (job_end_valid[p] && job_end[p] == reserved_end[e] + int'(WIND_DOWN)) begin
         job_end[p] = t + REVOKE + int'(WIND_DOWN);
+        // a job already waiting enters at the cut job end
+        if (waiting[p]) entry_of[p] = entry(p, next_job[0][p]);
       end
     end
     reserved_end[e] = t + REVOKE;
