@@ -260,8 +260,8 @@ module fbp_fair_sched
   assign grant_reserved = stamp_i + stamp_t'(grant_charge);
   assign revoke_reserved = stamp_i + stamp_t'(REVOKE_CYCLES);
 
-  // a halted patch's job gives up its extras when no placement or urgent revocation is due; the
-  // engine still completes the guaranteed iterations, so the cut never ends before them
+  // A halted patch's job gives up its extras in a cycle without a placement or an urgent
+  // revocation. The engine still runs its guaranteed iterations, so the cut never ends before them.
   assign halted_revoke = settled && !grant && !revoke && halted_found;
   assign cut = revoke || halted_revoke;
   assign cut_engine = revoke ? revoke_engine : halted_engine;
