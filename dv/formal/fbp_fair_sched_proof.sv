@@ -236,16 +236,16 @@ module fbp_fair_sched_proof
 
   // induction lemmas tying the scheduler's state to the checker's
   granted_l :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) u_sched.granted_q == u_check.granted_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) u_sched.u_timetable.granted_q == u_check.granted_q);
 
   pending_l :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) u_sched.pending_q == u_check.pending_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) u_sched.u_timetable.pending_q == u_check.pending_q);
 
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_lemma
     stamp_t since_reserved;
     stamp_t expected_since;
 
-    assign since_reserved = stamp_q - u_sched.reserved_q[engine];
+    assign since_reserved = stamp_q - u_sched.u_timetable.reserved_q[engine];
     assign expected_since = u_check.started_q[engine] ?
         stamp_t'(1) - stamp_t'(u_check.charge_q[engine]) -
         stamp_t'(engine_control[engine].extra) * stamp_t'(u_check.length_q[engine]) :
@@ -253,12 +253,12 @@ module fbp_fair_sched_proof
 
     drain_pipe_l :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        u_sched.g_engine[engine].drain_pipe_q == u_check.drain_pipe_q[engine]);
+        u_sched.u_timetable.g_engine[engine].drain_pipe_q == u_check.drain_pipe_q[engine]);
 
     // an ended reservation stays ended until the next placement
     ended_l :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !u_sched.ended_q[engine] || u_check.ended[engine]);
+        !u_sched.u_timetable.ended_q[engine] || u_check.ended[engine]);
 
     // a saturated count stands for a reservation long past
     reserved_l :
