@@ -185,8 +185,8 @@ Isolation
 Every decision of the scheduler (entry, placement order, engine, reserved
 extras, prediction and revocation) is computed from these inputs only: round
 arrival stamps through the requests' deadlines, the register settings
-(``ITER``, ``P_WEIGHT``, ``P_CTRL.W`` and ``C``, ``P_PERIOD``, flush), the stamp
-counter, and the timetable. The timetable (``R_e``, the guaranteed ends, the
+(``ITER``, ``P_WEIGHT``, ``P_CTRL.W`` and ``C``, ``P_PERIOD``, flush), the halt
+of a faulted or flushing patch, the stamp counter, and the timetable. The timetable (``R_e``, the guaranteed ends, the
 reserved extras, ``E_p``, the predictions and the credits) changes only at
 placements and revocations, which are themselves such decisions. By induction
 over the cycles, the sequence of decisions is a function of the stamps and
