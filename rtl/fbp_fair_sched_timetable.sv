@@ -109,12 +109,26 @@ module fbp_fair_sched_timetable
   logic engine_found;
   engine_index_t engine_pick;
 
+  // The end of each reservation is compared a cycle ahead, which keeps the stamp off the path to
+  // the occupancy counts. The flag is stale only in the settling time, when nothing is placed.
+  logic [ENGINES-1:0] reserve_passed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserve_passed_q <= '0;
+    end else begin
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        reserve_passed_q[engine] <= reached(stamp_i + 1'b1, reserved_q[engine]);
+      end
+    end
+  end
+
   always_comb begin
     for (int engine = 0; engine < ENGINES; engine++) begin
       stamp_t since_reserved;
       since_reserved = stamp_i - reserved_q[engine];
       still_running[engine] = since_reserved[STAMP_W-1];
-      eligible[engine] = !pending_q[engine] && (ended_q[engine] || !still_running[engine]);
+      eligible[engine] = !pending_q[engine] && (ended_q[engine] || reserve_passed_q[engine]);
     end
   end
 
@@ -330,6 +344,10 @@ module fbp_fair_sched_timetable
   // the engine tables are read at the revoked engine
   revoke_engine_in_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(revoke_engine_i) < ENGINES);
+
+  reserve_passed_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      settled_i |-> ((reserve_passed_q ^ ~still_running) & ~ended_q) == '0);
 
   revoke_shortens_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
