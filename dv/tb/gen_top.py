@@ -224,6 +224,7 @@ def scenarios():
     s.update(prediction())
     s.update(revocation())
     s.update(patch_faults())
+    s.update(fault_revocation())
     return s
 
 
@@ -286,6 +287,12 @@ def patch_faults():
 
 
 EXTRAS_GUARANTEED = 2
+def fault_revocation():
+    """Patch 0 never converging at the largest weight and patch 1 without a weight, for the one-engine build."""
+    return {"fault_revocation": {
+        0: dict(window=8, commit=4, weight=WEIGHT_MAX, runs=[dict(start=0xD00, rounds=16, window=8, commit=4,
+                                                                  fill="unconverged")]),
+        1: dict(window=8, commit=4, weight=0, runs=[dict(start=0xD40, rounds=16, window=8, commit=4)])}}
 
 
 def worst_case():
