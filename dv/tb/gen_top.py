@@ -287,6 +287,8 @@ def patch_faults():
 
 
 EXTRAS_GUARANTEED = 2
+
+
 def fault_revocation():
     """Patch 0 never converging at the largest weight and patch 1 without a weight, for the one-engine build."""
     return {"fault_revocation": {
