@@ -83,10 +83,7 @@ module fbp_det_former #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic logic [fbp_pkg::SINCE_W-1:0] since(fbp_pkg::round_t round,
-                                                        fbp_pkg::round_t boundary);
-    fbp_pkg::round_t distance;
-    distance = round - boundary;
+  function automatic logic [fbp_pkg::SINCE_W-1:0] saturate(fbp_pkg::round_t distance);
     return (distance > fbp_pkg::round_t'(SINCE_MAX)) ? SINCE_MAX : fbp_pkg::SINCE_W'(distance);
   endfunction
 
@@ -157,18 +154,14 @@ module fbp_det_former #(
   logic                                              handoff;
 
   // selection
-  logic              [              PATCH_IDX_W-1:0] select_index;
-  logic                                              select_fresh;
+  logic              [                  PATCHES-1:0] cap_patch_q;
   logic                                              select_take;
   logic                                              select_commit;
-  fbp_pkg::round_t                                   select_ahead;
+  logic                                              select_selected;
   fbp_pkg::profile_t                                 select_profile;
   fbp_pkg::phase_t                                   select_phase;
-  fbp_pkg::round_t                                   select_start_round;
-  fbp_pkg::round_t                                   select_boundary;
   logic              [         fbp_pkg::SINCE_W-1:0] select_since_start;
   logic              [         fbp_pkg::SINCE_W-1:0] select_since_swap;
-  logic              [            PHASE_COUNT_W-1:0] select_phase_next;
 
   // history load
   logic              [fbp_pkg::CHECKS_PER_ROUND-1:0] check_mask;
@@ -249,7 +242,7 @@ module fbp_det_former #(
   assign beat_first  = round_beat_i.beat == '0;
   assign beat_next   = cap_active_q && round_beat_i.beat == cap_beat_q;
   assign beat_last   = round_beat_i.beat == BEAT_IDX_W'(LAST_BEAT);
-  assign cap_flushed = flush_i[patch_index(cap_meta_q.patch)];
+  assign cap_flushed = (flush_i & cap_patch_q) != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -285,6 +278,17 @@ module fbp_det_former #(
     end
   end
 
+  // one-hot patch of the round
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cap_patch_q <= '0;
+    end else if (beat_fire && beat_first) begin
+      for (int unsigned p = 0; p < PATCHES; p++) begin
+        cap_patch_q[p] <= patch_index(round_beat_i.patch) == PATCH_IDX_W'(p);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (beat_fire && beat_first) begin
       cap_meta_q.patch      <= round_beat_i.patch;
@@ -304,7 +308,7 @@ module fbp_det_former #(
       end
     end
     if (cap_select_q) begin
-      cap_meta_q.selected    <= select_take || active_q[select_index];
+      cap_meta_q.selected    <= select_selected;
       cap_meta_q.profile     <= select_profile;
       cap_meta_q.phase       <= select_phase;
       cap_meta_q.since_start <= select_since_start;
@@ -326,50 +330,82 @@ module fbp_det_former #(
   end
 
   // profile and phase of the round, in the cycle after its first beat
-  // distances are formed for every patch and then selected, so no subtraction waits
-  // for the patch decode
-  fbp_pkg::round_t pending_ahead[PATCHES];
-  logic [fbp_pkg::SINCE_W-1:0] stored_since_start[PATCHES];
-  logic [fbp_pkg::SINCE_W-1:0] stored_since_swap[PATCHES];
+  // The outcome is formed for every patch as if the round were its own and then picked
+  // with the one-hot patch of the first beat, so no subtraction or compare waits for the
+  // patch decode.
+  fbp_pkg::round_t start_distance_q[PATCHES];
+  fbp_pkg::round_t swap_distance_q[PATCHES];
 
-  for (genvar p = 0; p < PATCHES; p++) begin : g_distance
-    assign pending_ahead[p] = cap_meta_q.round - pending_round_i[p];
-    assign stored_since_start[p] = since(cap_meta_q.round, start_round_q[p]);
-    assign stored_since_swap[p] = since(cap_meta_q.round, boundary_q[p]);
+  // The distances to the stored rounds are taken with the first beat and saturated in
+  // the next cycle. The stored rounds change only on a commit or a flush, and neither
+  // can fall in that cycle and matter.
+  always_ff @(posedge clk_i) begin
+    if (beat_fire && beat_first) begin
+      for (int unsigned p = 0; p < PATCHES; p++) begin
+        start_distance_q[p] <= round_beat_i.round - start_round_q[p];
+        swap_distance_q[p]  <= round_beat_i.round - boundary_q[p];
+      end
+    end
+  end
+
+  logic [PATCHES-1:0] patch_fresh;
+  logic [PATCHES-1:0] patch_take;
+  fbp_pkg::profile_t patch_profile[PATCHES];
+  fbp_pkg::phase_t patch_phase[PATCHES];
+  logic [fbp_pkg::SINCE_W-1:0] patch_since_start[PATCHES];
+  logic [fbp_pkg::SINCE_W-1:0] patch_since_swap[PATCHES];
+
+  always_comb begin
+    for (int unsigned p = 0; p < PATCHES; p++) begin
+      fbp_pkg::round_t ahead;
+      logic [PHASE_COUNT_W-1:0] phase_next;
+      ahead = cap_meta_q.round - pending_round_i[p];
+      patch_fresh[p] = !started_q[p] || cap_meta_q.start;
+      patch_take[p] = pending_valid_i[p] && (patch_fresh[p] || !ahead[fbp_pkg::ROUND_W-1]);
+      patch_profile[p] = patch_take[p] ? pending_profile_i[p] : profile_q[p];
+
+      phase_next = PHASE_COUNT_W'(phase_q[p]) + PHASE_COUNT_W'(1);
+      if (patch_take[p]) begin
+        patch_phase[p] = pending_phase_i[p];
+      end else if (patch_fresh[p]) begin
+        patch_phase[p] = start_phase_q[p];
+      end else if (phase_next >= phase_counts[profile_q[p]]) begin
+        patch_phase[p] = '0;
+      end else begin
+        patch_phase[p] = fbp_pkg::PHASE_W'(phase_next);
+      end
+
+      // a distance that once reached the maximum stays there, so round numbers may wrap
+      if (patch_fresh[p]) begin
+        patch_since_start[p] = '0;
+      end else begin
+        patch_since_start[p] = start_far_q[p] ? SINCE_MAX : saturate(start_distance_q[p]);
+      end
+      if (patch_fresh[p] || patch_take[p]) begin
+        patch_since_swap[p] = '0;
+      end else begin
+        patch_since_swap[p] = swap_far_q[p] ? SINCE_MAX : saturate(swap_distance_q[p]);
+      end
+    end
   end
 
   always_comb begin
-    select_index = patch_index(cap_meta_q.patch);
-    select_ahead = pending_ahead[select_index];
-    select_fresh = !started_q[select_index] || cap_meta_q.start;
-    select_take = pending_valid_i[select_index] && (select_fresh || !select_ahead[fbp_pkg::ROUND_W-1]);
     select_commit = cap_select_q && !(cap_killed_q || cap_flushed);
-    select_profile = select_take ? pending_profile_i[select_index] : profile_q[select_index];
-
-    select_phase_next = PHASE_COUNT_W'(phase_q[select_index]) + PHASE_COUNT_W'(1);
-    if (select_take) begin
-      select_phase = pending_phase_i[select_index];
-    end else if (select_fresh) begin
-      select_phase = start_phase_q[select_index];
-    end else if (select_phase_next >= phase_counts[profile_q[select_index]]) begin
-      select_phase = '0;
-    end else begin
-      select_phase = fbp_pkg::PHASE_W'(select_phase_next);
-    end
-
-    select_start_round = select_fresh ? cap_meta_q.round : start_round_q[select_index];
-    select_boundary = (select_fresh || select_take) ? cap_meta_q.round : boundary_q[select_index];
-
-    // a distance that once reached the maximum stays there, so round numbers may wrap
-    if (select_fresh) begin
-      select_since_start = '0;
-    end else begin
-      select_since_start = start_far_q[select_index] ? SINCE_MAX : stored_since_start[select_index];
-    end
-    if (select_fresh || select_take) begin
-      select_since_swap = '0;
-    end else begin
-      select_since_swap = swap_far_q[select_index] ? SINCE_MAX : stored_since_swap[select_index];
+    select_take = 1'b0;
+    select_selected = 1'b0;
+    select_profile = '0;
+    select_phase = '0;
+    select_since_start = '0;
+    select_since_swap = '0;
+    for (int unsigned p = 0; p < PATCHES; p++) begin
+      if (cap_patch_q[p]) begin
+        select_take = select_take | patch_take[p];
+        select_selected = select_selected | patch_take[p] | active_q[p];
+        select_profile = select_profile | patch_profile[p];
+        select_phase = select_phase | patch_phase[p];
+        select_since_start = select_since_start | patch_since_start[p];
+        select_since_swap = select_since_swap | patch_since_swap[p];
+      end
     end
   end
 
@@ -389,7 +425,7 @@ module fbp_det_former #(
       select_taken_q <= '0;
     end else begin
       for (int unsigned p = 0; p < PATCHES; p++) begin
-        select_taken_q[p] <= select_commit && select_take && select_index == PATCH_IDX_W'(p);
+        select_taken_q[p] <= select_commit && cap_patch_q[p] && patch_take[p];
         // a flush keeps the profile selection, so the next start round forms with it
         if (flush_i[p]) begin
           started_q[p]     <= 1'b0;
@@ -398,14 +434,18 @@ module fbp_det_former #(
           boundary_q[p]    <= '0;
           start_far_q[p]   <= 1'b0;
           swap_far_q[p]    <= 1'b0;
-        end else if (select_commit && select_index == PATCH_IDX_W'(p)) begin
-          started_q[p]     <= 1'b1;
-          start_far_q[p]   <= select_since_start == SINCE_MAX;
-          swap_far_q[p]    <= select_since_swap == SINCE_MAX;
-          phase_q[p]       <= select_phase;
-          start_round_q[p] <= select_start_round;
-          boundary_q[p]    <= select_boundary;
-          if (select_take) begin
+        end else if (select_commit && cap_patch_q[p]) begin
+          started_q[p]   <= 1'b1;
+          start_far_q[p] <= patch_since_start[p] == SINCE_MAX;
+          swap_far_q[p]  <= patch_since_swap[p] == SINCE_MAX;
+          phase_q[p]     <= patch_phase[p];
+          if (patch_fresh[p]) begin
+            start_round_q[p] <= cap_meta_q.round;
+          end
+          if (patch_fresh[p] || patch_take[p]) begin
+            boundary_q[p] <= cap_meta_q.round;
+          end
+          if (patch_take[p]) begin
             active_q[p]      <= 1'b1;
             profile_q[p]     <= pending_profile_i[p];
             start_phase_q[p] <= pending_phase_i[p];
@@ -795,6 +835,19 @@ module fbp_det_former #(
   window_loaded_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       next_loaded_q |-> !load_issue && !landing_q);
+
+  // the distances taken with the first beat would miss a commit in the same cycle
+  first_beat_no_commit_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beat_fire && beat_first |-> !select_commit);
+
+  logic [PATCH_IDX_W-1:0] select_index;
+
+  assign select_index = patch_index(cap_meta_q.patch);
+
+  patch_one_hot_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cap_select_q |-> cap_patch_q == PATCHES'(1) << select_index);
 
   take_needs_pending_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
