@@ -60,6 +60,7 @@ module fbp_graph_walker #(
 
   localparam int unsigned Profiles = PROFILES;
   localparam int unsigned Phases = PHASES;
+  localparam int unsigned PhaseSlots = 1 << PHASE_W;
   localparam int unsigned BeatWords = LANES / LANES_PER_WORD;
   localparam int unsigned BeatAddrW = PROFILE_W + PHASE_W + BEAT_W;
   localparam int unsigned PriorAddrW = PROFILE_W + PHASE_W;
@@ -126,15 +127,16 @@ module fbp_graph_walker #(
   assign header_beats = (table_header.beats > 8'(BEATS_PER_SLICE)) ? (BEAT_W + 1)'(BEATS_PER_SLICE)
                                                                    : table_header.beats[BEAT_W:0];
 
+  // the phase tables cover every value of the phase field, so that no read leaves them
   fbp_slot_header_t slot_header_q[Profiles];
-  logic [15:0] phase_mechs_q[Profiles][Phases];
-  logic [BEAT_W:0] phase_beats_q[Profiles][Phases];
+  logic [15:0] phase_mechs_q[Profiles][PhaseSlots];
+  logic [BEAT_W:0] phase_beats_q[Profiles][PhaseSlots];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int p = 0; p < Profiles; p++) begin
         slot_header_q[p] <= '0;
-        for (int f = 0; f < Phases; f++) begin
+        for (int f = 0; f < PhaseSlots; f++) begin
           phase_mechs_q[p][f] <= '0;
           phase_beats_q[p][f] <= '0;
         end
@@ -208,10 +210,12 @@ module fbp_graph_walker #(
   assign prior_read_addr = {tags_i[prior_slot_i].profile, tags_i[prior_slot_i].phase};
   assign priors_o = prior_words;
 
-  // window layout, the slot ends a cycle after the load
+  // window layout: counts on the load, slot bounds a cycle later, window and iteration
+  // length in the cycle after that
   logic [Slots-1:0][BEAT_W:0] slot_beats_d;
   logic [Slots-1:0][BEAT_W:0] slot_beats_q;
   logic layout_q;
+  logic length_q;
   logic [Slots-1:0][15:0] slot_mechs_d;
   logic [Slots-1:0][RowW:0] slot_end_d;
   logic [Slots-1:0][RowW:0] slot_end_q;
@@ -219,7 +223,7 @@ module fbp_graph_walker #(
   logic [Slots-1:0][15:0] slot_mechs_q;
   logic [Slots-1:0][ALPHA_W-1:0] slot_alpha_q;
   logic [RowW:0] window_beats_q;
-  logic [RowW:0] iteration_slots_q;
+  logic [RowW:0] iteration_last_q;
 
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
@@ -249,8 +253,10 @@ module fbp_graph_walker #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       layout_q <= 1'b0;
+      length_q <= 1'b0;
     end else begin
       layout_q <= load_i;
+      length_q <= layout_q;
     end
   end
 
@@ -268,8 +274,10 @@ module fbp_graph_walker #(
         slot_start_q[s] <= slot_end_d[s] - (RowW + 1)'(slot_beats_q[s]);
       end
       window_beats_q <= slot_end_d[Slots-1];
-      iteration_slots_q <= (slot_end_d[Slots-1] > (RowW + 1)'(PIPE_DEPTH))
-          ? slot_end_d[Slots-1] : (RowW + 1)'(PIPE_DEPTH);
+    end
+    if (length_q) begin
+      iteration_last_q <= ((window_beats_q > (RowW + 1)'(PIPE_DEPTH))
+          ? window_beats_q : (RowW + 1)'(PIPE_DEPTH)) - 1'b1;
     end
   end
 
@@ -278,7 +286,7 @@ module fbp_graph_walker #(
   // slot counter of the running iteration and the restart legs
   localparam int unsigned LegW = $clog2(RESTART_LEGS);
 
-  fbp_leg_t [RESTART_LEGS-1:1] legs;
+  fbp_leg_t [RESTART_LEGS-1:0] legs;
   logic running_q;
   logic bubble_q;
   logic [RowW:0] position_q;
@@ -291,8 +299,9 @@ module fbp_graph_walker #(
   logic [LegW-1:0] next_leg;
   logic switch_leg;
 
-  assign legs = slot_header_q[tags_i[0].profile].legs;
-  assign wrap = running_q && position_q == iteration_slots_q - 1'b1;
+  // leg 0 has no header entry and reads as zero
+  assign legs = {slot_header_q[tags_i[0].profile].legs, fbp_leg_t'('0)};
+  assign wrap = running_q && position_q == iteration_last_q;
   assign next_leg = leg_q + 1'b1;
   assign switch_leg = !legs_done_q && leg_left_q == iter_t'(1) && leg_q != LegW'(RESTART_LEGS - 1)
       && legs[next_leg].iterations != '0;
@@ -347,28 +356,69 @@ module fbp_graph_walker #(
 
   assign gamma_o = legs[leg_q].gamma;
 
-  // issue: slot and beat of the position
-  logic issue_beat;
-  logic issue_slot_valid;
-  logic [SlotW-1:0] issue_slot;
-  logic [BEAT_W-1:0] issue_beat_index;
+  // Beat read of the position, registered a cycle ahead from the two positions the counter
+  // can take next (zero or one step on), so that the 64 beat RAMs see no slot search.
+  localparam int unsigned Steps = 2;
+
+  logic [Steps-1:0][RowW:0] step_position;
+  logic [Steps-1:0][SlotW-1:0] step_slot;
+  logic [Steps-1:0][BeatAddrW-1:0] step_addr;
+  logic [Steps-1:0] step_in_window;
+  logic read_restart;
+  logic read_advance;
+  logic [SlotW-1:0] read_slot_q;
+  logic [BeatAddrW-1:0] read_addr_q;
+  logic read_in_window_q;
+
+  assign step_position[0] = '0;
+  assign step_position[1] = position_q + 1'b1;
 
   always_comb begin
-    logic [SlotW:0] count;
-    count = '0;
-    for (int s = 0; s < Slots; s++) begin
-      if (slot_end_q[s] <= position_q) begin
-        count = count + 1'b1;
+    for (int c = 0; c < Steps; c++) begin
+      logic [SlotW:0] count;
+      logic [BEAT_W-1:0] index;
+      count = '0;
+      for (int s = 0; s < Slots; s++) begin
+        if (slot_end_q[s] <= step_position[c]) begin
+          count = count + 1'b1;
+        end
       end
+      step_slot[c] = count[SlotW-1:0];
+      index = BEAT_W'(step_position[c] - slot_start_q[step_slot[c]]);
+      step_addr[c] = {tags_i[step_slot[c]].profile, tags_i[step_slot[c]].phase, index};
+      step_in_window[c] = step_position[c] < window_beats_q;
     end
-    issue_slot = count[SlotW-1:0];
-    issue_beat = running_q && !stop_i && position_q < window_beats_q;
-    issue_slot_valid = (running_q || bubble_q) && !stop_i;
-    issue_beat_index = BEAT_W'(position_q - slot_start_q[issue_slot]);
   end
 
-  assign beat_read = issue_beat;
-  assign beat_read_addr = {tags_i[issue_slot].profile, tags_i[issue_slot].phase, issue_beat_index};
+  // the same priority as the slot counter
+  assign read_restart = !stop_i && (start_i || resume_i || (!bubble_q && wrap));
+  assign read_advance = !stop_i && !start_i && !resume_i && !bubble_q && running_q && !wrap;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_slot_q      <= '0;
+      read_addr_q      <= '0;
+      read_in_window_q <= 1'b0;
+    end else if (read_restart) begin
+      read_slot_q      <= step_slot[0];
+      read_addr_q      <= step_addr[0];
+      read_in_window_q <= step_in_window[0];
+    end else if (read_advance) begin
+      read_slot_q      <= step_slot[1];
+      read_addr_q      <= step_addr[1];
+      read_in_window_q <= step_in_window[1];
+    end
+  end
+
+  // A stop does not gate the RAM read, to keep it off the enable pins. The beat it reads
+  // leaves the walker invalid.
+  logic issue_beat;
+  logic issue_slot_valid;
+
+  assign issue_beat = running_q && !stop_i && read_in_window_q;
+  assign issue_slot_valid = (running_q || bubble_q) && !stop_i;
+  assign beat_read = running_q && read_in_window_q;
+  assign beat_read_addr = read_addr_q;
 
   typedef struct packed {
     logic             slot_valid;
@@ -389,7 +439,7 @@ module fbp_graph_walker #(
     end else begin
       issue_q.slot_valid <= issue_slot_valid;
       issue_q.beat_valid <= issue_beat;
-      issue_q.slot <= issue_slot;
+      issue_q.slot <= read_slot_q;
       issue_q.row <= position_q[RowW-1:0];
       issue_q.iter_start <= position_q == '0;
       issue_q.parity <= parity_q;
@@ -398,16 +448,38 @@ module fbp_graph_walker #(
     end
   end
 
-  // lane classes, banks and entries
-  logic [SINCE_W-1:0] beat_since_start;
-  logic [SINCE_W-1:0] beat_since_swap;
-  logic [DETS_PER_ROUND-1:0] slot_syndrome;
-  logic [DETS_PER_ROUND-1:0] slot_enable;
+  // What a lane needs of its target slot depends only on its lookback, so it is formed
+  // for every lookback with the issue and picked by the lane's own field.
+  localparam int unsigned Lookbacks = 1 << LOOKBACK_W;
 
-  assign beat_since_start = tags_i[issue_q.slot].since_start;
-  assign beat_since_swap = tags_i[issue_q.slot].since_swap;
-  assign slot_syndrome = syndrome_i[DETS_PER_ROUND*issue_q.slot+:DETS_PER_ROUND];
-  assign slot_enable = enable_i[DETS_PER_ROUND*issue_q.slot+:DETS_PER_ROUND];
+  logic [Lookbacks-1:0] back_before_q;
+  logic [Lookbacks-1:0] back_start_q;
+  logic [Lookbacks-1:0] back_swap_q;
+  logic [Lookbacks-1:0][15:0] back_mechs_q;
+  logic [Lookbacks-1:0][LinearW-1:0] back_base_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < Lookbacks; k++) begin
+      logic [SlotW-1:0] target;
+      target = read_slot_q - SlotW'(k);
+      back_before_q[k] <= 32'(k) > 32'(read_slot_q);
+      back_start_q[k] <= LOOKBACK_W'(k) > tags_i[read_slot_q].since_start;
+      back_swap_q[k] <= LOOKBACK_W'(k) > tags_i[read_slot_q].since_swap;
+      back_mechs_q[k] <= slot_mechs_q[target];
+      back_base_q[k] <= LinearW'(target) * LinearW'(Mechs);
+    end
+  end
+
+  // lane classes, banks and entries
+  // the detector bits of a slot are widened to every value of a lane's detector field,
+  // so that no read leaves them
+  localparam int unsigned DetSlots = 1 << DET_W;
+
+  logic [DetSlots-1:0] slot_syndrome;
+  logic [DetSlots-1:0] slot_enable;
+
+  assign slot_syndrome = DetSlots'(syndrome_i[DETS_PER_ROUND*issue_q.slot+:DETS_PER_ROUND]);
+  assign slot_enable = DetSlots'(enable_i[DETS_PER_ROUND*issue_q.slot+:DETS_PER_ROUND]);
 
   logic [Lanes-1:0] lane_valid_d;
   logic [Lanes-1:0] lane_first_d;
@@ -421,19 +493,17 @@ module fbp_graph_walker #(
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
       lane_store_t lane;
-      logic [SlotW-1:0] target;
       logic before_window;
       logic masked;
       logic [LinearW-1:0] linear;
       logic det_ok;
       lane = lane_store_t'(beat_words[l/2][(l%2)*LaneStoreW+:LaneStoreW]);
-      target = issue_q.slot - SlotW'(lane.back);
-      before_window = 32'(lane.back) > 32'(issue_q.slot);
-      masked = lane.back > beat_since_start
-          || (lane.back > beat_since_swap && !lane.keep)
+      before_window = back_before_q[lane.back];
+      masked = back_start_q[lane.back]
+          || (back_swap_q[lane.back] && !lane.keep)
           || 32'(lane.mech) >= Mechs
-          || (!before_window && 16'(lane.mech) >= slot_mechs_q[target]);
-      linear = LinearW'(target) * LinearW'(Mechs) + LinearW'(lane.mech);
+          || (!before_window && 16'(lane.mech) >= back_mechs_q[lane.back]);
+      linear = back_base_q[lane.back] + LinearW'(lane.mech);
       det_ok = 32'(lane.det) < DETS_PER_ROUND;
       lane_valid_d[l] = issue_q.beat_valid && lane.valid;
       lane_first_d[l] = lane.first;
@@ -489,10 +559,31 @@ module fbp_graph_walker #(
   // lane layout of the profile: a valid beat starts a check at lane 0
   lane_zero_first_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lane_valid_d[0] |-> lane_first_d[0]);
+  // the registered beat read follows the slot counter
+  logic [SlotW:0] position_slots;
+
+  always_comb begin
+    position_slots = '0;
+    for (int s = 0; s < Slots; s++) begin
+      if (slot_end_q[s] <= position_q) begin
+        position_slots = position_slots + 1'b1;
+      end
+    end
+  end
+
+  read_follows_position_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      running_q |-> read_slot_q == position_slots[SlotW-1:0]
+      && read_in_window_q == (position_q < window_beats_q)
+      && read_addr_q[BEAT_W-1:0] == BEAT_W'(position_q - slot_start_q[read_slot_q]));
   start_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !running_q && !bubble_q);
   layout_before_start_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !load_i && !layout_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !load_i && !layout_q && !length_q);
+  // the registered beat read holds only while the layout and the tags stay put
+  layout_when_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load_i || layout_q || length_q |-> !running_q && !bubble_q);
 `endif
 
 endmodule
