@@ -13,6 +13,7 @@ module fbp_bp_bank #(
     output logic signed [  PostW-1:0] read_post_o,
     output logic                      read_history_o,
 
+    // delta write, applied in the cycle after the request
     input  logic                     write_i,
     input  logic        [EntryW-1:0] write_entry_i,
     input  logic signed [DeltaW-1:0] write_delta_i,
@@ -23,6 +24,7 @@ module fbp_bp_bank #(
     input logic [         Entries-1:0][PostW-1:0] init_post_i,
     input logic [         Entries-1:0]            init_write_i,
     input logic                                   blend_i,
+    // gamma a cycle ahead of blend_i, registered here next to the multipliers
     input logic [fbp_pkg::GAMMA_W-1:0]            gamma_i,
 
     input  logic               snapshot_i,
@@ -35,6 +37,8 @@ module fbp_bp_bank #(
   logic signed [PostW-1:0] post_q[Entries];
   logic [Entries-1:0] decision_q;
 
+  logic [Entries-1:0] write_select_q;
+  logic signed [DeltaW-1:0] write_delta_q;
   logic signed [PostW-1:0] old_post;
   logic signed [SumW-1:0] sum;
   logic signed [PostW-1:0] new_post;
@@ -50,10 +54,29 @@ module fbp_bp_bank #(
     end
   end
 
+  // The write is taken a cycle before the update and its entry decoded then, so the
+  // read-modify-write selects the old posterior with a one-hot and-or.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_select_q <= '0;
+    end else begin
+      for (int e = 0; e < Entries; e++) begin
+        write_select_q[e] <= write_i && 32'(write_entry_i) == e;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    write_delta_q <= write_delta_i;
+  end
+
   // read-modify-write of the delta
   always_comb begin
-    old_post = (32'(write_entry_i) < Entries) ? post_q[write_entry_i] : '0;
-    sum = SumW'(old_post) + SumW'(write_delta_i);
+    old_post = '0;
+    for (int e = 0; e < Entries; e++) begin
+      old_post = old_post | (write_select_q[e] ? post_q[e] : '0);
+    end
+    sum = SumW'(old_post) + SumW'(write_delta_q);
     if (sum > PostMax) begin
       new_post = PostW'(PostMax);
     end else if (sum < -PostMax) begin
@@ -63,7 +86,7 @@ module fbp_bp_bank #(
     end
   end
 
-  assign flip_o = write_i && (old_post[PostW-1] != new_post[PostW-1]);
+  assign flip_o = (write_select_q != '0) && (old_post[PostW-1] != new_post[PostW-1]);
 
   // restart of a leg: prior + floor(gamma (P - prior) / 16)
   // a window slot covers at most three consecutive entries of a bank, so entry e is
@@ -73,6 +96,11 @@ module fbp_bp_bank #(
   localparam logic signed [BlendW-1:0] BlendMax = BlendW'((1 << (PostW - 1)) - 1);
 
   logic signed [PostW-1:0] unit_value[Units];
+  logic [fbp_pkg::GAMMA_W-1:0] gamma_q;
+
+  always_ff @(posedge clk_i) begin
+    gamma_q <= gamma_i;
+  end
 
   for (genvar u = 0; u < Units; u++) begin : g_unit
     logic [PostW-1:0] post;
@@ -99,7 +127,7 @@ module fbp_bp_bank #(
       prior_q <= prior;
     end
 
-    assign scaled = BlendW'(difference_q) * BlendW'({1'b0, gamma_i});
+    assign scaled = BlendW'(difference_q) * BlendW'({1'b0, gamma_q});
     assign blended = BlendW'(prior_q) + (scaled >>> 4);
     assign restart = (blended > BlendMax) ? PostW'(BlendMax)
         : (blended < -BlendMax) ? PostW'(-BlendMax) : PostW'(blended);
@@ -110,7 +138,7 @@ module fbp_bp_bank #(
     always_ff @(posedge clk_i) begin
       if (init_write_i[e]) begin
         post_q[e] <= unit_value[e%Units];
-      end else if (write_i && 32'(write_entry_i) == e) begin
+      end else if (write_select_q[e]) begin
         post_q[e] <= new_post;
       end
     end
@@ -131,7 +159,7 @@ module fbp_bp_bank #(
   write_entry_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_i |-> 32'(write_entry_i) < Entries);
   init_write_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (init_write_i != '0) |-> !write_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (init_write_i != '0) |-> write_select_q == '0);
   // the entries of one slot are consecutive, so no unit takes two of them
   for (genvar u = 0; u < Units; u++) begin : g_unit_check
     logic [Entries-1:0] unit_entries;

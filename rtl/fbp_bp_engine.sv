@@ -69,7 +69,8 @@ module fbp_bp_engine #(
   localparam int unsigned TreeStages = 3;
   localparam int unsigned CheckStage = 3 + TreeStages;
   localparam int unsigned CrossStage = CheckStage + 1;
-  localparam int unsigned PadStages = WriteStage - CrossStage;
+  // the bank holds the last delay register, as its decoded write select
+  localparam int unsigned PadStages = WriteStage - CrossStage - 1;
   localparam int unsigned HistoryBase = 2 * Mechs;
   localparam logic signed [PostW:0] MsgMax = (PostW + 1)'((1 << (MsgW - 1)) - 1);
 
@@ -197,6 +198,9 @@ module fbp_bp_engine #(
   logic signed [PostW-1:0] bank_post[Lanes];
   logic [Lanes-1:0] bank_history;
   logic [Lanes-1:0] bank_flip;
+  // decision rows are widened to every value of the row index, so that no read leaves them
+  localparam int unsigned DecisionRows = 1 << EntryW;
+
   logic [Lanes-1:0][Entries-1:0] bank_decision;
   logic [Lanes-1:0] write_pad_valid_q[PadStages];
   logic [Lanes-1:0][EntryW-1:0] write_pad_entry_q[PadStages];
@@ -206,7 +210,6 @@ module fbp_bp_engine #(
   logic init_q;
   logic [fbp_pkg::WINDOW_W-2:0] init_slot_q;
   logic blend_q;
-  logic [fbp_pkg::GAMMA_W-1:0] gamma_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -219,7 +222,6 @@ module fbp_bp_engine #(
   always_ff @(posedge clk_i) begin
     init_slot_q <= init_slot_i;
     blend_q <= blend_i;
-    gamma_q <= gamma_i;
   end
 
   for (genvar b = 0; b < Lanes; b++) begin : g_bank
@@ -253,7 +255,7 @@ module fbp_bp_engine #(
         .history_i     (history),
         .read_post_o   (bank_post[b]),
         .read_history_o(bank_history[b]),
-        .write_i       (write_pad_valid_q[PadStages-1][b] && flags_q[WriteStage].beat_valid),
+        .write_i       (write_pad_valid_q[PadStages-1][b] && flags_q[WriteStage-1].beat_valid && !squash_i),
         .write_entry_i (write_pad_entry_q[PadStages-1][b]),
         .write_delta_i (write_pad_delta_q[PadStages-1][b]),
         .flip_o        (bank_flip[b]),
@@ -261,12 +263,15 @@ module fbp_bp_engine #(
         .init_post_i   (init_post),
         .init_write_i  (init_write),
         .blend_i       (blend_q),
-        .gamma_i       (gamma_q),
+        .gamma_i       (gamma_i),
         .snapshot_i    (snapshot_i),
         .decision_o    (bank_decision[b])
     );
 
-    assign decision_o[b] = bank_decision[b][decision_row_i];
+    logic [DecisionRows-1:0] decision_rows;
+
+    assign decision_rows  = DecisionRows'(bank_decision[b]);
+    assign decision_o[b] = decision_rows[decision_row_i];
   end
 
   // read crossbar
