@@ -32,11 +32,12 @@ module fbp_bp_engine #(
 
     input logic squash_i,
 
-    // posterior initialisation, one window slot per cycle
-    input logic                                               init_i,
-    input logic [fbp_pkg::WINDOW_W-2:0]                       init_slot_i,
+    // posterior initialisation, one window slot per cycle, requested with its
+    // mechanism count a cycle ahead of its priors
+    input logic                                               init_request_i,
+    input logic [fbp_pkg::WINDOW_W-2:0]                       init_request_slot_i,
+    input logic [                 15:0]                       init_request_mechs_i,
     input logic [            Mechs-1:0][fbp_pkg::PRIOR_W-1:0] init_priors_i,
-    input logic [                 15:0]                       init_mechs_i,
     input logic                                               blend_i,
     input logic [ fbp_pkg::GAMMA_W-1:0]                       gamma_i,
     input logic [      HistoryBits-1:0]                       history_i,
@@ -206,23 +207,40 @@ module fbp_bp_engine #(
   logic [Lanes-1:0][EntryW-1:0] write_pad_entry_q[PadStages];
   logic signed [DeltaW-1:0] write_pad_delta_q[PadStages][Lanes];
 
-  // initialisation one cycle later, at the blend units' registers
-  logic init_q;
-  logic [fbp_pkg::WINDOW_W-2:0] init_slot_q;
+  // Initialisation: the slot and the mechanisms below its count are decoded from the
+  // request, so the cycle of the priors selects with registered one-hots. The banks
+  // write the slot a cycle later, at the blend units' registers.
+  localparam int unsigned Slots = fbp_pkg::MAX_WINDOW;
+
+  logic [Slots-1:0] init_slot_q;
+  logic [Slots-1:0] init_write_q;
+  logic [Mechs-1:0] init_mech_q;
   logic blend_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      init_q <= 1'b0;
+      init_slot_q  <= '0;
+      init_write_q <= '0;
     end else begin
-      init_q <= init_i;
+      for (int s = 0; s < Slots; s++) begin
+        init_slot_q[s] <= init_request_i && 32'(init_request_slot_i) == s;
+      end
+      init_write_q <= init_slot_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    init_slot_q <= init_slot_i;
+    for (int m = 0; m < Mechs; m++) begin
+      init_mech_q[m] <= 32'(init_request_mechs_i) > m;
+    end
     blend_q <= blend_i;
   end
+
+  // the write of the next cycle, with the squash that would clear its beat
+  logic [Lanes-1:0] bank_write;
+
+  assign bank_write = write_pad_valid_q[PadStages-1]
+      & {Lanes{flags_q[WriteStage-1].beat_valid && !squash_i}};
 
   for (genvar b = 0; b < Lanes; b++) begin : g_bank
     logic [Entries-1:0] history;
@@ -241,9 +259,9 @@ module fbp_bp_engine #(
         assign history[e] = 1'b0;
       end
 
-      assign init[e] = init_i && 32'(init_slot_i) == Slot;
-      assign init_write[e] = init_q && 32'(init_slot_q) == Slot;
-      assign init_post[e] = (32'(init_mechs_i) > Mech) ? PostW'(init_priors_i[Mech]) : '0;
+      assign init[e] = init_slot_q[Slot];
+      assign init_write[e] = init_write_q[Slot];
+      assign init_post[e] = init_mech_q[Mech] ? PostW'(init_priors_i[Mech]) : '0;
     end
 
     fbp_bp_bank #(
@@ -255,7 +273,7 @@ module fbp_bp_engine #(
         .history_i     (history),
         .read_post_o   (bank_post[b]),
         .read_history_o(bank_history[b]),
-        .write_i       (write_pad_valid_q[PadStages-1][b] && flags_q[WriteStage-1].beat_valid && !squash_i),
+        .write_i       (bank_write[b]),
         .write_entry_i (write_pad_entry_q[PadStages-1][b]),
         .write_delta_i (write_pad_delta_q[PadStages-1][b]),
         .flip_o        (bank_flip[b]),
@@ -270,7 +288,7 @@ module fbp_bp_engine #(
 
     logic [DecisionRows-1:0] decision_rows;
 
-    assign decision_rows  = DecisionRows'(bank_decision[b]);
+    assign decision_rows = DecisionRows'(bank_decision[b]);
     assign decision_o[b] = decision_rows[decision_row_i];
   end
 

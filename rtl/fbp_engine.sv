@@ -73,6 +73,7 @@ module fbp_engine #(
   logic init;
   logic [SlotW-1:0] init_slot;
   logic [15:0] init_mechs;
+  logic [15:0] init_request_mechs;
   logic [HistoryBits-1:0] history;
   logic read_mark;
   logic read_parity;
@@ -134,47 +135,50 @@ module fbp_engine #(
   fbp_bp_engine #(
       .CFG(CFG)
   ) u_bp (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .slot_valid_i     (slot_valid),
-      .beat_valid_i     (beat_valid),
-      .beat_row_i       (beat_row),
-      .beat_alpha_i     (beat_alpha),
-      .beat_iter_start_i(beat_iter_start),
-      .beat_parity_i    (beat_parity),
-      .beat_leg_first_i (beat_leg_first),
-      .beat_leg_end_i   (beat_leg_end),
-      .lane_valid_i     (lane_valid),
-      .lane_first_i     (lane_first),
-      .lane_active_i    (lane_active),
-      .lane_history_i   (lane_history),
-      .lane_syndrome_i  (lane_syndrome),
-      .lane_enable_i    (lane_enable),
-      .lane_bank_i      (lane_bank),
-      .lane_entry_i     (lane_entry),
-      .squash_i         (stop),
-      .init_i           (init),
-      .init_slot_i      (init_slot),
-      .init_priors_i    (priors),
-      .init_mechs_i     (init_mechs),
-      .blend_i          (blend),
-      .gamma_i          (gamma),
-      .history_i        (history),
-      .read_mark_o      (read_mark),
-      .read_parity_o    (read_parity),
-      .check_valid_o    (check_valid),
-      .check_mark_o     (check_mark),
-      .check_parity_o   (check_parity),
-      .check_fail_o     (check_fail),
-      .write_mark_o     (write_mark),
-      .write_leg_first_o(write_leg_first),
-      .write_leg_end_o  (write_leg_end),
-      .write_parity_o   (write_parity),
-      .flip_o           (flip),
-      .snapshot_i       (snapshot),
-      .decision_row_i   (decision_row),
-      .decision_o       (decision)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .slot_valid_i        (slot_valid),
+      .beat_valid_i        (beat_valid),
+      .beat_row_i          (beat_row),
+      .beat_alpha_i        (beat_alpha),
+      .beat_iter_start_i   (beat_iter_start),
+      .beat_parity_i       (beat_parity),
+      .beat_leg_first_i    (beat_leg_first),
+      .beat_leg_end_i      (beat_leg_end),
+      .lane_valid_i        (lane_valid),
+      .lane_first_i        (lane_first),
+      .lane_active_i       (lane_active),
+      .lane_history_i      (lane_history),
+      .lane_syndrome_i     (lane_syndrome),
+      .lane_enable_i       (lane_enable),
+      .lane_bank_i         (lane_bank),
+      .lane_entry_i        (lane_entry),
+      .squash_i            (stop),
+      .init_request_i      (prior_read),
+      .init_request_slot_i (prior_slot),
+      .init_request_mechs_i(init_request_mechs),
+      .init_priors_i       (priors),
+      .blend_i             (blend),
+      .gamma_i             (gamma),
+      .history_i           (history),
+      .read_mark_o         (read_mark),
+      .read_parity_o       (read_parity),
+      .check_valid_o       (check_valid),
+      .check_mark_o        (check_mark),
+      .check_parity_o      (check_parity),
+      .check_fail_o        (check_fail),
+      .write_mark_o        (write_mark),
+      .write_leg_first_o   (write_leg_first),
+      .write_leg_end_o     (write_leg_end),
+      .write_parity_o      (write_parity),
+      .flip_o              (flip),
+      .snapshot_i          (snapshot),
+      .decision_row_i      (decision_row),
+      .decision_o          (decision)
   );
+
+  // the datapath takes each slot's initialisation with the prior read, a cycle ahead
+  assign init_request_mechs = slot_mechs[prior_slot];
 
   fbp_conv_ctrl #(
       .CFG          (CFG),
@@ -224,5 +228,17 @@ module fbp_engine #(
       .decision_row_o   (decision_row),
       .decision_i       (decision)
   );
+
+`ifndef SYNTHESIS
+  // the initialisation of the control is the prior read of the cycle before
+  init_ahead_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) init == $past(
+      prior_read
+  ) && (!init || (init_slot == $past(
+      prior_slot
+  ) && init_mechs == $past(
+      init_request_mechs
+  ))));
+`endif
 
 endmodule
