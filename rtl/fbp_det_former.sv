@@ -334,7 +334,7 @@ module fbp_det_former #(
   // with the one-hot patch of the first beat, so no subtraction or compare waits for the
   // patch decode.
   fbp_pkg::round_t start_distance_q[PATCHES];
-  fbp_pkg::round_t swap_distance_q[PATCHES];
+  fbp_pkg::round_t swap_distance_q [PATCHES];
 
   // The distances to the stored rounds are taken with the first beat and saturated in
   // the next cycle. The stored rounds change only on a commit or a flush, and neither

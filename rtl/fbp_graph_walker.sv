@@ -463,10 +463,10 @@ module fbp_graph_walker #(
       logic [SlotW-1:0] target;
       target = read_slot_q - SlotW'(k);
       back_before_q[k] <= 32'(k) > 32'(read_slot_q);
-      back_start_q[k] <= LOOKBACK_W'(k) > tags_i[read_slot_q].since_start;
-      back_swap_q[k] <= LOOKBACK_W'(k) > tags_i[read_slot_q].since_swap;
-      back_mechs_q[k] <= slot_mechs_q[target];
-      back_base_q[k] <= LinearW'(target) * LinearW'(Mechs);
+      back_start_q[k]  <= LOOKBACK_W'(k) > tags_i[read_slot_q].since_start;
+      back_swap_q[k]   <= LOOKBACK_W'(k) > tags_i[read_slot_q].since_swap;
+      back_mechs_q[k]  <= slot_mechs_q[target];
+      back_base_q[k]   <= LinearW'(target) * LinearW'(Mechs);
     end
   end
 
@@ -479,7 +479,7 @@ module fbp_graph_walker #(
   logic [DetSlots-1:0] slot_enable;
 
   assign slot_syndrome = DetSlots'(syndrome_i[DETS_PER_ROUND*issue_q.slot+:DETS_PER_ROUND]);
-  assign slot_enable = DetSlots'(enable_i[DETS_PER_ROUND*issue_q.slot+:DETS_PER_ROUND]);
+  assign slot_enable   = DetSlots'(enable_i[DETS_PER_ROUND*issue_q.slot+:DETS_PER_ROUND]);
 
   logic [Lanes-1:0] lane_valid_d;
   logic [Lanes-1:0] lane_first_d;
