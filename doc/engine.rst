@@ -74,12 +74,16 @@ Job reception and initialisation
 The packet is stored flit by flit: header, tags, ``N`` syndrome flits, ``N``
 enable flits and 14 history flits, with ``N`` taken from the header's W. The
 cycle after the tags arrive, the walker latches the beat and mechanism counts
-and ``alpha`` of every slot, and a cycle later the first and last beat of
-every slot. The posteriors are initialised one window slot per cycle from
+and ``alpha`` of every slot, a cycle later the first and last beat of every
+slot and the window's beat count, and a cycle after that the iteration length.
+The posteriors are initialised one window slot per cycle from
 that slot's 288 priors (one read of the prior RAMs). Each bank entry has a
-fixed slot and mechanism, so initialisation needs no crossbar. A bank writes
-a slot's posteriors one cycle after the slot's ``init`` pulse, so
-initialisation ends ten cycles after the tags. Decoding starts when the packet
+fixed slot and mechanism, so initialisation needs no crossbar. The datapath
+decodes the slot and the mechanisms below its count from the prior read
+request, a cycle before the priors arrive, so the cycle of the priors selects
+with registered one-hot vectors. A bank writes a slot's posteriors one cycle
+after the slot's ``init`` pulse, so initialisation ends ten cycles after the
+tags. Decoding starts when the packet
 is complete, the initialisation is done and the previous result has left the
 engine. ``job_ready_o`` is high while no packet is stored or decoded, which
 includes the unload of the previous job.
@@ -89,7 +93,10 @@ Pipeline
 
 The walker runs a slot counter from 0 to ``L - 1`` with ``L = max(B_total,
 16)``. Position ``j`` below ``B_total`` issues beat ``j`` of the window, whose
-slot is the number of slots that end at or before ``j``. In the next cycle the
+slot is the number of slots that end at or before ``j``. The slot and beat RAM
+address of a position are formed in the cycle before the counter reaches it,
+for both positions it can take next (0 and one step on), and registered, so
+the beat RAMs are addressed from flops. In the cycle after the read the
 beat RAM returns 128 lanes and every lane gets its class, its linear index
 ``g = 288 t + mech`` with ``t = (s - back) mod 8``, its bank ``g mod 128`` and
 entry ``g div 128``, and, for the first lane of a check, the syndrome and
@@ -105,6 +112,8 @@ The cycles of a beat, counted from the posterior read ``R``:
 
    * - cycle
      - step
+   * - ``R - 4``
+     - slot and beat RAM address of the next position
    * - ``R - 3``
      - slot counter, beat RAM read
    * - ``R - 2``
@@ -128,7 +137,7 @@ The cycles of a beat, counted from the posterior read ``R``:
    * - ``R + 7``
      - message row write, write crossbar
    * - ``R + 8`` to ``R + 14``
-     - delay registers
+     - delay registers, the last of which is the bank's decoded write entry
    * - ``R + 15``
      - ``P = sat_Q(P + delta)`` in the bank, sign change detection
 
@@ -211,10 +220,61 @@ flit is offered ``2 + result_flits(C)`` cycles after the pulse (21 cycles at
 Timing
 ------
 
-``make synth-unit SYNTH_TOP=fbp_engine`` synthesizes one engine at the ASAP7
-slow corner against ``syn/fbp_top.sdc`` (1,667 ps), with the message and
-table RAMs cut to one word, so the figures leave out the macros' access
-times. The worst slack of each stage, timed on the written netlist:
+The walker and one posterior bank are timed alone with
+``make synth-unit SYNTH_TOP=fbp_graph_walker`` and
+``make synth-unit SYNTH_TOP=fbp_bp_bank``, at the ASAP7 slow corner against
+``syn/fbp_top.sdc`` (1,667 ps). The beat tables are macros with their own pin
+timing. The figures are the worst slack of each stage on the netlist as
+written, before the buffering that layout adds. Each unit's ports carry the
+SDC's 400 ps input delay, where inside the engine they are driven by
+registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - endpoint
+     - stage
+     - slack (ps)
+   * - walker ``read_slot_q``, ``read_in_window_q``
+     - slot of the next position (``R - 4``)
+     - 391, 532
+   * - walker ``position_q``
+     - slot counter (``R - 4``)
+     - 728
+   * - walker ``issue_q``
+     - beat RAM read (``R - 3``)
+     - 977
+   * - walker ``lane_*``
+     - lane classes, banks and entries (``R - 2``)
+     - 128
+   * - walker ``slot_end_q``, ``slot_start_q``
+     - slot bounds after a load
+     - 75, 266
+   * - walker ``iteration_last_q``
+     - iteration length after a load
+     - 1,153
+   * - bank ``write_select_q``
+     - decoded write entry (``R + 14``)
+     - 1,034
+   * - bank ``post_q``
+     - update (``R + 15``) and restart blend
+     - 55
+   * - bank blend unit registers
+     - restart blend, first cycle
+     - 559
+
+The registers ``read_addr_q`` drive the address pins of all 64 beat RAMs and
+show -4,379 ps as written, which is the unbuffered fanout of 128 macro pins
+behind one inverter. The synthesis estimate, which counts the buffers, meets
+the clock for the walker (2 ps to spare, on a path from a table port into the
+prior tables) and for the bank (75 ps). The walker's prior RAM reads miss by
+39 ps from the port ``prior_slot_i``, which inside the engine is a register
+of the convergence control.
+
+The check-node stages between the bank addresses and the write crossbar were
+last timed in a build of the whole engine with its memories cut to one word,
+before ``make synth-unit`` read the macros, and were not timed again. None of
+them changed since.
 
 .. list-table::
    :header-rows: 1
@@ -243,16 +303,3 @@ times. The worst slack of each stage, timed on the written netlist:
    * - ``write_pad_delta_q``
      - write crossbar (``R + 7``)
      - 336
-   * - bank ``post_q``
-     - update (``R + 15``) and restart blend
-     - -6
-   * - blend unit registers
-     - restart blend, first cycle
-     - 3
-   * - walker ``iteration_slots_q``
-     - slot bounds after a load
-     - -23
-
-The engine has 838,117 cells, 139,771 of them registers, and an area of
-116,617 um2 in this build. The bank update and the walker's iteration length
-still miss the clock by 6 ps and 23 ps.
