@@ -13,10 +13,11 @@ module fbp_bp_bank #(
     output logic signed [  PostW-1:0] read_post_o,
     output logic                      read_history_o,
 
-    // delta write, applied in the cycle after the request
+    // delta write, applied in the cycle after the request while write_valid_i holds
     input  logic                     write_i,
     input  logic        [EntryW-1:0] write_entry_i,
     input  logic signed [DeltaW-1:0] write_delta_i,
+    input  logic                     write_valid_i,
     output logic                     flip_o,
 
     // entries of the slot being initialised, and the same entries one cycle later
@@ -86,7 +87,7 @@ module fbp_bp_bank #(
     end
   end
 
-  assign flip_o = (write_select_q != '0) && (old_post[PostW-1] != new_post[PostW-1]);
+  assign flip_o = write_valid_i && (write_select_q != '0) && (old_post[PostW-1] != new_post[PostW-1]);
 
   // restart of a leg: prior + floor(gamma (P - prior) / 16)
   // a window slot covers at most three consecutive entries of a bank, so entry e is
@@ -138,7 +139,7 @@ module fbp_bp_bank #(
     always_ff @(posedge clk_i) begin
       if (init_write_i[e]) begin
         post_q[e] <= unit_value[e%Units];
-      end else if (write_select_q[e]) begin
+      end else if (write_select_q[e] && write_valid_i) begin
         post_q[e] <= new_post;
       end
     end
@@ -159,7 +160,8 @@ module fbp_bp_bank #(
   write_entry_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_i |-> 32'(write_entry_i) < Entries);
   init_write_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (init_write_i != '0) |-> write_select_q == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (init_write_i != '0) |-> write_select_q == '0 || !write_valid_i);
   // the entries of one slot are consecutive, so no unit takes two of them
   for (genvar u = 0; u < Units; u++) begin : g_unit_check
     logic [Entries-1:0] unit_entries;

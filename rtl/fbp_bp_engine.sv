@@ -236,11 +236,11 @@ module fbp_bp_engine #(
     blend_q <= blend_i;
   end
 
-  // the write of the next cycle, with the squash that would clear its beat
+  // the banks decode the write a cycle ahead, and the beat's valid, which a squash
+  // clears, gates it in the cycle of the update
   logic [Lanes-1:0] bank_write;
 
-  assign bank_write = write_pad_valid_q[PadStages-1]
-      & {Lanes{flags_q[WriteStage-1].beat_valid && !squash_i}};
+  assign bank_write = write_pad_valid_q[PadStages-1] & {Lanes{flags_q[WriteStage-1].beat_valid}};
 
   for (genvar b = 0; b < Lanes; b++) begin : g_bank
     logic [Entries-1:0] history;
@@ -276,6 +276,7 @@ module fbp_bp_engine #(
         .write_i       (bank_write[b]),
         .write_entry_i (write_pad_entry_q[PadStages-1][b]),
         .write_delta_i (write_pad_delta_q[PadStages-1][b]),
+        .write_valid_i (flags_q[WriteStage].beat_valid),
         .flip_o        (bank_flip[b]),
         .init_i        (init),
         .init_post_i   (init_post),
