@@ -258,16 +258,16 @@ registers.
      - 1,034
    * - bank ``post_q``
      - update (``R + 15``) and restart blend
-     - 55
+     - 23
    * - bank blend unit registers
      - restart blend, first cycle
-     - 559
+     - 555
 
 The registers ``read_addr_q`` drive the address pins of all 64 beat RAMs and
 show -4,379 ps as written, which is the unbuffered fanout of 128 macro pins
 behind one inverter. The synthesis estimate, which counts the buffers, meets
 the clock for the walker (2 ps to spare, on a path from a table port into the
-prior tables) and for the bank (75 ps). The walker's prior RAM reads miss by
+prior tables) and for the bank (88 ps). The walker's prior RAM reads miss by
 39 ps from the port ``prior_slot_i``, which inside the engine is a register
 of the convergence control.
 
