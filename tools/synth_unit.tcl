@@ -1,5 +1,5 @@
 # gatesyn tools/synth_unit.tcl TOP FILE_LIST SDC OUT_DIR
-# one unit at the ASAP7 slow corner, memories above the register limit cut to one word
+# one unit at the ASAP7 slow corner with its macros, other memories above the register limit cut to one word
 lassign $argv top files sdc out
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 set vt [expr {[info exists ::env(SYNTH_VT)] ? $::env(SYNTH_VT) : "RVT"}]
@@ -7,6 +7,12 @@ set vt [expr {[info exists ::env(SYNTH_VT)] ? $::env(SYNTH_VT) : "RVT"}]
 foreach group [list AO_${vt}_SS_nldm_211120.lib.gz INVBUF_${vt}_SS_nldm_220122.lib.gz \
     OA_${vt}_SS_nldm_211120.lib.gz SEQ_${vt}_SS_nldm_220123.lib SIMPLE_${vt}_SS_nldm_211120.lib.gz] {
   read_liberty $lib_dir/asap7sc7p5t_$group
+}
+# the RAM wrappers' macros as cells, after the cell libraries, which set the time unit
+if {[info exists ::env(SYNTH_MACROS)]} {
+  foreach macro $::env(SYNTH_MACROS) {
+    read_liberty $lib_dir/$macro.lib
+  }
 }
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 

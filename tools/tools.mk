@@ -101,8 +101,8 @@ gate-top: gate-netlist test-top-vectors
 	  echo "  FAIL  gate top $(GATE_TEST) (exit $$rc, see $$log)"; grep -m 5 -i 'error\|fatal' $$log; exit 1; \
 	fi
 
-# one unit with every memory above the register limit cut to one word, then the worst path
-# to each endpoint group of syn/<top>.paths; the figures leave out the macros' access times
+# one unit with its macros as cells and any other memory above the register limit cut to
+# one word, then the worst path to each endpoint group of syn/<top>.paths
 UNIT_PATHS = syn/$(SYNTH_TOP).paths
 .PHONY: synth-unit
 synth-unit:
