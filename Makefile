@@ -386,9 +386,11 @@ mutants-draw:
 mutants-prune:
 	@$(PYTHON) scripts/mutants.py prune --table $(MUTANT_TABLE)
 
+# a build of another size is synthesized from its wrapper in dv/lint
 synth:
-	@if ! scripts/rtl_tops.sh $(RTL_LIST) 2>/dev/null | grep -x '$(SYNTH_TOP)' >/dev/null; then \
-	  echo "synth: $(SYNTH_TOP) is not a module of $(RTL_LIST)"; exit 1; fi
+	@if [ ! -f dv/lint/$(SYNTH_TOP).sv ] && \
+	  ! scripts/rtl_tops.sh $(RTL_LIST) 2>/dev/null | grep -x '$(SYNTH_TOP)' >/dev/null; then \
+	  echo "synth: $(SYNTH_TOP) is neither a module of $(RTL_LIST) nor a build in dv/lint"; exit 1; fi
 	@$(call write_list,$(SYNTH_TOP))
 	@$(call synth_run,$(SYNTH_TOP),$(LISTS)/$(SYNTH_TOP).f,$(SDC),$(SYNTH_DIR))
 

@@ -1,7 +1,29 @@
+// the netlist holds one build, whose sizes the FBP_GATE_* macros give
+`ifndef FBP_GATE_PATCHES
+`define FBP_GATE_PATCHES fbp_pkg::FBP_DEFAULT_CFG.patches
+`endif
+`ifndef FBP_GATE_WINDOW
+`define FBP_GATE_WINDOW fbp_pkg::FBP_DEFAULT_CFG.window_rounds
+`endif
+`ifndef FBP_GATE_ENGINES
+`define FBP_GATE_ENGINES fbp_pkg::FBP_DEFAULT_CFG.engines
+`endif
+`ifndef FBP_GATE_MSG_WIDTH
+`define FBP_GATE_MSG_WIDTH fbp_pkg::FBP_DEFAULT_CFG.msg_width
+`endif
+
 module fbp_top
   import fbp_pkg::*;
 #(
-    parameter fbp_cfg_t CFG = FBP_DEFAULT_CFG
+    parameter fbp_cfg_t CFG = '{
+        patches: `FBP_GATE_PATCHES,
+        window_rounds: `FBP_GATE_WINDOW,
+        engines: `FBP_GATE_ENGINES,
+        msg_width: `FBP_GATE_MSG_WIDTH,
+        job_stages: fbp_pkg::FBP_DEFAULT_CFG.job_stages,
+        table_stages: fbp_pkg::FBP_DEFAULT_CFG.table_stages,
+        result_stages: fbp_pkg::FBP_DEFAULT_CFG.result_stages
+    }
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -48,10 +70,49 @@ module fbp_top
     output logic irq_o
 );
 
-  // the netlist is built for the default configuration alone
-  if (CFG != FBP_DEFAULT_CFG) begin : g_other_cfg
-    $error("the netlist is built for FBP_DEFAULT_CFG only");
+  localparam fbp_cfg_t NetlistCfg = '{
+      patches: `FBP_GATE_PATCHES,
+      window_rounds: `FBP_GATE_WINDOW,
+      engines: `FBP_GATE_ENGINES,
+      msg_width: `FBP_GATE_MSG_WIDTH,
+      job_stages: FBP_DEFAULT_CFG.job_stages,
+      table_stages: FBP_DEFAULT_CFG.table_stages,
+      result_stages: FBP_DEFAULT_CFG.result_stages
+  };
+
+  if (CFG != NetlistCfg) begin : g_other_cfg
+    $error("the netlist is built for another configuration");
   end
+
+  // The testbench binds its coverage into fbp_top, which reads inner nets that the netlist
+  // no longer has. They are tied off here, so that coverage of the netlist counts ports alone.
+  logic                                  rst_n;
+  logic           [CFG.patches-1:0][2:0] patch_state;
+  window_t        [CFG.patches-1:0]      patch_commit;
+  iter_t                                 guaranteed;
+  logic                                  det_valid;
+  logic                                  det_ready;
+  fbp_det_round_t                        det_round;
+  logic                                  job_valid;
+  logic                                  job_ready;
+  fbp_job_flit_t                         job_flit;
+  logic                                  result_valid;
+  logic                                  result_ready;
+  fbp_result_flit_t                      result_flit;
+
+  assign rst_n        = rst_ni;
+  assign patch_state  = '0;
+  assign patch_commit = '0;
+  assign guaranteed   = '0;
+  assign det_valid    = 1'b0;
+  assign det_ready    = 1'b0;
+  assign det_round    = '0;
+  assign job_valid    = 1'b0;
+  assign job_ready    = 1'b0;
+  assign job_flit     = '0;
+  assign result_valid = 1'b0;
+  assign result_ready = 1'b0;
+  assign result_flit  = '0;
 
   fbp_top_netlist u_netlist (
       .clk_i(clk_i),
