@@ -223,6 +223,8 @@ module fbp_syn_ingress #(
   end
 
   // packet outcome on its last beat
+  // A good packet ends past its first beat, so its outcome reads the registered verdict and
+  // patch. This keeps the checks of a first beat off the path to the patch states.
   always_comb begin
     commit          = 1'b0;
     drop_event      = 1'b0;
@@ -239,7 +241,7 @@ module fbp_syn_ingress #(
       end else if (!packet_good) begin
         drop_event = 1'b1;
       end else begin
-        unique case (packet_verdict)
+        unique case (verdict_q)
           VERDICT_ACCEPT: commit = 1'b1;
           VERDICT_REPEAT: begin
             drop_event   = 1'b1;
@@ -294,8 +296,8 @@ module fbp_syn_ingress #(
     logic own_commit;
     logic own_fault;
 
-    assign own_commit = commit && packet_index == index_t'(p);
-    assign own_fault  = fault_event && packet_index == index_t'(p);
+    assign own_commit = commit && index_t'(patch_q) == index_t'(p);
+    assign own_fault  = fault_event && index_t'(patch_q) == index_t'(p);
 
     always_comb begin
       status_next = status_q[p];
@@ -385,6 +387,10 @@ module fbp_syn_ingress #(
     ends_bound_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) status_q[p].ends != ENDS_MAX);
   end
+
+  // the outcome and the patch states rely on this
+  good_past_first_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) packet_good |-> !first_beat);
 
   one_outcome_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
