@@ -65,40 +65,62 @@ test-top-poppy: test-top-vectors
 SYNTH_PATHS ?= 40
 synth_report_run = tools/synth_report $(1) $(2) $(3) $(4)
 
+# the worst path to each endpoint group of syn/<top>.paths in the netlist of make synth, as written
+.PHONY: synth-paths
+synth-paths:
+	@if [ ! -f $(NETLIST) ]; then echo "synth-paths: $(NETLIST) is missing; run make synth first"; exit 1; fi
+	@if [ ! -f $(UNIT_PATHS) ]; then echo "synth-paths: $(UNIT_PATHS) is missing"; exit 1; fi
+	@TMPDIR=/tmp $(GATESYN) tools/unit_paths.tcl $(SYNTH_TOP) $(NETLIST) $(SDC) $(UNIT_PATHS) \
+	  </dev/null >$(SYNTH_DIR)/paths.txt 2>&1 || { echo "synth-paths: path report failed, see $(SYNTH_DIR)/paths.txt"; exit 1; }; \
+	awk '/^== to /{group=$$3} /^Endpoint /{printf "  %-44s %s\n", group, $$NF; group=""}' $(SYNTH_DIR)/paths.txt
+
 # gate-level runs of the synthesized netlist under the simulator, from unknown state
+# a wrapper build fbp_top_<name> takes the sizes and vectors of configuration <name> of the testbench
 GATE_BUILD := $(BUILD)/gate
 GATE_CELLS ?= $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_TEST ?= registers
+GATE_CONFIG ?= $(if $(filter fbp_top_%,$(SYNTH_TOP)),$(patsubst fbp_top_%,%,$(SYNTH_TOP)),default)
+gate_config_words = $(shell awk '$$1 == "$(GATE_CONFIG)" { for (k = 2; k <= NF; k++) print $$k }' $(TOPTB_CONFIGS))
+GATE_PARAMS = $(filter -G%,$(gate_config_words))
+GATE_VECTOR_OPTIONS = $(filter-out -G%,$(gate_config_words))
+GATE_VECTORS = $(if $(GATE_VECTOR_OPTIONS),$(TOPTB_VECTORS)_$(GATE_CONFIG),$(TOPTB_VECTORS))
+GATE_DEFINES = $(foreach word,$(GATE_PARAMS),-D FBP_GATE_$(patsubst -G%,%,$(word)))
 GATE_POPPY = $(POPPY) sim --threads 2 --cache $(GATE_BUILD)/cache -nospecify --timescale 1ns/1ps --seed 1 \
-  $(GATE_CELLS) -f $(MACRO_MODELS) $(GATE_BUILD)/netlist.v rtl/fbp_pkg.sv dv/gate/fbp_top.sv
+  $(GATE_DEFINES) $(GATE_CELLS) -f $(MACRO_MODELS) $(GATE_BUILD)/netlist.v rtl/fbp_pkg.sv dv/gate/fbp_top.sv
 
-.PHONY: gate-netlist gate-reset gate-top
+.PHONY: gate-netlist gate-reset gate-top gate-vectors
 gate-netlist:
 	@if [ ! -f $(NETLIST) ]; then echo "gate: $(NETLIST) is missing; run make synth first"; exit 1; fi
+	@if [ "$(GATE_CONFIG)" != default ] && [ -z "$(GATE_PARAMS)" ]; then \
+	  echo "gate: no configuration $(GATE_CONFIG) in $(TOPTB_CONFIGS)"; exit 1; fi
 	@mkdir -p $(GATE_BUILD)
-	@sed 's/^module $(SYNTH_TOP)\b/module $(SYNTH_TOP)_netlist/' $(NETLIST) >$(GATE_BUILD)/netlist.v
-	@grep -q '^module $(SYNTH_TOP)_netlist\b' $(GATE_BUILD)/netlist.v || { echo "gate: no module $(SYNTH_TOP) in $(NETLIST)"; exit 1; }
+	@sed 's/^module $(SYNTH_TOP)\b/module fbp_top_netlist/' $(NETLIST) >$(GATE_BUILD)/netlist.v
+	@grep -q '^module fbp_top_netlist\b' $(GATE_BUILD)/netlist.v || { echo "gate: no module $(SYNTH_TOP) in $(NETLIST)"; exit 1; }
+
+gate-vectors:
+	@TOPTB_BUILD=$(TOPTB_BUILD) PYTHON=$(PYTHON) dv/tb/top.sh vectors $(GATE_VECTORS) $(GATE_VECTOR_OPTIONS); \
+	test -f $(GATE_VECTORS)/done
 
 # every control output known from the third reset cycle on, with all state unknown at the start
 gate-reset: gate-netlist
 	@log=$(GATE_BUILD)/reset_x.log; rc=0; \
 	$(GATE_POPPY) dv/gate/tb_reset_x.sv --top tb_reset_x </dev/null >$$log 2>&1 || rc=$$?; \
 	if [ $$rc -eq 0 ] && [ "$$(grep -cx 'PASS tb_reset_x' $$log)" -eq 1 ]; then \
-	  echo "  PASS  gate reset from x"; \
+	  echo "  PASS  gate reset from x ($(SYNTH_TOP))"; \
 	else \
-	  echo "  FAIL  gate reset from x (exit $$rc, see $$log)"; grep -m 5 -i 'unknown\|error' $$log; exit 1; \
+	  echo "  FAIL  gate reset from x ($(SYNTH_TOP), exit $$rc, see $$log)"; grep -m 5 -i 'unknown\|error' $$log; exit 1; \
 	fi
 
-# one top-level test on the netlist
-gate-top: gate-netlist test-top-vectors
+# one top-level test on the netlist; the bound checkers read inner nets of the RTL, so they stay out
+gate-top: gate-netlist gate-vectors
 	@log=$(GATE_BUILD)/top_$(GATE_TEST).log; rc=0; \
-	$(GATE_POPPY) $$(grep -v '^-' dv/tb/sources.f) -Idv/tb --top tb_top +test=$(GATE_TEST) +seed=1 \
-	  +vectors=$(TOPTB_VECTORS) </dev/null >$$log 2>&1 || rc=$$?; \
+	$(GATE_POPPY) $$(grep -v -E '^-|^dv/(formal|tb/sva)/' dv/tb/sources.f) -Idv/tb --top tb_top $(GATE_PARAMS) +test=$(GATE_TEST) +seed=1 \
+	  +vectors=$(GATE_VECTORS) </dev/null >$$log 2>&1 || rc=$$?; \
 	if [ $$rc -eq 0 ] && [ "$$(grep -cx 'PASS tb_top $(GATE_TEST)' $$log)" -eq 1 ]; then \
-	  echo "  PASS  gate top $(GATE_TEST)"; \
+	  echo "  PASS  gate top $(GATE_TEST) ($(SYNTH_TOP))"; \
 	else \
-	  echo "  FAIL  gate top $(GATE_TEST) (exit $$rc, see $$log)"; grep -m 5 -i 'error\|fatal' $$log; exit 1; \
+	  echo "  FAIL  gate top $(GATE_TEST) ($(SYNTH_TOP), exit $$rc, see $$log)"; grep -m 5 -i 'error\|fatal' $$log; exit 1; \
 	fi
 
 # one unit with every memory above the register limit cut to one word, then the worst path

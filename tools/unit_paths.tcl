@@ -8,6 +8,12 @@ foreach group [list AO_${vt}_SS_nldm_211120.lib.gz INVBUF_${vt}_SS_nldm_220122.l
     OA_${vt}_SS_nldm_211120.lib.gz SEQ_${vt}_SS_nldm_220123.lib SIMPLE_${vt}_SS_nldm_211120.lib.gz] {
   read_liberty $lib_dir/asap7sc7p5t_$group
 }
+# a netlist that holds macros needs their models, after the cells
+if {[info exists ::env(SYNTH_MACROS)]} {
+  foreach macro $::env(SYNTH_MACROS) {
+    read_liberty $lib_dir/$macro.lib
+  }
+}
 read_rtl -top $top $netlist
 link_design -as_written $top
 read_sdc $sdc
