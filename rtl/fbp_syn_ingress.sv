@@ -146,15 +146,30 @@ module fbp_syn_ingress #(
 
   assign packet_good = !packet_broken && syn_req_i.tlast && beat_index == LAST_BEAT;
 
+  // The round of a first beat is compared with every patch's expected round, and the patch
+  // index only selects the outcome, so that the index and the compare do not form one path.
+  logic [2**INDEX_W-1:0] round_equal;
+  logic [2**INDEX_W-1:0] round_ahead;
+
+  always_comb begin
+    round_t distance;
+
+    round_equal = '0;
+    round_ahead = '0;
+    for (int p = 0; p < PATCHES; p++) begin
+      distance       = syn_req_i.tuser.round - status_q[p].expected;
+      round_equal[p] = distance == '0;
+      round_ahead[p] = distance <= AHEAD_LIMIT;
+    end
+  end
+
   // checks of the first beat
   always_comb begin
     state_e state;
-    round_t distance;
     logic   full;
 
-    state    = status_q[packet_index].state;
-    full     = share_count[packet_index] == SHARE_FULL;
-    distance = syn_req_i.tuser.round - status_q[packet_index].expected;
+    state = status_q[packet_index].state;
+    full  = share_count[packet_index] == SHARE_FULL;
 
     if (!packet_in_range) begin
       verdict_now = VERDICT_RANGE;
@@ -165,9 +180,9 @@ module fbp_syn_ingress #(
     end else if (state == STATE_RUNNING) begin
       if (syn_req_i.tuser.start) begin
         verdict_now = VERDICT_DROP;
-      end else if (distance == '0) begin
+      end else if (round_equal[packet_index]) begin
         verdict_now = full ? VERDICT_SHARE : VERDICT_ACCEPT;
-      end else if (distance <= AHEAD_LIMIT) begin
+      end else if (round_ahead[packet_index]) begin
         verdict_now = VERDICT_MISSING;
       end else begin
         verdict_now = VERDICT_REPEAT;
