@@ -146,15 +146,30 @@ module fbp_syn_ingress #(
 
   assign packet_good = !packet_broken && syn_req_i.tlast && beat_index == LAST_BEAT;
 
+  // The round of a first beat is compared with every patch's expected round, and the patch
+  // index only selects the outcome, so that the index and the compare do not form one path.
+  logic [2**INDEX_W-1:0] round_equal;
+  logic [2**INDEX_W-1:0] round_ahead;
+
+  always_comb begin
+    round_t distance;
+
+    round_equal = '0;
+    round_ahead = '0;
+    for (int p = 0; p < PATCHES; p++) begin
+      distance       = syn_req_i.tuser.round - status_q[p].expected;
+      round_equal[p] = distance == '0;
+      round_ahead[p] = distance <= AHEAD_LIMIT;
+    end
+  end
+
   // checks of the first beat
   always_comb begin
     state_e state;
-    round_t distance;
     logic   full;
 
-    state    = status_q[packet_index].state;
-    full     = share_count[packet_index] == SHARE_FULL;
-    distance = syn_req_i.tuser.round - status_q[packet_index].expected;
+    state = status_q[packet_index].state;
+    full  = share_count[packet_index] == SHARE_FULL;
 
     if (!packet_in_range) begin
       verdict_now = VERDICT_RANGE;
@@ -165,9 +180,9 @@ module fbp_syn_ingress #(
     end else if (state == STATE_RUNNING) begin
       if (syn_req_i.tuser.start) begin
         verdict_now = VERDICT_DROP;
-      end else if (distance == '0) begin
+      end else if (round_equal[packet_index]) begin
         verdict_now = full ? VERDICT_SHARE : VERDICT_ACCEPT;
-      end else if (distance <= AHEAD_LIMIT) begin
+      end else if (round_ahead[packet_index]) begin
         verdict_now = VERDICT_MISSING;
       end else begin
         verdict_now = VERDICT_REPEAT;
@@ -223,6 +238,8 @@ module fbp_syn_ingress #(
   end
 
   // packet outcome on its last beat
+  // A good packet ends past its first beat, so its outcome reads the registered verdict and
+  // patch. This keeps the checks of a first beat off the path to the patch states.
   always_comb begin
     commit          = 1'b0;
     drop_event      = 1'b0;
@@ -239,7 +256,7 @@ module fbp_syn_ingress #(
       end else if (!packet_good) begin
         drop_event = 1'b1;
       end else begin
-        unique case (packet_verdict)
+        unique case (verdict_q)
           VERDICT_ACCEPT: commit = 1'b1;
           VERDICT_REPEAT: begin
             drop_event   = 1'b1;
@@ -294,8 +311,8 @@ module fbp_syn_ingress #(
     logic own_commit;
     logic own_fault;
 
-    assign own_commit = commit && packet_index == index_t'(p);
-    assign own_fault  = fault_event && packet_index == index_t'(p);
+    assign own_commit = commit && index_t'(patch_q) == index_t'(p);
+    assign own_fault  = fault_event && index_t'(patch_q) == index_t'(p);
 
     always_comb begin
       status_next = status_q[p];
@@ -385,6 +402,10 @@ module fbp_syn_ingress #(
     ends_bound_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) status_q[p].ends != ENDS_MAX);
   end
+
+  // the outcome and the patch states rely on this
+  good_past_first_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) packet_good |-> !first_beat);
 
   one_outcome_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
