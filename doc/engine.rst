@@ -202,7 +202,10 @@ result, a job of 12 iterations takes 731 to 740 cycles at 56 beats and 827 to
 the packet (28 cycles), the start of decoding, the drain of the pipeline
 (19 cycles after the last slot) and the unload of 19 flits.
 ``sched_o.ending`` is high from the cycle after the job ends until its last
-result flit has left, and the next packet can be received in that time.
+result flit has left, and the next packet can be received in that time. A job
+that ends as an iteration completes, which includes a revoke held for the
+guaranteed iterations, raises ``ending`` in the cycle of that iteration's
+``iteration_done`` pulse.
 A revoke pulse that reaches a decoding job past its guaranteed iterations ends
 it in the cycle after the pulse, and with a ready result port the last result
 flit is offered ``2 + result_flits(C)`` cycles after the pulse (21 cycles at

@@ -661,6 +661,7 @@ module tb_engine #(
 
   logic [FLIT_W-1:0] packet[$];
   int revokes_checked;
+  int revokes_held;
   bit revoked_at_once;
 
   function automatic void check_packet();
@@ -682,6 +683,7 @@ module tb_engine #(
                job.revoke_pulses, job.guaranteed, header.iterations);
       end
       revoked_at_once = int'(header.iterations) == job.revoke_pulses;
+      if (job.revoke_pulses + 1 < job.guaranteed) revokes_held++;
       job.extras = int'(header.iterations) - job.guaranteed;
       model_decode(job);
       if (job.converged) $fatal(1, "revoked job had converged");
@@ -786,6 +788,17 @@ module tb_engine #(
 
   always @(posedge clk) begin
     if (rst_n && engine_to_sched.iteration_done) iteration_pulses++;
+  end
+
+  // a job that ends as an iteration completes raises ending with that iteration_done pulse, and a
+  // revoke past the guaranteed iterations raises it two cycles after the pulse was driven
+  longint unsigned revoke_sent_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n && engine_to_sched.ending && !ending_q && !engine_to_sched.iteration_done
+        && cycle != revoke_sent_cycle + 2) begin
+      $fatal(1, "ending rose at cycle %0d without an iteration_done pulse or a revoke", cycle);
+    end
   end
 
   task automatic wait_results();
@@ -1330,6 +1343,7 @@ module tb_engine #(
     end
     wait_results();
     revokes_checked = 0;
+    revokes_held = 0;
     saved_ready = result_ready_percent;
     result_ready_percent = 100;
     for (int k = 0; k < 12; k++) begin
@@ -1353,6 +1367,7 @@ module tb_engine #(
       #1;
       job.revoke_pulses = iteration_pulses;
       revoke_cycle = cycle;
+      revoke_sent_cycle = cycle;
       revoked_at_once = 0;
       sched_to_engine.revoke = 1'b1;
       @(posedge clk);
@@ -1371,10 +1386,36 @@ module tb_engine #(
         revokes_timed++;
       end
     end
+
+    // revokes within the guaranteed iterations, held until iteration guaranteed completes
+    for (int k = 0; k < 3; k++) begin
+      job_c job;
+      job = random_job(range(2, MAX_WINDOW), 50, 30);
+      job.guaranteed = range(3, 6);
+      job.extras = 40;
+      job.grants_on_start = 1;
+      job.revoke_test = 1;
+      model_decode(job);
+      wait_eligible();
+      expected.push_back(job);
+      send_job(job, 0);
+      iteration_pulses = 0;
+      while (iteration_pulses == 0) @(posedge clk);
+      #1;
+      job.revoke_pulses = iteration_pulses;
+      revoke_sent_cycle = cycle;
+      sched_to_engine.revoke = 1'b1;
+      @(posedge clk);
+      #1;
+      sched_to_engine.revoke = 1'b0;
+      wait_results();
+    end
     result_ready_percent = saved_ready;
     if (revokes_checked == 0) $fatal(1, "no job was revoked");
+    if (revokes_held == 0) $fatal(1, "no revoke was held for the guaranteed iterations");
     if (revokes_timed == 0) $fatal(1, "no revoked job was timed");
-    $display("%0d revoked jobs checked, %0d timed", revokes_checked, revokes_timed);
+    $display("%0d revoked jobs checked, %0d timed, %0d held", revokes_checked, revokes_timed,
+             revokes_held);
   endtask
 
   // main sequence
