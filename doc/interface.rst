@@ -537,7 +537,7 @@ are 32 bits, saturate, and are cleared by reset and by the patch's flush.
    * - ``0x100 + 0x40 p``
      - ``P_CTRL``
      - RW
-     - ``enable`` 0, ``W`` 7:4 (default 8), ``C`` 11:8 (default 4), ``flush`` 16 (write 1, reads 1 while a flush runs)
+     - ``enable`` 0, ``W`` 7:4 (default ``CFG.window_rounds``), ``C`` 11:8 (default ``CFG.window_rounds / 2``, rounded down), ``flush`` 16 (write 1, reads 1 while a flush runs)
    * - ``+0x04``
      - ``P_PROFILE``
      - RW
@@ -598,8 +598,10 @@ are 32 bits, saturate, and are cleared by reset and by the patch's flush.
 ``W`` and ``C`` may be written only while the patch is ``DISABLED`` or
 ``ARMED``. A write that sets ``C`` at or above ``W``, ``W`` below 2 or above
 ``CFG.window_rounds``, or changes them in another state gets ``PSLVERR`` and
-changes nothing. Setting ``enable`` needs an active pending or active profile
-selection, otherwise ``PSLVERR``.
+changes nothing. The reset values keep these rules in every supported
+configuration: ``W`` = 8 and ``C`` = 4 when shipped, and ``W`` = 2 and
+``C`` = 1 in a build whose largest window is 2. Setting ``enable`` needs an
+active pending or active profile selection, otherwise ``PSLVERR``.
 
 Faults and flush
 ----------------

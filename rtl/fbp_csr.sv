@@ -73,6 +73,8 @@ module fbp_csr
   localparam int unsigned PATCH_INDEX_W = (CFG.patches > 1) ? $clog2(CFG.patches) : 1;
   localparam int unsigned COUNTERS = 9;
   localparam int unsigned SETTLE_CYCLES = 4;
+  localparam window_t WINDOW_RESET = window_t'(CFG.window_rounds);
+  localparam window_t COMMIT_RESET = window_t'(CFG.window_rounds / 2);
 
   typedef enum logic [7:0] {
     REG_ID           = 8'h00,
@@ -472,8 +474,8 @@ module fbp_csr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enable_q         <= '0;
-      window_q         <= '{default: window_t'(8)};
-      commit_q         <= '{default: window_t'(4)};
+      window_q         <= '{default: WINDOW_RESET};
+      commit_q         <= '{default: COMMIT_RESET};
       period_q         <= '{default: 16'd600};
       weight_q         <= '0;
       profile_q        <= '0;

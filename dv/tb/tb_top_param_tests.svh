@@ -81,10 +81,11 @@ task automatic test_param_registers();
   wait_ready();
   reg_check(REG_CONFIG, config_value(), "CONFIG", 32'h0000_FFFF);
 
-  // The interface gives W 8 and C 4 as reset values, which a build with a smaller window
-  // cannot hold, so they are checked in full-window builds only.
-  if (CFG.window_rounds == 8) reg_check(patch_reg(p, P_CTRL), p_ctrl_value(0, 8, 4, 0), "P_CTRL");
-  else $display("P_CTRL reset value not checked: W 8 is above this build's window of %0d", CFG.window_rounds);
+  // reset window of every patch: the largest window, half of it committed
+  for (int q = 0; q < int'(Patches); q++) begin
+    reg_check(patch_reg(q, P_CTRL), p_ctrl_value(0, CFG.window_rounds, CFG.window_rounds / 2, 0),
+              $sformatf("patch %0d P_CTRL after reset", q));
+  end
 
   // patches of the build and the first index beyond it
   for (int q = 0; q < int'(Patches); q++) reg_check(patch_reg(q, P_STATUS), 32'h0, "P_STATUS");
