@@ -471,16 +471,11 @@ module fbp_commit
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       wm_valid_o |-> 32'(wm_count_q) <= DECISION_FLITS);
 
-  // a synchronised reset that starts low has no falling edge, so in simulation the flops take
-  // it only at the first clock edge and the check starts after that edge
-  /* verilator lint_off PROCASSINIT */
-  logic reset_seen = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-
-  always @(posedge clk_i) reset_seen <= 1'b1;
-
-  no_tvalid_in_reset_a :
-  assert property (@(posedge clk_i) reset_seen && !rst_ni |-> !frm_req_o.tvalid);
+  fbp_reset_check u_no_tvalid_in_reset (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .quiet_i(!frm_req_o.tvalid)
+  );
 `endif
 
 endmodule

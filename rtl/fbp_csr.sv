@@ -607,16 +607,11 @@ module fbp_csr
     assert property (@(posedge clk_i) disable iff (!rst_ni) commit_q[patch] < window_q[patch]);
   end
 
-  // a synchronised reset that starts low has no falling edge, so in simulation the flops take
-  // it only at the first clock edge and the check starts after that edge
-  /* verilator lint_off PROCASSINIT */
-  logic reset_seen = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-
-  always @(posedge clk_i) reset_seen <= 1'b1;
-
-  no_ready_in_reset_a :
-  assert property (@(posedge clk_i) reset_seen && !rst_ni |-> !apb_rsp_o.pready);
+  fbp_reset_check u_no_ready_in_reset (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .quiet_i(!apb_rsp_o.pready)
+  );
 `endif
 
 endmodule

@@ -84,17 +84,12 @@ module fbp_eb_buffer #(
   logic out_fire;
   assign out_fire = out_valid_o && out_ready_i;
 
-  // a synchronised reset that starts low has no falling edge, so in simulation the flops take
-  // it only at the first clock edge and the check starts after that edge
-  /* verilator lint_off PROCASSINIT */
-  logic reset_seen = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-
-  always @(posedge clk_i) reset_seen <= 1'b1;
-
   // reset
-  reset_quiet_a :
-  assert property (@(posedge clk_i) !reset_seen || rst_ni || (!in_ready_o && !out_valid_o));
+  fbp_reset_check u_reset_quiet (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .quiet_i(!in_ready_o && !out_valid_o)
+  );
 
   // handshake stability
   out_held_a :

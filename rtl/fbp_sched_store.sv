@@ -519,18 +519,12 @@ module fbp_sched_store
     else $fatal(1, "fbp_sched_store supports 1 to MAX_PATCHES patches");
   end
 
-  // a synchronised reset that starts low has no falling edge, so in simulation the flops take
-  // it only at the first clock edge and the check starts after that edge
-  /* verilator lint_off PROCASSINIT */
-  logic reset_seen = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-
-  always @(posedge clk_i) reset_seen <= 1'b1;
-
   // reset
-  reset_quiet_a :
-  assert property (@(posedge clk_i)
-      reset_seen && !rst_ni |-> !axi_rsp_o.awready && !axi_rsp_o.wready && !axi_rsp_o.bvalid && !table_valid_o);
+  fbp_reset_check u_reset_quiet (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .quiet_i(!axi_rsp_o.awready && !axi_rsp_o.wready && !axi_rsp_o.bvalid && !table_valid_o)
+  );
 
   // handshakes
   b_held_a :

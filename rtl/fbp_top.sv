@@ -617,18 +617,12 @@ module fbp_top
         !outstanding[patch]);
   end
 
-  // a synchronised reset that starts low has no falling edge, so in simulation the flops take
-  // it only at the first clock edge and the check starts after that edge
-  /* verilator lint_off PROCASSINIT */
-  logic reset_seen = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-
-  always @(posedge clk_i) reset_seen <= 1'b1;
-
-  no_transfer_in_reset_a :
-  assert property (@(posedge clk_i) reset_seen && !rst_n |->
-      !s_axis_syn_tready && !m_axis_frm_tvalid && !s_axi_prof_awready &&
-      !s_axi_prof_wready && !s_axi_prof_bvalid && !s_apb_pready);
+  fbp_reset_check u_no_transfer_in_reset (
+      .clk_i  (clk_i),
+      .rst_ni (rst_n),
+      .quiet_i(!s_axis_syn_tready && !m_axis_frm_tvalid && !s_axi_prof_awready &&
+               !s_axi_prof_wready && !s_axi_prof_bvalid && !s_apb_pready)
+  );
 `endif
 
 endmodule

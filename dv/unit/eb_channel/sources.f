@@ -1,3 +1,4 @@
+rtl/fbp_reset_check.sv
 rtl/fbp_eb_buffer.sv
 rtl/fbp_eb_channel.sv
 dv/formal/fbp_eb_channel_check.sv

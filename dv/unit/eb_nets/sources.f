@@ -1,4 +1,5 @@
 rtl/fbp_pkg.sv
+rtl/fbp_reset_check.sv
 rtl/fbp_eb_buffer.sv
 rtl/fbp_eb_channel.sv
 rtl/fbp_eb_router.sv
