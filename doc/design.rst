@@ -9,6 +9,12 @@ windows fold into their syndrome. Every unit runs on ``clk_i`` and is reset by
 the synchronised ``rst_ni``. The types named here are defined once in
 ``fbp_pkg``.
 
+The units whose handshake outputs must stay low in reset (``fbp_commit``,
+``fbp_csr``, ``fbp_eb_buffer``, ``fbp_sched_store`` and ``fbp_top``) check it
+with one simulation checker, ``fbp_reset_check``. Its check starts after the
+first clock edge, because a synchronised reset that starts low has no falling
+edge in simulation and the flops take it only at that edge.
+
 .. code-block:: text
 
     s_axis_syn -> fbp_syn_ingress -> fbp_det_former -> fbp_window_mgr -> job net ==> fbp_engine 0..3
