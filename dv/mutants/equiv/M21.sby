@@ -1,0 +1,1 @@
+fbp_window_mgr_commit.sby
