@@ -99,12 +99,16 @@ module fbp_conv_ctrl #(
   // reserved bits of the header flits and the pad of the last history flit are never read
   /* verilator lint_off UNUSEDSIGNAL */
   fbp_job_header_t header_q;
+  fbp_job_header_t incoming_header;
   fbp_job_tags_t tags_q;
   logic [HISTORY_FLITS-1:0][FlitW-1:0] history_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [DetFlits-1:0][FlitW-1:0] syndrome_q;
   logic [DetFlits-1:0][FlitW-1:0] enable_q;
   logic [FlitCountW-1:0] det_flits;
+  logic [FlitCountW-1:0] syndrome_end_q;
+  logic [FlitCountW-1:0] enable_end_q;
+  logic [FlitCountW-1:0] history_end_q;
   logic [FlitCountW-1:0] flit_index;
   logic packet_done;
 
@@ -112,13 +116,23 @@ module fbp_conv_ctrl #(
   assign job_fire = job_valid_i && job_ready_o;
   assign flit_index = (job_state_q == JOB_EMPTY) ? '0 : flit_q;
   assign packet_done = job_fire && job_flit_i.last;
+  assign incoming_header = fbp_job_header_t'(job_flit_i.data);
 
-  // ceil(96 W / 128) flits of syndrome and as many of enables
+  // ceil(96 W / 128) flits of syndrome and as many of enables, taken from the header flit as it
+  // arrives so that the section ends below come from flops
   always_comb begin
     logic [FlitCountW+6:0] bits;
-    bits = (FlitCountW + 7)'(header_q.window_rounds) * (FlitCountW + 7)'(DETS_PER_ROUND)
+    bits = (FlitCountW + 7)'(incoming_header.window_rounds) * (FlitCountW + 7)'(DETS_PER_ROUND)
         + (FlitCountW + 7)'(FlitW - 1);
     det_flits = FlitCountW'(bits >> $clog2(FlitW));
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (job_fire && flit_index == 0) begin
+      syndrome_end_q <= FlitCountW'(2) + det_flits;
+      enable_end_q   <= FlitCountW'(2) + (det_flits << 1);
+      history_end_q  <= FlitCountW'(2 + HISTORY_FLITS) + (det_flits << 1);
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -138,12 +152,12 @@ module fbp_conv_ctrl #(
         history_q  <= '0;
       end else if (flit_index == 1) begin
         tags_q <= fbp_job_tags_t'(job_flit_i.data);
-      end else if (flit_index < 2 + det_flits) begin
+      end else if (flit_index < syndrome_end_q) begin
         syndrome_q[flit_index-2] <= job_flit_i.data;
-      end else if (flit_index < 2 + 2 * det_flits) begin
-        enable_q[flit_index-2-det_flits] <= job_flit_i.data;
-      end else if (32'(flit_index) < 32'(2 + 2 * det_flits) + HISTORY_FLITS) begin
-        history_q[flit_index-2-2*det_flits] <= job_flit_i.data;
+      end else if (flit_index < enable_end_q) begin
+        enable_q[flit_index-syndrome_end_q] <= job_flit_i.data;
+      end else if (flit_index < history_end_q) begin
+        history_q[flit_index-enable_end_q] <= job_flit_i.data;
       end
     end
   end
