@@ -73,6 +73,8 @@ module fbp_csr
   localparam int unsigned PATCH_INDEX_W = (CFG.patches > 1) ? $clog2(CFG.patches) : 1;
   localparam int unsigned COUNTERS = 9;
   localparam int unsigned SETTLE_CYCLES = 4;
+  localparam window_t WINDOW_RESET = window_t'(CFG.window_rounds);
+  localparam window_t COMMIT_RESET = window_t'(CFG.window_rounds / 2);
 
   typedef enum logic [7:0] {
     REG_ID           = 8'h00,
@@ -472,8 +474,8 @@ module fbp_csr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enable_q         <= '0;
-      window_q         <= '{default: window_t'(8)};
-      commit_q         <= '{default: window_t'(4)};
+      window_q         <= '{default: WINDOW_RESET};
+      commit_q         <= '{default: COMMIT_RESET};
       period_q         <= '{default: 16'd600};
       weight_q         <= '0;
       profile_q        <= '0;
@@ -605,16 +607,11 @@ module fbp_csr
     assert property (@(posedge clk_i) disable iff (!rst_ni) commit_q[patch] < window_q[patch]);
   end
 
-  // a synchronised reset that starts low has no falling edge, so in simulation the flops take
-  // it only at the first clock edge and the check starts after that edge
-  /* verilator lint_off PROCASSINIT */
-  logic reset_seen = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-
-  always @(posedge clk_i) reset_seen <= 1'b1;
-
-  no_ready_in_reset_a :
-  assert property (@(posedge clk_i) reset_seen && !rst_ni |-> !apb_rsp_o.pready);
+  fbp_reset_check u_no_ready_in_reset (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .quiet_i(!apb_rsp_o.pready)
+  );
 `endif
 
 endmodule
