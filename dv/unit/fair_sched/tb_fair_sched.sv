@@ -647,6 +647,147 @@ module tb_fair_sched;
              last, stall_placed_at[last], halt_at, halt_revoked_at, halt_freed_at);
   endtask
 
+
+  // directed phases on both runs after the traffic: a long idle time and a reset under traffic
+  localparam int IDLE_CYCLES = 40_000;
+  localparam int FIRST_PLACEMENT = 12;
+  localparam int RESET_CYCLES = 3;
+  localparam int PLACEMENT_GAP = 12;
+
+  fbp_job_request_t [P-1:0] phase_request;
+  logic [E-1:0] phase_idle;
+
+  function automatic fbp_job_request_t phase_job(int entry_cycle);
+    fbp_job_request_t job;
+    job = '0;
+    job.deadline = stamp_t'(stamp_of(entry_cycle - FORM + int'(DEADLINE_CYCLES)));
+    job.window = window_t'(8);
+    job.flits = JOB_LEN_W'(job_flits(8));
+    job.final_job = 1'b1;
+    job.valid = 1'b1;
+    return job;
+  endfunction
+
+  // drive, then sample the ports half a cycle later
+  task automatic phase_drive();
+    stamp = stamp_t'(stamp_of(cycle));
+    flush = '0;
+    for (int run = 0; run < RUNS; run++) begin
+      request[run] = phase_request;
+      for (int e = 0; e < E; e++) begin
+        status[run][e] = '0;
+        status[run][e].idle = phase_idle[e];
+        drain[run][e] = drains_owed[run][e] != 0;
+      end
+    end
+    #0.5;
+    if (grant[0] != grant[1] || control[0] != control[1] || due[0] != due[1])
+      $fatal(1, "cycle %0d: the runs differ in a directed phase", cycle);
+  endtask
+
+  task automatic phase_clock();
+    @(posedge clk);
+    #0.1;
+    for (int run = 0; run < RUNS; run++) begin
+      for (int e = 0; e < E; e++) if (drain[run][e]) drains_owed[run][e]--;
+    end
+    for (int p = 0; p < P; p++) if (grant_seen[0].valid && int'(grant_seen[0].patch) == p)
+      phase_request[p].valid = 1'b0;
+    cycle++;
+  endtask
+
+  // one cycle in which the ports must stay quiet
+  task automatic phase_quiet(string phase);
+    phase_drive();
+    if (grant[0].valid) $fatal(1, "cycle %0d: %s: grant without a request", cycle, phase);
+    for (int e = 0; e < E; e++) begin
+      if (control[0][e].start || control[0][e].revoke)
+        $fatal(1, "cycle %0d: %s: sideband start or revoke", cycle, phase);
+    end
+    grant_seen = grant;
+    phase_clock();
+  endtask
+
+  // runs until the next grant, which must come by the cycle given
+  task automatic phase_wait_grant(string phase, int by, output int patch, output int engine);
+    patch = -1;
+    while (patch < 0) begin
+      phase_drive();
+      if (grant[0].valid) begin
+        patch  = int'(grant[0].patch);
+        engine = int'(grant[0].engine);
+        if (!phase_request[patch].valid)
+          $fatal(1, "cycle %0d: %s: grant to patch %0d without a request", cycle, phase, patch);
+        if (trace) $display("cycle %0d %s: grant patch %0d engine %0d", cycle, phase, patch, engine);
+      end else if (cycle >= by) begin
+        $fatal(1, "cycle %0d: %s: no placement", cycle, phase);
+      end
+      grant_seen = grant;
+      phase_clock();
+    end
+    phase_drive();
+    if (!control[0][engine].start) $fatal(1, "cycle %0d: %s: no sideband start", cycle, phase);
+    grant_seen = grant;
+    phase_clock();
+  endtask
+
+  task automatic idle_phase();
+    int entry_cycle;
+    int patch;
+    int engine;
+    phase_request = '0;
+    phase_idle = '1;
+    repeat (IDLE_CYCLES) phase_quiet("idle");
+
+    // every reservation ended long ago, so the first free engine takes the job
+    entry_cycle = cycle;
+    phase_request[0] = phase_job(entry_cycle);
+    phase_wait_grant("after idle", entry_cycle + FIRST_PLACEMENT, patch, engine);
+    if (patch != 0) $fatal(1, "after idle: patch %0d placed, expected patch 0", patch);
+    $display("after %0d idle cycles: patch 0 entered at %0d, placed on engine %0d by %0d",
+             IDLE_CYCLES, entry_cycle, engine, cycle);
+  endtask
+
+  task automatic reset_phase();
+    int entry_cycle;
+    int patch;
+    int engine;
+    bit [E-1:0] engine_used;
+
+    // every patch asks, the engines keep their jobs pending, and the reset falls after two grants
+    entry_cycle = cycle;
+    for (int p = 0; p < P; p++) phase_request[p] = phase_job(entry_cycle + p);
+    phase_idle = '1;
+    for (int k = 0; k < 2; k++) begin
+      phase_wait_grant("before reset", entry_cycle + FIRST_PLACEMENT + 40, patch, engine);
+    end
+    rst_n = 1'b0;
+    for (int k = 0; k < RESET_CYCLES; k++) begin
+      phase_drive();
+      if (grant[0].valid || control[0] != '0 || occupancy[0] != '0)
+        $fatal(1, "cycle %0d: grant, sideband or occupancy not cleared in reset", cycle);
+      // no patch owns a job after the reset, so every job end reads as passed
+      if (due[0] != '1) $fatal(1, "cycle %0d: job end of a patch not passed in reset", cycle);
+      grant_seen = grant;
+      phase_clock();
+    end
+    rst_n = 1'b1;
+
+    // after the reset every engine is free and the jobs go out in deadline order
+    entry_cycle = cycle;
+    for (int p = 0; p < P; p++) phase_request[p] = phase_job(entry_cycle + p);
+    engine_used = '0;
+    for (int k = 0; k < E; k++) begin
+      phase_wait_grant("after reset", entry_cycle + FIRST_PLACEMENT + k * PLACEMENT_GAP,
+                       patch, engine);
+      if (patch != k) $fatal(1, "after reset: patch %0d placed, expected patch %0d", patch, k);
+      if (engine_used[engine]) $fatal(1, "after reset: engine %0d placed twice", engine);
+      engine_used[engine] = 1'b1;
+    end
+    repeat (40) phase_quiet("engines pending");
+    $display("reset under traffic: %0d jobs placed on free engines by %0d", E, cycle);
+  endtask
+
   // main loop
   int seed;
   int grant_cycle;
@@ -809,6 +950,9 @@ module tb_fair_sched;
         end
       end
     end
+    idle_phase();
+    reset_phase();
+
     $display(
         "%0d grants, %0d with extras, %0d exact under rule 2, %0d limited by rule 4, %0d revocations, %0d flushes",
         grants, extras_granted, rule2_exact, rule4_limited, revocations, flushes);
