@@ -58,6 +58,13 @@ round-robin between equal deadlines. At most one job is placed per cycle.
 
 An engine is eligible when ``R_e`` has passed and no job is pending for it (a
 placed job whose packet has not yet started on the engine counts as pending).
+
+Stamps are 16 bits wide, and the scheduler compares two of them by the sign of
+their difference. An entry time that has passed is therefore remembered until
+the job is placed, and a reservation end that has passed until the next
+placement on its engine. A job or an engine that waits for longer than half
+the stamp range (32,768 cycles), as under a long hold of the frame port, then
+still reads as due.
 Among eligible engines the one with the lowest job-channel occupancy wins, and
 the lowest index breaks a tie. A job that finds no eligible engine waits in the
 scheduler, never behind a running job. An engine must accept the next job's

@@ -55,6 +55,7 @@ module fbp_fair_sched_order
   // stage 1: entry, order matrices and engine flags
   logic [PATCHES-1:0][PATCHES-1:0] before_q;
   logic [PATCHES-1:0] live_q;
+  logic [PATCHES-1:0] formed_q;
   logic [PATCHES-1:0][ENGINES-1:0] cover_q;
   logic [ENGINES-1:0] soon_q;
   logic [ENGINES-1:0] candidate_q;
@@ -66,6 +67,7 @@ module fbp_fair_sched_order
       before_q           <= '0;
       predicted_before_o <= '0;
       live_q             <= '0;
+      formed_q           <= '0;
       cover_q            <= '0;
       soon_q             <= '0;
       candidate_q        <= '0;
@@ -79,7 +81,10 @@ module fbp_fair_sched_order
         entry = request_i[patch].deadline - stamp_t'(DEADLINE_CYCLES - FORM_ALLOWANCE);
         ahead = prediction_i[patch] - stamp_i;
         job_ended = job_end_passed_i[patch] || stamp_reached(stamp_i, job_end_i[patch]);
-        round_formed = stamp_reached(stamp_i, entry);
+        // keep a passed entry until the job is placed, because after half the stamp range
+        // the difference to the entry reads as negative again
+        round_formed = formed_q[patch] || stamp_reached(stamp_i, entry);
+        formed_q[patch] <= request_i[patch].valid && !granted_i[patch] && round_formed;
         entered_o[patch] <= request_i[patch].valid && !granted_i[patch] && job_ended &&
             round_formed;
         live_q[patch] <= predicted_i[patch] && !ahead[STAMP_W-1] && (ahead != '0);

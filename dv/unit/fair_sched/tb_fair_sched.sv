@@ -788,6 +788,30 @@ module tb_fair_sched;
     $display("reset under traffic: %0d jobs placed on free engines by %0d", E, cycle);
   endtask
 
+  // the engines stay pending for longer than half the stamp range, then engine 0 starts its job
+  task automatic long_wait_phase();
+    int released_at;
+    int patch;
+    int engine;
+
+    // the checker's wait bound assumes engines that start their jobs, so it is off while they hold
+    $assertoff(0, g_run[0].dut.u_sched_check.g_wait, g_run[0].dut.u_sched_check.g_wait_sim,
+               g_run[1].dut.u_sched_check.g_wait, g_run[1].dut.u_sched_check.g_wait_sim);
+    repeat (IDLE_CYCLES) phase_quiet("long wait");
+    released_at = cycle;
+    phase_idle[0] = 1'b0;
+    phase_wait_grant("long wait", released_at + FIRST_PLACEMENT, patch, engine);
+    phase_idle[0] = 1'b1;
+    $asserton(0, g_run[0].dut.u_sched_check.g_wait, g_run[0].dut.u_sched_check.g_wait_sim,
+              g_run[1].dut.u_sched_check.g_wait, g_run[1].dut.u_sched_check.g_wait_sim);
+    if (patch != E || engine != 0) begin
+      $fatal(1, "long wait: patch %0d placed on engine %0d, expected patch %0d on engine 0", patch,
+             engine, E);
+    end
+    $display("long wait: engine 0 released at %0d, patch %0d placed at %0d", released_at, patch,
+             cycle - 2);
+  endtask
+
   // main loop
   int seed;
   int grant_cycle;
@@ -952,6 +976,7 @@ module tb_fair_sched;
     end
     idle_phase();
     reset_phase();
+    long_wait_phase();
 
     $display(
         "%0d grants, %0d with extras, %0d exact under rule 2, %0d limited by rule 4, %0d revocations, %0d flushes",
