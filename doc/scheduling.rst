@@ -257,7 +257,9 @@ registered stages and the engines' eligibility in that cycle. The flags of
 stage 1 are therefore seven cycles old, so a job is placed no earlier than
 seven cycles after its entry, and the choice among waiting jobs is made from
 the jobs that had entered seven cycles before. Rule 3 looks at the jobs that
-had entered one cycle before the placement. The spare times of stages 3 and 4
+had entered one cycle before the placement. Stage 1 takes a prediction as live
+only when it lies more than seven cycles after its stamp, so that it still
+lies in the future in the placement cycle. The spare times of stages 3 and 4
 are corrected for their age, so rules 2 and 4 hold exactly as written for the
 placement cycle ``t``, and so do the revocation conditions. The products
 ``G * L_max(W)`` and ``C_p * P_p`` come from registers of their own,

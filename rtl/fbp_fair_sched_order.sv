@@ -87,7 +87,8 @@ module fbp_fair_sched_order
         formed_q[patch] <= request_i[patch].valid && !granted_i[patch] && round_formed;
         entered_o[patch] <= request_i[patch].valid && !granted_i[patch] && job_ended &&
             round_formed;
-        live_q[patch] <= predicted_i[patch] && !ahead[STAMP_W-1] && (ahead != '0);
+        // live in the placement cycle, seven cycles after this stamp
+        live_q[patch] <= predicted_i[patch] && !ahead[STAMP_W-1] && (ahead > stamp_t'(FLAG_AGE));
         for (int other = 0; other < PATCHES; other++) begin
           before_q[patch][other] <=
               distance_t'(request_i[patch].deadline - request_i[other].deadline) < 0;

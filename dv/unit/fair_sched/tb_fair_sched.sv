@@ -161,6 +161,7 @@ module tb_fair_sched;
   int revocations;
   int rule4_limited;
   int rule2_exact;
+  int passed_exact;
   int late_placements;
   int flushes;
 
@@ -200,10 +201,10 @@ module tb_fair_sched;
     return limit;
   endfunction
 
-  // a prediction passing within the pipeline's reach makes the limit uncertain
-  function automatic bit prediction_near(int t);
+  // a prediction passed within the pipeline's seven stages before the placement
+  function automatic bit prediction_passed(int t);
     for (int p = 0; p < P; p++) begin
-      if (predicted[p] && prediction(p) > t - 12 && prediction(p) <= t + 1) return 1'b1;
+      if (predicted[p] && prediction(p) > t - 8 && prediction(p) <= t) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -260,9 +261,10 @@ module tb_fair_sched;
     cap   = (spare < 0) ? 0 : spare / slots(w);
     if (cap > credit[p]) cap = credit[p];
     if (cap > headroom) cap = headroom;
-    if (!others && !prediction_near(t) && limit == NEVER) begin
+    if (!others && limit == NEVER) begin
       if (x != cap) $fatal(1, "patch %0d at %0d: %0d extras, rules 1 and 2 give %0d", p, t, x, cap);
       rule2_exact++;
+      if (prediction_passed(t)) passed_exact++;
     end
     if (!others && limit != NEVER && x < cap) rule4_limited++;
 
@@ -656,6 +658,7 @@ module tb_fair_sched;
 
   fbp_job_request_t [P-1:0] phase_request;
   logic [E-1:0] phase_idle;
+  int phase_extra;
 
   function automatic fbp_job_request_t phase_job(int entry_cycle);
     fbp_job_request_t job;
@@ -727,6 +730,7 @@ module tb_fair_sched;
     end
     phase_drive();
     if (!control[0][engine].start) $fatal(1, "cycle %0d: %s: no sideband start", cycle, phase);
+    phase_extra = int'(control[0][engine].extra);
     grant_seen = grant;
     phase_clock();
   endtask
@@ -812,6 +816,74 @@ module tb_fair_sched;
              cycle - 2);
   endtask
 
+  // a job placed while a prediction passes, from a few cycles before it to the end of the stages
+  task automatic passing_prediction_phase(int offset);
+    int placed_at;
+    int prediction_at;
+    int patch;
+    int engine;
+    int deadline;
+    int spare;
+    int expected;
+
+    rst_n = 1'b0;
+    phase_request = '0;
+    phase_idle = '0;
+    guaranteed = iter_t'(4);
+    maximum = iter_t'(36);
+    for (int p = 0; p < P; p++) begin
+      weight[p] = iter_t'((p == E) ? 10 : 0);
+      commit[p] = window_t'(1);
+      period[p] = '0;
+    end
+    period[0] = 16'd1;
+    repeat (RESET_CYCLES) begin
+      phase_drive();
+      phase_clock();
+    end
+    rst_n = 1'b1;
+
+    // patch 0 predicts its next job at its job end, engine 0 alone ends before it
+    phase_request[0] = phase_job(cycle);
+    phase_request[0].window = window_t'(2);
+    phase_request[0].flits = JOB_LEN_W'(job_flits(2));
+    phase_request[0].final_job = 1'b0;
+    phase_wait_grant("prediction", cycle + FIRST_PLACEMENT, patch, engine);
+    placed_at = cycle - 2;
+    if (patch != 0 || engine != 0) $fatal(1, "prediction: patch %0d on engine %0d", patch, engine);
+    prediction_at = placed_at + charge(2, 0) + int'(WIND_DOWN);
+    for (int p = 1; p < E; p++) phase_request[p] = phase_job(cycle + p);
+    for (int k = 1; k < E; k++) begin
+      phase_wait_grant("prediction", cycle + FIRST_PLACEMENT + PLACEMENT_GAP, patch, engine);
+      if (cycle - 2 + charge(8, 0) <= prediction_at)
+        $fatal(1, "prediction: engine %0d covers the prediction", engine);
+    end
+
+    phase_request[E] = phase_job(prediction_at - 7 + offset);
+    phase_request[E].window = window_t'(2);
+    phase_request[E].flits = JOB_LEN_W'(job_flits(2));
+    phase_request[E].valid = 1'b0;
+    while (cycle < prediction_at - 7 + offset) phase_quiet("prediction");
+    phase_request[E].valid = 1'b1;
+    phase_wait_grant("prediction", cycle + FIRST_PLACEMENT, patch, engine);
+    placed_at = cycle - 2;
+
+    // rule 4 binds only while the prediction lies after the placement cycle
+    deadline = prediction_at - 7 + offset - FORM + int'(DEADLINE_CYCLES);
+    spare = deadline - placed_at - charge(2, 0) - int'(WIND_DOWN) - MARGIN;
+    expected = later(spare, 0) / slots(2);
+    if (expected > 10) expected = 10;
+    if (placed_at < prediction_at) begin
+      while (expected > 0 && placed_at + charge(2, expected) + MARGIN > prediction_at) expected--;
+    end
+    if (patch != E || phase_extra != expected) begin
+      $fatal(1, "prediction at %0d: patch %0d placed at %0d with %0d extras, expected %0d",
+             prediction_at, patch, placed_at, phase_extra, expected);
+    end
+    if (trace) $display("prediction at %0d: placed at %0d with %0d extras", prediction_at, placed_at,
+                        phase_extra);
+  endtask
+
   // main loop
   int seed;
   int grant_cycle;
@@ -870,6 +942,7 @@ module tb_fair_sched;
     revocations = 0;
     rule4_limited = 0;
     rule2_exact = 0;
+    passed_exact = 0;
     late_placements = 0;
     flushes = 0;
     grant_open = 1'b0;
@@ -977,10 +1050,12 @@ module tb_fair_sched;
     idle_phase();
     reset_phase();
     long_wait_phase();
+    for (int offset = -2; offset <= 6; offset++) passing_prediction_phase(offset);
+    $display("passing prediction: placements from 2 cycles before to 6 cycles after it checked");
 
     $display(
-        "%0d grants, %0d with extras, %0d exact under rule 2, %0d limited by rule 4, %0d revocations, %0d flushes",
-        grants, extras_granted, rule2_exact, rule4_limited, revocations, flushes);
+        "%0d grants, %0d with extras, %0d exact under rule 2 (%0d just after a prediction), %0d limited by rule 4, %0d revocations, %0d flushes",
+        grants, extras_granted, rule2_exact, passed_exact, rule4_limited, revocations, flushes);
     if (flushes == 0) $fatal(1, "no flush");
     if (grants < 200) $fatal(1, "only %0d grants", grants);
     if (extras_granted == 0) $fatal(1, "no extra iteration was reserved");
