@@ -265,6 +265,13 @@ placement cycle ``t``, and so do the revocation conditions. The products
 ``G * L_max(W)`` and ``C_p * P_p`` come from registers of their own,
 recomputed every cycle from the register settings.
 
+``ITER.guaranteed`` and ``ITER.maximum`` are registered once for each job and
+travel with it from stage 3, so its rule-2 and rule-4 spare times, its
+headroom, its charge and the ``G`` sent to the engine all use the same
+settings. A write to ``ITER`` therefore applies to the jobs placed six or more
+cycles after it, and a job placed earlier is charged and started with the
+settings before the write.
+
 After every placement and every revocation no decision is taken in the eight
 cycles that follow, so every stage works from the new timetable. Placements
 are therefore at least nine cycles apart.

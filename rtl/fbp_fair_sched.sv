@@ -138,6 +138,8 @@ module fbp_fair_sched
   window_t staged_window;
   logic [JOB_LEN_W-1:0] staged_flits;
   iter_t staged_extra;
+  iter_t staged_guaranteed;
+  iter_t staged_maximum;
   charge_t base_charge;
   charge_t full_charge;
   charge_t guaranteed_lead;
@@ -180,6 +182,8 @@ module fbp_fair_sched
       .staged_window_o   (staged_window),
       .staged_flits_o    (staged_flits),
       .staged_extra_o    (staged_extra),
+      .staged_guaranteed_o(staged_guaranteed),
+      .staged_maximum_o  (staged_maximum),
       .base_charge_o     (base_charge),
       .full_charge_o     (full_charge),
       .guaranteed_lead_o (guaranteed_lead),
@@ -292,7 +296,7 @@ module fbp_fair_sched
       end else begin
         engine_o[engine]            <= '0;
         engine_o[engine].start      <= grant && (engine_pick == engine_index_t'(engine));
-        engine_o[engine].guaranteed <= guaranteed_i;
+        engine_o[engine].guaranteed <= staged_guaranteed;
         engine_o[engine].extra      <= grant_extra;
         engine_o[engine].revoke     <= cut && (cut_engine == engine_index_t'(engine));
       end
@@ -315,7 +319,7 @@ module fbp_fair_sched
 `ifndef SYNTHESIS
   iter_t headroom;
 
-  assign headroom = (maximum_i > guaranteed_i) ? maximum_i - guaranteed_i : '0;
+  assign headroom = (staged_maximum > staged_guaranteed) ? staged_maximum - staged_guaranteed : '0;
 
   grant_to_request_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -40,6 +40,8 @@ module fbp_fair_sched_choice
     output window_t                      staged_window_o,
     output logic    [     JOB_LEN_W-1:0] staged_flits_o,
     output iter_t                        staged_extra_o,
+    output iter_t                        staged_guaranteed_o,
+    output iter_t                        staged_maximum_o,
     output logic    [      CHARGE_W-1:0] base_charge_o,
     output logic    [      CHARGE_W-1:0] full_charge_o,
     output logic    [      CHARGE_W-1:0] guaranteed_lead_o,
@@ -77,13 +79,19 @@ module fbp_fair_sched_choice
 
   // G * L_max(W) for every window length, from the register setting
   charge_t guaranteed_time_q[MAX_WINDOW+1];
+  iter_t guaranteed_q;
+  iter_t maximum_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      guaranteed_q <= '0;
+      maximum_q    <= '0;
       for (int window = 0; window <= MAX_WINDOW; window++) begin
         guaranteed_time_q[window] <= '0;
       end
     end else begin
+      guaranteed_q <= guaranteed_i;
+      maximum_q    <= maximum_i;
       for (int window = 0; window <= MAX_WINDOW; window++) begin
         guaranteed_time_q[window] <= CHARGE_W'(guaranteed_i * slots_of(window_t'(window)));
       end
@@ -133,6 +141,9 @@ module fbp_fair_sched_choice
   logic c_candidate_q;
   engine_index_t c_revoke_engine_q;
   logic c_none_soon_q;
+  charge_t c_guaranteed_time_q;
+  iter_t c_guaranteed_q;
+  iter_t c_maximum_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -148,6 +159,9 @@ module fbp_fair_sched_choice
       c_candidate_q     <= 1'b0;
       c_revoke_engine_q <= '0;
       c_none_soon_q     <= 1'b0;
+      c_guaranteed_time_q <= '0;
+      c_guaranteed_q    <= '0;
+      c_maximum_q       <= '0;
     end else begin
       c_valid_q <= chosen_valid_i;
       c_patch_q <= chosen_patch_i;
@@ -167,6 +181,9 @@ module fbp_fair_sched_choice
       c_candidate_q     <= candidate_i;
       c_revoke_engine_q <= revoke_engine_i;
       c_none_soon_q     <= none_soon_i;
+      c_guaranteed_time_q <= guaranteed_time_q[chosen_window_i];
+      c_guaranteed_q    <= guaranteed_q;
+      c_maximum_q       <= maximum_q;
     end
   end
 
@@ -197,6 +214,9 @@ module fbp_fair_sched_choice
   logic d_candidate_q;
   engine_index_t d_revoke_engine_q;
   logic d_none_soon_q;
+  charge_t d_guaranteed_time_q;
+  iter_t d_guaranteed_q;
+  iter_t d_maximum_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -214,6 +234,9 @@ module fbp_fair_sched_choice
       d_candidate_q     <= 1'b0;
       d_revoke_engine_q <= '0;
       d_none_soon_q     <= 1'b0;
+      d_guaranteed_time_q <= '0;
+      d_guaranteed_q    <= '0;
+      d_maximum_q       <= '0;
     end else begin
       d_valid_q <= c_valid_q;
       d_patch_q <= c_patch_q;
@@ -225,13 +248,16 @@ module fbp_fair_sched_choice
       d_limited_q <= c_limited_q;
       // one cycle older stamp than rule 2, so one cycle more of margin
       d_rule4_q <= room_t'(distance_t'(c_limit_q - stamp_i)) -
-          room_t'(guaranteed_time_q[c_window_q]) - room_t'(RULE4_BASE - 1);
+          room_t'(c_guaranteed_time_q) - room_t'(RULE4_BASE - 1);
       d_available_q <= (refilled > (CREDIT_W + 1)'(MAX_EXTRA)) ? CREDIT_W'(MAX_EXTRA) :
           CREDIT_W'(refilled);
       d_urgent_q <= c_rule2_q <= room_t'(URGENT_SPARE);
       d_candidate_q <= c_candidate_q;
       d_revoke_engine_q <= c_revoke_engine_q;
       d_none_soon_q <= c_none_soon_q;
+      d_guaranteed_time_q <= c_guaranteed_time_q;
+      d_guaranteed_q <= c_guaranteed_q;
+      d_maximum_q <= c_maximum_q;
     end
   end
 
@@ -239,7 +265,7 @@ module fbp_fair_sched_choice
   logic [MAX_EXTRA:1] allowed;
   iter_t headroom;
 
-  assign headroom = (maximum_i > guaranteed_i) ? maximum_i - guaranteed_i : '0;
+  assign headroom = (d_maximum_q > d_guaranteed_q) ? d_maximum_q - d_guaranteed_q : '0;
 
   always_comb begin
     for (int unsigned count = 1; count <= MAX_EXTRA; count++) begin
@@ -262,6 +288,9 @@ module fbp_fair_sched_choice
   logic e_candidate_q;
   engine_index_t e_revoke_engine_q;
   logic e_none_soon_q;
+  charge_t e_guaranteed_time_q;
+  iter_t e_guaranteed_q;
+  iter_t e_maximum_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -277,6 +306,9 @@ module fbp_fair_sched_choice
       e_candidate_q     <= 1'b0;
       e_revoke_engine_q <= '0;
       e_none_soon_q     <= 1'b0;
+      e_guaranteed_time_q <= '0;
+      e_guaranteed_q    <= '0;
+      e_maximum_q       <= '0;
     end else begin
       e_valid_q         <= d_valid_q;
       e_patch_q         <= d_patch_q;
@@ -290,6 +322,9 @@ module fbp_fair_sched_choice
       e_candidate_q     <= d_candidate_q;
       e_revoke_engine_q <= d_revoke_engine_q;
       e_none_soon_q     <= d_none_soon_q;
+      e_guaranteed_time_q <= d_guaranteed_time_q;
+      e_guaranteed_q    <= d_guaranteed_q;
+      e_maximum_q       <= d_maximum_q;
     end
   end
 
@@ -317,6 +352,9 @@ module fbp_fair_sched_choice
   logic f_candidate_q;
   engine_index_t f_revoke_engine_q;
   logic f_none_soon_q;
+  charge_t f_guaranteed_time_q;
+  iter_t f_guaranteed_q;
+  iter_t f_maximum_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -332,6 +370,9 @@ module fbp_fair_sched_choice
       f_candidate_q     <= 1'b0;
       f_revoke_engine_q <= '0;
       f_none_soon_q     <= 1'b0;
+      f_guaranteed_time_q <= '0;
+      f_guaranteed_q    <= '0;
+      f_maximum_q       <= '0;
     end else begin
       f_valid_q         <= e_valid_q;
       f_patch_q         <= e_patch_q;
@@ -345,6 +386,9 @@ module fbp_fair_sched_choice
       f_candidate_q     <= e_candidate_q;
       f_revoke_engine_q <= e_revoke_engine_q;
       f_none_soon_q     <= e_none_soon_q;
+      f_guaranteed_time_q <= e_guaranteed_time_q;
+      f_guaranteed_q    <= e_guaranteed_q;
+      f_maximum_q       <= e_maximum_q;
     end
   end
 
@@ -365,6 +409,8 @@ module fbp_fair_sched_choice
   logic g_candidate_q;
   engine_index_t g_revoke_engine_q;
   logic g_none_soon_q;
+  iter_t g_guaranteed_q;
+  iter_t g_maximum_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -384,6 +430,8 @@ module fbp_fair_sched_choice
       g_candidate_q       <= 1'b0;
       g_revoke_engine_q   <= '0;
       g_none_soon_q       <= 1'b0;
+      g_guaranteed_q      <= '0;
+      g_maximum_q         <= '0;
     end else begin
       g_valid_q <= f_valid_q;
       g_patch_q <= f_patch_q;
@@ -391,12 +439,12 @@ module fbp_fair_sched_choice
       g_window_q <= f_window_q;
       g_flits_q <= f_flits_q;
       g_extra_q <= f_extra_q;
-      g_base_charge_q <= CHARGE_W'(FIXED_CHARGE) + guaranteed_time_q[f_window_q];
-      g_full_charge_q <= CHARGE_W'(FIXED_CHARGE) + guaranteed_time_q[f_window_q] +
+      g_base_charge_q <= CHARGE_W'(FIXED_CHARGE) + f_guaranteed_time_q;
+      g_full_charge_q <= CHARGE_W'(FIXED_CHARGE) + f_guaranteed_time_q +
           CHARGE_W'(f_extra_q * slots_of(
           f_window_q
       ));
-      g_guaranteed_lead_q <= CHARGE_W'(GUARANTEED_LEAD) + guaranteed_time_q[f_window_q];
+      g_guaranteed_lead_q <= CHARGE_W'(GUARANTEED_LEAD) + f_guaranteed_time_q;
       g_available_q <= f_available_q;
       // a span past half the stamp range cannot be told from the past
       g_predict_q <= !f_final_q && (period_i[f_patch_q] != '0) &&
@@ -407,6 +455,8 @@ module fbp_fair_sched_choice
       g_candidate_q <= f_candidate_q;
       g_revoke_engine_q <= f_revoke_engine_q;
       g_none_soon_q <= f_none_soon_q;
+      g_guaranteed_q <= f_guaranteed_q;
+      g_maximum_q <= f_maximum_q;
     end
   end
 
@@ -416,6 +466,8 @@ module fbp_fair_sched_choice
   assign staged_window_o   = g_window_q;
   assign staged_flits_o    = g_flits_q;
   assign staged_extra_o    = g_extra_q;
+  assign staged_guaranteed_o = g_guaranteed_q;
+  assign staged_maximum_o  = g_maximum_q;
   assign base_charge_o     = g_base_charge_q;
   assign full_charge_o     = g_full_charge_q;
   assign guaranteed_lead_o = g_guaranteed_lead_q;

@@ -721,7 +721,9 @@ module tb_fair_sched;
         engine = int'(grant[0].engine);
         if (!phase_request[patch].valid)
           $fatal(1, "cycle %0d: %s: grant to patch %0d without a request", cycle, phase, patch);
-        if (trace) $display("cycle %0d %s: grant patch %0d engine %0d", cycle, phase, patch, engine);
+        if (trace) begin
+          $display("cycle %0d %s: grant patch %0d engine %0d", cycle, phase, patch, engine);
+        end
       end else if (cycle >= by) begin
         $fatal(1, "cycle %0d: %s: no placement", cycle, phase);
       end
@@ -880,8 +882,72 @@ module tb_fair_sched;
       $fatal(1, "prediction at %0d: patch %0d placed at %0d with %0d extras, expected %0d",
              prediction_at, patch, placed_at, phase_extra, expected);
     end
-    if (trace) $display("prediction at %0d: placed at %0d with %0d extras", prediction_at, placed_at,
-                        phase_extra);
+    if (trace) begin
+      $display("prediction at %0d: placed at %0d with %0d extras", prediction_at, placed_at,
+               phase_extra);
+    end
+  endtask
+
+  // ITER.guaranteed rises from 4 to 5 a few cycles after a job enters, around its placement
+  task automatic guaranteed_change_phase(int change_offset);
+    int entry_cycle;
+    int placed_at;
+    int sent;
+    int engine;
+    int expected_end;
+
+    rst_n = 1'b0;
+    phase_request = '0;
+    phase_idle = '0;
+    guaranteed = iter_t'(4);
+    maximum = iter_t'(36);
+    weight = '0;
+    period = '0;
+    repeat (RESET_CYCLES) begin
+      phase_drive();
+      phase_clock();
+    end
+    rst_n = 1'b1;
+
+    entry_cycle = cycle;
+    phase_request[0] = phase_job(entry_cycle);
+    phase_request[0].window = window_t'(2);
+    phase_request[0].flits = JOB_LEN_W'(job_flits(2));
+    placed_at = -1;
+    engine = 0;
+    sent = 0;
+    while (placed_at < 0 || cycle <= placed_at + 1) begin
+      if (cycle == entry_cycle + change_offset) guaranteed = iter_t'(5);
+      phase_drive();
+      if (grant[0].valid) begin
+        placed_at = cycle;
+        engine = int'(grant[0].engine);
+      end
+      if (placed_at >= 0 && cycle == placed_at + 1) begin
+        if (!control[0][engine].start) begin
+          $fatal(1, "cycle %0d: ITER change: no sideband start", cycle);
+        end
+        sent = int'(control[0][engine].guaranteed);
+      end
+      if (placed_at < 0 && cycle > entry_cycle + FIRST_PLACEMENT)
+        $fatal(1, "cycle %0d: ITER change: no placement", cycle);
+      grant_seen = grant;
+      phase_clock();
+    end
+
+    // the job end follows from the charge with the iterations the engine was sent
+    while (!due[0][0]) begin
+      if (cycle > placed_at + FIXED + 12 * slots(2) + int'(WIND_DOWN) + 2)
+        $fatal(1, "cycle %0d: ITER change: no job end", cycle);
+      phase_quiet("ITER change");
+    end
+    expected_end = placed_at + FIXED + sent * slots(2) + int'(WIND_DOWN);
+    if (sent < 4 || sent > 5 || cycle < expected_end || cycle > expected_end + 2) begin
+      $fatal(1, "ITER change at %0d: placed at %0d, %0d sent, job end at %0d, expected %0d",
+             entry_cycle + change_offset, placed_at, sent, cycle, expected_end);
+    end
+    if (trace) $display("ITER change at %0d: placed at %0d, %0d sent, job end at %0d",
+                        entry_cycle + change_offset, placed_at, sent, cycle);
   endtask
 
   // main loop
@@ -1052,10 +1118,13 @@ module tb_fair_sched;
     long_wait_phase();
     for (int offset = -2; offset <= 6; offset++) passing_prediction_phase(offset);
     $display("passing prediction: placements from 2 cycles before to 6 cycles after it checked");
+    for (int offset = 0; offset <= 9; offset++) guaranteed_change_phase(offset);
+    $display("ITER change: sent iterations match the charge around a placement");
 
-    $display(
-        "%0d grants, %0d with extras, %0d exact under rule 2 (%0d just after a prediction), %0d limited by rule 4, %0d revocations, %0d flushes",
-        grants, extras_granted, rule2_exact, passed_exact, rule4_limited, revocations, flushes);
+    $display("%0d grants, %0d with extras, %0d exact under rule 2, %0d of them after a prediction",
+             grants, extras_granted, rule2_exact, passed_exact);
+    $display("%0d limited by rule 4, %0d revocations, %0d flushes", rule4_limited, revocations,
+             flushes);
     if (flushes == 0) $fatal(1, "no flush");
     if (grants < 200) $fatal(1, "only %0d grants", grants);
     if (extras_granted == 0) $fatal(1, "no extra iteration was reserved");
