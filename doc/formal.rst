@@ -488,7 +488,9 @@ states. The earlier form of this proof found that a reservation that ended
 more than 32,767 cycles ago read as not yet ended, because eligibility took
 the sign of the 16-bit difference between the stamp and ``R_e``. The
 scheduler now keeps an ended reservation ended until the next placement, and
-its unit test idles for 40,000 cycles to show it.
+its unit test idles for 40,000 cycles to show it. The entry time of a waiting
+job had the same fault and is kept in the same way, and the unit test holds
+every engine pending for 40,000 cycles to show it.
 
 ``commit_order`` passes to its depth. Depth 26 holds two jobs of one patch
 in sequence when both commit one round and neither output stalls, so the
