@@ -58,6 +58,13 @@ round-robin between equal deadlines. At most one job is placed per cycle.
 
 An engine is eligible when ``R_e`` has passed and no job is pending for it (a
 placed job whose packet has not yet started on the engine counts as pending).
+
+Stamps are 16 bits wide, and the scheduler compares two of them by the sign of
+their difference. An entry time that has passed is therefore remembered until
+the job is placed, and a reservation end that has passed until the next
+placement on its engine. A job or an engine that waits for longer than half
+the stamp range (32,768 cycles), as under a long hold of the frame port, then
+still reads as due.
 Among eligible engines the one with the lowest job-channel occupancy wins, and
 the lowest index breaks a tie. A job that finds no eligible engine waits in the
 scheduler, never behind a running job. An engine must accept the next job's
@@ -250,11 +257,20 @@ registered stages and the engines' eligibility in that cycle. The flags of
 stage 1 are therefore seven cycles old, so a job is placed no earlier than
 seven cycles after its entry, and the choice among waiting jobs is made from
 the jobs that had entered seven cycles before. Rule 3 looks at the jobs that
-had entered one cycle before the placement. The spare times of stages 3 and 4
+had entered one cycle before the placement. Stage 1 takes a prediction as live
+only when it lies more than seven cycles after its stamp, so that it still
+lies in the future in the placement cycle. The spare times of stages 3 and 4
 are corrected for their age, so rules 2 and 4 hold exactly as written for the
 placement cycle ``t``, and so do the revocation conditions. The products
 ``G * L_max(W)`` and ``C_p * P_p`` come from registers of their own,
 recomputed every cycle from the register settings.
+
+``ITER.guaranteed`` and ``ITER.maximum`` are registered once for each job and
+travel with it from stage 3, so its rule-2 and rule-4 spare times, its
+headroom, its charge and the ``G`` sent to the engine all use the same
+settings. A write to ``ITER`` therefore applies to the jobs placed six or more
+cycles after it, and a job placed earlier is charged and started with the
+settings before the write.
 
 After every placement and every revocation no decision is taken in the eight
 cycles that follow, so every stage works from the new timetable. Placements

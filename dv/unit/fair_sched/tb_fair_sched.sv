@@ -161,6 +161,7 @@ module tb_fair_sched;
   int revocations;
   int rule4_limited;
   int rule2_exact;
+  int passed_exact;
   int late_placements;
   int flushes;
 
@@ -200,10 +201,10 @@ module tb_fair_sched;
     return limit;
   endfunction
 
-  // a prediction passing within the pipeline's reach makes the limit uncertain
-  function automatic bit prediction_near(int t);
+  // a prediction passed within the pipeline's seven stages before the placement
+  function automatic bit prediction_passed(int t);
     for (int p = 0; p < P; p++) begin
-      if (predicted[p] && prediction(p) > t - 12 && prediction(p) <= t + 1) return 1'b1;
+      if (predicted[p] && prediction(p) > t - 8 && prediction(p) <= t) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -260,9 +261,10 @@ module tb_fair_sched;
     cap   = (spare < 0) ? 0 : spare / slots(w);
     if (cap > credit[p]) cap = credit[p];
     if (cap > headroom) cap = headroom;
-    if (!others && !prediction_near(t) && limit == NEVER) begin
+    if (!others && limit == NEVER) begin
       if (x != cap) $fatal(1, "patch %0d at %0d: %0d extras, rules 1 and 2 give %0d", p, t, x, cap);
       rule2_exact++;
+      if (prediction_passed(t)) passed_exact++;
     end
     if (!others && limit != NEVER && x < cap) rule4_limited++;
 
@@ -647,6 +649,307 @@ module tb_fair_sched;
              last, stall_placed_at[last], halt_at, halt_revoked_at, halt_freed_at);
   endtask
 
+
+  // directed phases on both runs after the traffic: a long idle time and a reset under traffic
+  localparam int IDLE_CYCLES = 40_000;
+  localparam int FIRST_PLACEMENT = 12;
+  localparam int RESET_CYCLES = 3;
+  localparam int PLACEMENT_GAP = 12;
+
+  fbp_job_request_t [P-1:0] phase_request;
+  logic [E-1:0] phase_idle;
+  int phase_extra;
+
+  function automatic fbp_job_request_t phase_job(int entry_cycle);
+    fbp_job_request_t job;
+    job = '0;
+    job.deadline = stamp_t'(stamp_of(entry_cycle - FORM + int'(DEADLINE_CYCLES)));
+    job.window = window_t'(8);
+    job.flits = JOB_LEN_W'(job_flits(8));
+    job.final_job = 1'b1;
+    job.valid = 1'b1;
+    return job;
+  endfunction
+
+  // drive, then sample the ports half a cycle later
+  task automatic phase_drive();
+    stamp = stamp_t'(stamp_of(cycle));
+    flush = '0;
+    for (int run = 0; run < RUNS; run++) begin
+      request[run] = phase_request;
+      for (int e = 0; e < E; e++) begin
+        status[run][e] = '0;
+        status[run][e].idle = phase_idle[e];
+        drain[run][e] = drains_owed[run][e] != 0;
+      end
+    end
+    #0.5;
+    if (grant[0] != grant[1] || control[0] != control[1] || due[0] != due[1])
+      $fatal(1, "cycle %0d: the runs differ in a directed phase", cycle);
+  endtask
+
+  task automatic phase_clock();
+    @(posedge clk);
+    #0.1;
+    for (int run = 0; run < RUNS; run++) begin
+      for (int e = 0; e < E; e++) if (drain[run][e]) drains_owed[run][e]--;
+    end
+    for (int p = 0; p < P; p++) if (grant_seen[0].valid && int'(grant_seen[0].patch) == p)
+      phase_request[p].valid = 1'b0;
+    cycle++;
+  endtask
+
+  // one cycle in which the ports must stay quiet
+  task automatic phase_quiet(string phase);
+    phase_drive();
+    if (grant[0].valid) $fatal(1, "cycle %0d: %s: grant without a request", cycle, phase);
+    for (int e = 0; e < E; e++) begin
+      if (control[0][e].start || control[0][e].revoke)
+        $fatal(1, "cycle %0d: %s: sideband start or revoke", cycle, phase);
+    end
+    grant_seen = grant;
+    phase_clock();
+  endtask
+
+  // runs until the next grant, which must come by the cycle given
+  task automatic phase_wait_grant(string phase, int by, output int patch, output int engine);
+    patch = -1;
+    while (patch < 0) begin
+      phase_drive();
+      if (grant[0].valid) begin
+        patch  = int'(grant[0].patch);
+        engine = int'(grant[0].engine);
+        if (!phase_request[patch].valid)
+          $fatal(1, "cycle %0d: %s: grant to patch %0d without a request", cycle, phase, patch);
+        if (trace) begin
+          $display("cycle %0d %s: grant patch %0d engine %0d", cycle, phase, patch, engine);
+        end
+      end else if (cycle >= by) begin
+        $fatal(1, "cycle %0d: %s: no placement", cycle, phase);
+      end
+      grant_seen = grant;
+      phase_clock();
+    end
+    phase_drive();
+    if (!control[0][engine].start) $fatal(1, "cycle %0d: %s: no sideband start", cycle, phase);
+    phase_extra = int'(control[0][engine].extra);
+    grant_seen = grant;
+    phase_clock();
+  endtask
+
+  task automatic idle_phase();
+    int entry_cycle;
+    int patch;
+    int engine;
+    phase_request = '0;
+    phase_idle = '1;
+    repeat (IDLE_CYCLES) phase_quiet("idle");
+
+    // every reservation ended long ago, so the first free engine takes the job
+    entry_cycle = cycle;
+    phase_request[0] = phase_job(entry_cycle);
+    phase_wait_grant("after idle", entry_cycle + FIRST_PLACEMENT, patch, engine);
+    if (patch != 0) $fatal(1, "after idle: patch %0d placed, expected patch 0", patch);
+    $display("after %0d idle cycles: patch 0 entered at %0d, placed on engine %0d by %0d",
+             IDLE_CYCLES, entry_cycle, engine, cycle);
+  endtask
+
+  task automatic reset_phase();
+    int entry_cycle;
+    int patch;
+    int engine;
+    bit [E-1:0] engine_used;
+
+    // every patch asks, the engines keep their jobs pending, and the reset falls after two grants
+    entry_cycle = cycle;
+    for (int p = 0; p < P; p++) phase_request[p] = phase_job(entry_cycle + p);
+    phase_idle = '1;
+    for (int k = 0; k < 2; k++) begin
+      phase_wait_grant("before reset", entry_cycle + FIRST_PLACEMENT + 40, patch, engine);
+    end
+    rst_n = 1'b0;
+    for (int k = 0; k < RESET_CYCLES; k++) begin
+      phase_drive();
+      if (grant[0].valid || control[0] != '0 || occupancy[0] != '0)
+        $fatal(1, "cycle %0d: grant, sideband or occupancy not cleared in reset", cycle);
+      // no patch owns a job after the reset, so every job end reads as passed
+      if (due[0] != '1) $fatal(1, "cycle %0d: job end of a patch not passed in reset", cycle);
+      grant_seen = grant;
+      phase_clock();
+    end
+    rst_n = 1'b1;
+
+    // after the reset every engine is free and the jobs go out in deadline order
+    entry_cycle = cycle;
+    for (int p = 0; p < P; p++) phase_request[p] = phase_job(entry_cycle + p);
+    engine_used = '0;
+    for (int k = 0; k < E; k++) begin
+      phase_wait_grant("after reset", entry_cycle + FIRST_PLACEMENT + k * PLACEMENT_GAP,
+                       patch, engine);
+      if (patch != k) $fatal(1, "after reset: patch %0d placed, expected patch %0d", patch, k);
+      if (engine_used[engine]) $fatal(1, "after reset: engine %0d placed twice", engine);
+      engine_used[engine] = 1'b1;
+    end
+    repeat (40) phase_quiet("engines pending");
+    $display("reset under traffic: %0d jobs placed on free engines by %0d", E, cycle);
+  endtask
+
+  // the engines stay pending for longer than half the stamp range, then engine 0 starts its job
+  task automatic long_wait_phase();
+    int released_at;
+    int patch;
+    int engine;
+
+    // the checker's wait bound assumes engines that start their jobs, so it is off while they hold
+    $assertoff(0, g_run[0].dut.u_sched_check.g_wait, g_run[0].dut.u_sched_check.g_wait_sim,
+               g_run[1].dut.u_sched_check.g_wait, g_run[1].dut.u_sched_check.g_wait_sim);
+    repeat (IDLE_CYCLES) phase_quiet("long wait");
+    released_at = cycle;
+    phase_idle[0] = 1'b0;
+    phase_wait_grant("long wait", released_at + FIRST_PLACEMENT, patch, engine);
+    phase_idle[0] = 1'b1;
+    $asserton(0, g_run[0].dut.u_sched_check.g_wait, g_run[0].dut.u_sched_check.g_wait_sim,
+              g_run[1].dut.u_sched_check.g_wait, g_run[1].dut.u_sched_check.g_wait_sim);
+    if (patch != E || engine != 0) begin
+      $fatal(1, "long wait: patch %0d placed on engine %0d, expected patch %0d on engine 0", patch,
+             engine, E);
+    end
+    $display("long wait: engine 0 released at %0d, patch %0d placed at %0d", released_at, patch,
+             cycle - 2);
+  endtask
+
+  // a job placed while a prediction passes, from a few cycles before it to the end of the stages
+  task automatic passing_prediction_phase(int offset);
+    int placed_at;
+    int prediction_at;
+    int patch;
+    int engine;
+    int deadline;
+    int spare;
+    int expected;
+
+    rst_n = 1'b0;
+    phase_request = '0;
+    phase_idle = '0;
+    guaranteed = iter_t'(4);
+    maximum = iter_t'(36);
+    for (int p = 0; p < P; p++) begin
+      weight[p] = iter_t'((p == E) ? 10 : 0);
+      commit[p] = window_t'(1);
+      period[p] = '0;
+    end
+    period[0] = 16'd1;
+    repeat (RESET_CYCLES) begin
+      phase_drive();
+      phase_clock();
+    end
+    rst_n = 1'b1;
+
+    // patch 0 predicts its next job at its job end, engine 0 alone ends before it
+    phase_request[0] = phase_job(cycle);
+    phase_request[0].window = window_t'(2);
+    phase_request[0].flits = JOB_LEN_W'(job_flits(2));
+    phase_request[0].final_job = 1'b0;
+    phase_wait_grant("prediction", cycle + FIRST_PLACEMENT, patch, engine);
+    placed_at = cycle - 2;
+    if (patch != 0 || engine != 0) $fatal(1, "prediction: patch %0d on engine %0d", patch, engine);
+    prediction_at = placed_at + charge(2, 0) + int'(WIND_DOWN);
+    for (int p = 1; p < E; p++) phase_request[p] = phase_job(cycle + p);
+    for (int k = 1; k < E; k++) begin
+      phase_wait_grant("prediction", cycle + FIRST_PLACEMENT + PLACEMENT_GAP, patch, engine);
+      if (cycle - 2 + charge(8, 0) <= prediction_at)
+        $fatal(1, "prediction: engine %0d covers the prediction", engine);
+    end
+
+    phase_request[E] = phase_job(prediction_at - 7 + offset);
+    phase_request[E].window = window_t'(2);
+    phase_request[E].flits = JOB_LEN_W'(job_flits(2));
+    phase_request[E].valid = 1'b0;
+    while (cycle < prediction_at - 7 + offset) phase_quiet("prediction");
+    phase_request[E].valid = 1'b1;
+    phase_wait_grant("prediction", cycle + FIRST_PLACEMENT, patch, engine);
+    placed_at = cycle - 2;
+
+    // rule 4 binds only while the prediction lies after the placement cycle
+    deadline = prediction_at - 7 + offset - FORM + int'(DEADLINE_CYCLES);
+    spare = deadline - placed_at - charge(2, 0) - int'(WIND_DOWN) - MARGIN;
+    expected = later(spare, 0) / slots(2);
+    if (expected > 10) expected = 10;
+    if (placed_at < prediction_at) begin
+      while (expected > 0 && placed_at + charge(2, expected) + MARGIN > prediction_at) expected--;
+    end
+    if (patch != E || phase_extra != expected) begin
+      $fatal(1, "prediction at %0d: patch %0d placed at %0d with %0d extras, expected %0d",
+             prediction_at, patch, placed_at, phase_extra, expected);
+    end
+    if (trace) begin
+      $display("prediction at %0d: placed at %0d with %0d extras", prediction_at, placed_at,
+               phase_extra);
+    end
+  endtask
+
+  // ITER.guaranteed rises from 4 to 5 a few cycles after a job enters, around its placement
+  task automatic guaranteed_change_phase(int change_offset);
+    int entry_cycle;
+    int placed_at;
+    int sent;
+    int engine;
+    int expected_end;
+
+    rst_n = 1'b0;
+    phase_request = '0;
+    phase_idle = '0;
+    guaranteed = iter_t'(4);
+    maximum = iter_t'(36);
+    weight = '0;
+    period = '0;
+    repeat (RESET_CYCLES) begin
+      phase_drive();
+      phase_clock();
+    end
+    rst_n = 1'b1;
+
+    entry_cycle = cycle;
+    phase_request[0] = phase_job(entry_cycle);
+    phase_request[0].window = window_t'(2);
+    phase_request[0].flits = JOB_LEN_W'(job_flits(2));
+    placed_at = -1;
+    engine = 0;
+    sent = 0;
+    while (placed_at < 0 || cycle <= placed_at + 1) begin
+      if (cycle == entry_cycle + change_offset) guaranteed = iter_t'(5);
+      phase_drive();
+      if (grant[0].valid) begin
+        placed_at = cycle;
+        engine = int'(grant[0].engine);
+      end
+      if (placed_at >= 0 && cycle == placed_at + 1) begin
+        if (!control[0][engine].start) begin
+          $fatal(1, "cycle %0d: ITER change: no sideband start", cycle);
+        end
+        sent = int'(control[0][engine].guaranteed);
+      end
+      if (placed_at < 0 && cycle > entry_cycle + FIRST_PLACEMENT)
+        $fatal(1, "cycle %0d: ITER change: no placement", cycle);
+      grant_seen = grant;
+      phase_clock();
+    end
+
+    // the job end follows from the charge with the iterations the engine was sent
+    while (!due[0][0]) begin
+      if (cycle > placed_at + FIXED + 12 * slots(2) + int'(WIND_DOWN) + 2)
+        $fatal(1, "cycle %0d: ITER change: no job end", cycle);
+      phase_quiet("ITER change");
+    end
+    expected_end = placed_at + FIXED + sent * slots(2) + int'(WIND_DOWN);
+    if (sent < 4 || sent > 5 || cycle < expected_end || cycle > expected_end + 2) begin
+      $fatal(1, "ITER change at %0d: placed at %0d, %0d sent, job end at %0d, expected %0d",
+             entry_cycle + change_offset, placed_at, sent, cycle, expected_end);
+    end
+    if (trace) $display("ITER change at %0d: placed at %0d, %0d sent, job end at %0d",
+                        entry_cycle + change_offset, placed_at, sent, cycle);
+  endtask
+
   // main loop
   int seed;
   int grant_cycle;
@@ -705,6 +1008,7 @@ module tb_fair_sched;
     revocations = 0;
     rule4_limited = 0;
     rule2_exact = 0;
+    passed_exact = 0;
     late_placements = 0;
     flushes = 0;
     grant_open = 1'b0;
@@ -809,9 +1113,18 @@ module tb_fair_sched;
         end
       end
     end
-    $display(
-        "%0d grants, %0d with extras, %0d exact under rule 2, %0d limited by rule 4, %0d revocations, %0d flushes",
-        grants, extras_granted, rule2_exact, rule4_limited, revocations, flushes);
+    idle_phase();
+    reset_phase();
+    long_wait_phase();
+    for (int offset = -2; offset <= 6; offset++) passing_prediction_phase(offset);
+    $display("passing prediction: placements from 2 cycles before to 6 cycles after it checked");
+    for (int offset = 0; offset <= 9; offset++) guaranteed_change_phase(offset);
+    $display("ITER change: sent iterations match the charge around a placement");
+
+    $display("%0d grants, %0d with extras, %0d exact under rule 2, %0d of them after a prediction",
+             grants, extras_granted, rule2_exact, passed_exact);
+    $display("%0d limited by rule 4, %0d revocations, %0d flushes", rule4_limited, revocations,
+             flushes);
     if (flushes == 0) $fatal(1, "no flush");
     if (grants < 200) $fatal(1, "only %0d grants", grants);
     if (extras_granted == 0) $fatal(1, "no extra iteration was reserved");
