@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it,
 working concrete cases through it. A second set of cases was raised later
-against the plan and the requirements. Each finding that held is listed with
+against the plan and the requirements, and a third (T) came from reading the
+scheduler's RTL against the scheduling chapter. Each finding that held is listed with
 the failing case, its severity, the change made and the test or run that
 covers it.
 
@@ -30,7 +31,7 @@ covers it.
      - A result of a faulted patch landed after a flush re-armed it, and a flush in mid-packet left an engine waiting for flits.
      - high
      - Per-patch epoch in job and result, stale results discarded, a faulted patch's job revoked, and a flush waits for the end of the patch's job packet.
-     - ``window_mgr`` test ``r3_flush_epoch``, ``commit`` unit test (stale epochs)
+     - ``window_mgr`` test ``r3_flush_epoch``, ``commit`` unit test (stale epochs), ``fair_sched`` unit test (halted patch) and top-level test ``fault_revocation`` (one engine)
    * - R4
      - With eight aligned patches, the one engine that was eligible took four jobs while three engines went idle, and the last commit came about 4,500 cycles after its round.
      - high
@@ -101,3 +102,23 @@ covers it.
      - high
      - Unload, result packet and buffers sized for eight rounds, and the wind-down recomputed for 19-flit packets.
      - ``commit`` unit test (eight-round results), ``engine`` tests with final jobs of eight rounds
+   * - T1
+     - A prediction that passed during the scheduler's seven stages still limited the extras of the job placed, which got none where the chapter gives ten.
+     - medium
+     - A prediction counts as live only if it still lies ahead in the placement cycle.
+     - ``fair_sched`` unit test (passing prediction, and every placement near a prediction checked exactly)
+   * - T2
+     - A write to ``ITER`` one cycle before a placement sent the engine five guaranteed iterations while its reservation was charged for four.
+     - medium
+     - The guaranteed and maximum counts are taken once for the chosen job and carried with it to the grant.
+     - ``fair_sched`` unit test (``ITER`` written at ten offsets around a placement)
+   * - T3
+     - A job whose entry lay more than 32,767 cycles back, behind engines held by a stalled frame port, dropped out of the waiting set for another 32,768 cycles.
+     - medium
+     - A passed entry is kept until the job is placed.
+     - ``fair_sched`` unit test (four engines held for 40,000 cycles)
+   * - T4
+     - The scheduler's unit test had lost its long idle phase and its reset under traffic, which the proofs chapter relied on.
+     - low
+     - Both phases restored and checked at the ports.
+     - ``fair_sched`` unit test

@@ -571,7 +571,7 @@ their checkers bound in (``make test-fair_sched``, ``make test-window_mgr``,
 added and a flush was made to clear the checker's heads, ``make
 test-window_mgr`` passed again for its three seeds, and the top-level tests
 ``one_patch`` and ``final_flush`` passed with every checker bound in under the
-commercial simulator (``make test-top-sva-poppy``). The unit tests of
+commercial simulator (its make target is given in ``tools/README.rst``). The unit tests of
 ``fair_sched`` and ``commit`` and the Verilator runs of the top-level tests
 were not repeated after that change.
 
