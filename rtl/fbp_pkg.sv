@@ -373,16 +373,20 @@ package fbp_pkg;
   } fbp_slot_header_t;
 
   // scheduler and engine sideband
+  // tag: the job a start names, and the job a grant or revoke is meant for
   typedef struct packed {
     logic  start;
+    logic  tag;
     iter_t guaranteed;
     iter_t extra;
     logic  grant_extra;
     logic  revoke;
   } fbp_sched_to_engine_t;
 
+  // stored: a started job that has not begun decoding
   typedef struct packed {
     logic   idle;
+    logic   stored;
     logic   ending;
     logic   iteration_done;
     iter_t  iterations;
