@@ -10,9 +10,29 @@ selection, phase and boundaries of every patch. Four detectors are formed per
 cycle, so a round occupies the forming stage for 24 cycles, and successive
 rounds, of one patch or of several, follow one another without a gap.
 
-The module is split in two files. ``fbp_det_former`` holds the round pipeline
-and the patch state. ``fbp_det_former_table`` holds the table replica: the
-definition RAM, the phase and slot header tables, and the table port.
+``fbp_det_former`` only connects its submodules, one for each stage of the
+round pipeline, and the table replica. The tags that a round carries from
+stage to stage, the decided selection and the check window are the packed
+types of ``fbp_det_former_pkg``. Each submodule reports the profile slots of
+the rounds it holds, and ``profile_busy_o`` is the OR of these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``fbp_det_former_capture``
+     - beat capture, header lookup and handoff (stage 1 and 2)
+   * - ``fbp_det_former_select``
+     - patch state, profile selection, phase and boundaries
+   * - ``fbp_det_former_history``
+     - check history RAM and load window (stage 3)
+   * - ``fbp_det_former_terms``
+     - group issue, term selection, boundary rules and detector assembly (stage 4)
+   * - ``fbp_det_former_output``
+     - two output slots and their credits (stage 5)
+   * - ``fbp_det_former_table``
+     - definition RAM, phase and slot header tables, table port
 
 Ports
 -----

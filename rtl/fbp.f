@@ -16,7 +16,13 @@ rtl/fbp_eb_result_net.sv
 rtl/fbp_csr.sv
 rtl/fbp_syn_ingress_buffer.sv
 rtl/fbp_syn_ingress.sv
+rtl/fbp_det_former_pkg.sv
 rtl/fbp_det_former_table.sv
+rtl/fbp_det_former_capture.sv
+rtl/fbp_det_former_select.sv
+rtl/fbp_det_former_history.sv
+rtl/fbp_det_former_terms.sv
+rtl/fbp_det_former_output.sv
 rtl/fbp_det_former.sv
 rtl/fbp_sched_store_check.sv
 rtl/fbp_sched_store.sv
