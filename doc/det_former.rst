@@ -214,6 +214,10 @@ written in the testbench. Profiles are loaded through the table port with
 random gaps, in random word order and mixed with ignored table kinds. Inputs
 change at the falling clock edge.
 
+Assertions at the check history's ports require every row written or read to
+lie in the region of the round's own patch, judged from the row number
+(``history_write_own_patch_a``, ``history_own_patch_a``).
+
 .. list-table::
    :header-rows: 1
 

@@ -144,7 +144,11 @@ module fbp_det_former_history
   end
 
 `ifndef SYNTHESIS
-  // history reads stay inside the patch and its experiment
+  // history rows belong to the round's patch, and reads stay inside its experiment
+  history_write_own_patch_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hist_write |-> 32'(hist_write_addr) / HIST_SLOTS == 32'(meta_i.patch));
+
   history_own_patch_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       hist_read |-> 32'(hist_read_addr) / HIST_SLOTS == 32'(next_meta_q.patch));
