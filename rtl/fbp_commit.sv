@@ -478,4 +478,21 @@ module fbp_commit
   );
 `endif
 
+`ifndef SYNTHESIS
+  // The mask rows are shared by every patch and divided by profile slot and phase, so the
+  // row read must be the one of the slot and phase that the projected round was formed with.
+  // A phase past the table would otherwise read a row of the next slot.
+  mask_read_own_row_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mask_read |-> 32'(mask_read_row) < MASK_ROWS &&
+      32'(mask_read_row) / PHASES == 32'(issue_tag[PROFILE_W+PHASE_W-1:PHASE_W]) &&
+      32'(mask_read_row) % PHASES == 32'(issue_tag[PHASE_W-1:0]));
+
+  mask_write_own_row_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mask_write |-> 32'(mask_write_row) < MASK_ROWS &&
+      32'(mask_write_row) / PHASES == 32'(table_flit_i.profile) &&
+      32'(mask_write_row) % PHASES == 32'(table_flit_i.phase));
+`endif
+
 endmodule

@@ -445,4 +445,20 @@ module fbp_syn_ingress_buffer #(
       read |-> share_count_q[issue_patch] != '0);
 `endif
 
+`ifndef SYNTHESIS
+  // Every share word written or read lies in the region of the patch served, taken at the
+  // memory's own ports because the write address is formed in the port list.
+  share_write_own_patch_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_share.write_i |-> 32'(write_patch_i) < PATCHES &&
+      32'(u_share.write_addr_i) >= 32'(write_patch_i) * SHARE_WORDS &&
+      32'(u_share.write_addr_i) < (32'(write_patch_i) + 1) * SHARE_WORDS);
+
+  share_read_own_patch_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_share.read_i |-> 32'(issue_patch) < PATCHES &&
+      32'(u_share.read_addr_i) >= 32'(issue_patch) * SHARE_WORDS &&
+      32'(u_share.read_addr_i) < (32'(issue_patch) + 1) * SHARE_WORDS);
+`endif
+
 endmodule

@@ -602,4 +602,37 @@ module fbp_window_mgr #(
   end
 `endif
 
+`ifndef SYNTHESIS
+  // Every row of both memories lies in the region of the patch served, judged from the
+  // address map. A read also needs a granted job of the patch and its packet under way.
+  patch_index_t read_index;
+  patch_index_t commit_index;
+
+  assign read_index   = index_of(read_patch);
+  assign commit_index = index_of(commit_patch_q);
+
+  det_write_own_patch_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      det_write |-> int'(det_write_addr) / DET_SLOTS == int'(det_round_i.patch));
+
+  det_read_own_patch_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      det_read |-> int'(read_patch) < Patches && int'(det_read_addr) / DET_SLOTS == int'(read_patch)
+      && outstanding_q[read_index] && packet_busy_o[read_index]);
+
+  history_write_own_patch_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hist_write |-> int'(commit_patch_q) < Patches &&
+      int'(hist_write_addr) >= int'(commit_patch_q) * HISTORY_ROUNDS &&
+      int'(hist_write_addr) < (int'(commit_patch_q) + 1) * HISTORY_ROUNDS &&
+      outstanding_q[commit_index]);
+
+  history_read_own_patch_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hist_read |-> int'(read_patch) < Patches &&
+      int'(hist_read_addr) >= int'(read_patch) * HISTORY_ROUNDS &&
+      int'(hist_read_addr) < (int'(read_patch) + 1) * HISTORY_ROUNDS &&
+      outstanding_q[read_index] && packet_busy_o[read_index]);
+`endif
+
 endmodule
