@@ -607,7 +607,14 @@ Faults and flush
 ----------------
 
 A faulted patch issues no new job, its job on an engine is revoked, results of
-its jobs are discarded, and its fault record is emitted. Writing
+its jobs are discarded, and its fault record is emitted. A patch being flushed
+is treated alike. The revocation ends only the reserved extra iterations of
+the job (see the scheduling chapter, Halted patches). Its ``revoke`` reaches
+the engine 2 to 10 cycles after the patch enters ``FAULTED`` or ``FLUSHING``,
+and the engine stops the job at the first iteration it completes at or past
+``ITER.guaranteed``. From 8 cycles after the patch enters either state, its
+predicted next job no longer limits the extra iterations of other patches'
+jobs. Writing
 ``P_CTRL.flush`` moves the patch to ``FLUSHING``. The flush waits until no job
 packet of the patch is partly sent and the commit unit holds no result of the
 patch that has passed its checks, including the transfer of its decisions to

@@ -173,18 +173,35 @@ next job's start.
 Halted patches
 ~~~~~~~~~~~~~~
 
-A patch that is faulted or being flushed (``patch_halt``) raises no request,
-and the result of its job on an engine is discarded. Its reserved extras are
-therefore revoked at once through the same path. An engine is a candidate when
-its job belongs to a halted patch, has reserved extras and ``R_e > t + REVOKE``,
-and the lowest such index is revoked in the first cycle in which neither a
-placement nor a revocation for a waiting job is made. The guaranteed
-iterations still run to their end, so ``R_e`` is cut to
+A patch is halted (``patch_halt``) from the cycle in which it enters
+``FAULTED`` or ``FLUSHING`` until its flush ends. A halted patch raises no
+request, and the result of its job on an engine is discarded, so the job's
+reserved extras are revoked through the same path as above. This holds for a
+flush as well as for a fault.
+
+An engine is a halted candidate when its job belongs to a halted patch, has
+reserved extras and ``R_e > t + REVOKE``. The candidate flags are registered
+one cycle after the halt rises. The revocation of a halted candidate takes
+precedence over a placement and over a revocation for a waiting job, so it is
+made in the first settled cycle after the flags are registered. That is 1 to 9
+cycles after ``patch_halt`` rises, and the ``revoke`` pulse is on the sideband
+one cycle later (2 to 10 cycles after the halt). A placement or revocation that
+falls due in that cycle waits for the settling time that follows. With more
+than one halted candidate the lowest engine index goes first and the next
+follows after the settling time.
+
+The guaranteed iterations still run to their end, so ``R_e`` is cut to
 ``max(t + REVOKE, g_e + UNLOAD)``, where ``g_e`` is the recorded end of the
 guaranteed part, and ``E_p`` follows as for any revocation. A job without
-reserved extras keeps its reservation, because the engine would end it at the
-same time. The candidate flags are registered one cycle ahead of the
-revocation, and the settling time follows it as after any other decision.
+reserved extras, or one whose reservation ends within ``REVOKE + 1`` cycles,
+keeps its reservation, because the engine would end it at about the same
+time.
+
+The halted patch's prediction is dropped in the cycle after ``patch_halt``
+rises and no new one is made until the patch's next placement after the
+flush. Stage 1 reads the predictions seven cycles ahead of the placement, so
+the dropped prediction still limits the extras of placements made up to 7
+cycles after the halt rises, and of none later.
 
 Isolation
 ---------
