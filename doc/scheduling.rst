@@ -56,8 +56,14 @@ A job's deadline is the arrival stamp of its window's last round plus 2,400
 cycles. Waiting jobs are dispatched earliest deadline first, with patch
 round-robin between equal deadlines. At most one job is placed per cycle.
 
-An engine is eligible when ``R_e`` has passed and no job is pending for it (a
-placed job whose packet has not yet started on the engine counts as pending).
+An engine is eligible when ``R_e`` has passed, no job is pending for it and
+it reports no stored job. A placed job is pending until the engine reports it
+stored, or, when the engine was idle at the placement, until the engine leaves
+idle. An engine reports ``stored`` from the start of a job until that job
+begins decoding, which can be long after ``R_e`` when the result ahead of it is
+held by the result network. An engine therefore holds at most one job besides
+the one it decodes or unloads, and no start ever overwrites the budget of a job
+that has not begun decoding.
 
 Stamps are 16 bits wide, and the scheduler compares two of them by the sign of
 their difference. An entry time that has passed is therefore remembered until
@@ -166,9 +172,20 @@ completed iteration, the number of iterations completed, ``converged`` clear
 and ``revoked`` set, and the record reports that iteration count with
 ``failed`` set. With a ready result port, the last result flit of a revoked
 job with ``C`` committed rounds is offered ``3 + result_flits(C)`` cycles after
-the revocation (22 cycles at ``C = 8``), within the cut reservation. A revoke
-pulse that reaches an engine whose job has already ended is cleared by the
-next job's start.
+the revocation (22 cycles at ``C = 8``), within the cut reservation.
+
+Job tags
+~~~~~~~~
+
+Each engine has a job tag of one bit, which reset clears. Every ``start``
+carries the complement of the engine's previous tag, and every ``revoke`` and
+``grant_extra`` carries the tag of the engine's latest start. That job is the
+one whose reservation the timetable holds, whether it is decoding or still
+stored behind the job ahead of it. The engine applies the pulse to the job
+with that tag and drops it when that job has already stopped, so a revocation
+never reaches the job before or after the one it was meant for. One bit is
+enough because an engine holds at most two jobs, one decoding or unloading and
+one stored.
 
 Halted patches
 ~~~~~~~~~~~~~~
@@ -216,15 +233,16 @@ placements and revocations, which are themselves such decisions. By induction
 over the cycles, the sequence of decisions is a function of the stamps and
 registers alone.
 
-Three signals of actual progress reach the scheduler: a raised request, the
-pending flags and the job-channel occupancies. None of them changes a decision
-while the timetable holds:
+Four signals of actual progress reach the scheduler: a raised request, the
+pending flags, the engines' ``stored`` flags and the job-channel occupancies.
+None of them changes a decision while the timetable holds:
 
 * A job's rounds are stored before ``s + FORM``, and its patch's previous job is
   committed before ``E_p``, so the request is raised before the entry time.
 * An engine's previous job is unloaded by ``R_e`` and its packet was taken long
-  before, so every eligible engine has no pending job and an empty channel.
-  The occupancy choice then always falls to the lowest eligible index.
+  before, so the engine has no pending or stored job and an empty channel
+  when ``R_e`` passes. The occupancy choice then always falls to the lowest
+  eligible index.
 
 The timetable holds whenever the frame port takes every record as it is
 offered. If records are held up, a commit can come after ``E_p`` and the patch

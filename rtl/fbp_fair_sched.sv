@@ -44,6 +44,7 @@ module fbp_fair_sched
   // timetable
   logic [PATCHES-1:0] request_valid;
   logic [ENGINES-1:0] engine_idle;
+  logic [ENGINES-1:0] engine_stored;
   logic [ENGINES-1:0] eligible;
   logic engine_found;
   engine_index_t engine_pick;
@@ -80,7 +81,8 @@ module fbp_fair_sched
       request_valid[patch] = request_i[patch].valid;
     end
     for (int engine = 0; engine < ENGINES; engine++) begin
-      engine_idle[engine] = engine_i[engine].idle;
+      engine_idle[engine]   = engine_i[engine].idle;
+      engine_stored[engine] = engine_i[engine].stored;
     end
   end
 
@@ -207,6 +209,7 @@ module fbp_fair_sched
       .halt_i                 (halt_i),
       .drain_i                (drain_i),
       .idle_i                 (engine_idle),
+      .stored_i               (engine_stored),
       .settled_i              (settled),
       .grant_i                (grant),
       .grant_patch_i          (staged_patch),
@@ -288,14 +291,23 @@ module fbp_fair_sched
     end
   end
 
-  // engine sideband
+  // engine sideband, a start flips the engine's job tag and a revoke names the latest job
+  logic [ENGINES-1:0] tag_q;
+
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_sideband
+    logic engine_start;
+
+    assign engine_start = grant && (engine_pick == engine_index_t'(engine));
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
+        tag_q[engine]    <= 1'b0;
         engine_o[engine] <= '0;
       end else begin
+        tag_q[engine]               <= tag_q[engine] ^ engine_start;
         engine_o[engine]            <= '0;
-        engine_o[engine].start      <= grant && (engine_pick == engine_index_t'(engine));
+        engine_o[engine].start      <= engine_start;
+        engine_o[engine].tag        <= tag_q[engine] ^ engine_start;
         engine_o[engine].guaranteed <= staged_guaranteed;
         engine_o[engine].extra      <= grant_extra;
         engine_o[engine].revoke     <= cut && (cut_engine == engine_index_t'(engine));
@@ -331,6 +343,36 @@ module fbp_fair_sched
   grant_to_eligible_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       grant_o.valid |-> eligible[grant_o.engine[ENGINE_INDEX_W-1:0]]);
+
+  no_start_while_stored_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant |-> !pending[engine_pick] && !engine_stored[engine_pick]);
+
+  // tag of each engine's latest start, taken from the sideband itself
+  logic [ENGINES-1:0] started_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_tag_q <= '0;
+    end else begin
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        if (engine_o[engine].start) begin
+          started_tag_q[engine] <= engine_o[engine].tag;
+        end
+      end
+    end
+  end
+
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_tag_check
+    start_flips_tag_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        engine_o[engine].start |-> engine_o[engine].tag != started_tag_q[engine]);
+
+    revoke_names_latest_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (engine_o[engine].revoke || engine_o[engine].grant_extra) |->
+        !engine_o[engine].start && (engine_o[engine].tag == started_tag_q[engine]));
+  end
 
   one_grant_per_request_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -19,6 +19,7 @@ module fbp_fair_sched_timetable
     input logic [PATCHES-1:0] halt_i,
     input logic [ENGINES-1:0] drain_i,
     input logic [ENGINES-1:0] idle_i,
+    input logic [ENGINES-1:0] stored_i,
     input logic               settled_i,
 
     input logic                         grant_i,
@@ -74,6 +75,7 @@ module fbp_fair_sched_timetable
   logic [ENGINES-1:0] has_extra_q;
   patch_index_t engine_patch_q[ENGINES];
   logic [ENGINES-1:0] pending_q;
+  logic [ENGINES-1:0] idle_at_grant_q;
   logic [ENGINES-1:0][OCCUPANCY_W-1:0] occupancy_q;
 
   // patch state
@@ -128,7 +130,8 @@ module fbp_fair_sched_timetable
       stamp_t since_reserved;
       since_reserved = stamp_i - reserved_q[engine];
       still_running[engine] = since_reserved[STAMP_W-1];
-      eligible[engine] = !pending_q[engine] && (ended_q[engine] || reserve_passed_q[engine]);
+      eligible[engine] = !pending_q[engine] && !stored_i[engine] &&
+          (ended_q[engine] || reserve_passed_q[engine]);
     end
   end
 
@@ -286,6 +289,7 @@ module fbp_fair_sched_timetable
         has_extra_q[engine]      <= 1'b0;
         engine_patch_q[engine]   <= '0;
         pending_q[engine]        <= 1'b0;
+        idle_at_grant_q[engine]  <= 1'b0;
         occupancy_q[engine]      <= '0;
       end else begin
         if (engine_grant) begin
@@ -302,9 +306,13 @@ module fbp_fair_sched_timetable
             ended_q[engine] <= 1'b1;
           end
         end
+        // A placed job is pending until the engine reports it stored, or leaves idle when it was
+        // idle at the placement. An engine still unloading a held result is not idle, so its
+        // busy state says nothing of the new start.
         if (engine_grant) begin
-          pending_q[engine] <= 1'b1;
-        end else if (!idle_i[engine]) begin
+          pending_q[engine]       <= 1'b1;
+          idle_at_grant_q[engine] <= idle_i[engine];
+        end else if (stored_i[engine] || (idle_at_grant_q[engine] && !idle_i[engine])) begin
           pending_q[engine] <= 1'b0;
         end
         occupancy_q[engine] <= occupancy_q[engine] +

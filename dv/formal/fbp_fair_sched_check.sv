@@ -89,6 +89,7 @@ module fbp_fair_sched_check
   count_t length_q[E];
   logic [E-1:0] started_q;
   logic [E-1:0] pending_q;
+  logic [E-1:0] idle_at_grant_q;
   logic [E-1:0] ended;
   logic [E-1:0] free;
 
@@ -101,6 +102,7 @@ module fbp_fair_sched_check
       end
       started_q <= '0;
       pending_q <= '0;
+      idle_at_grant_q <= '0;
     end else begin
       for (int engine = 0; engine < E; engine++) begin
         started_q[engine] <= grant_engine[engine];
@@ -121,10 +123,13 @@ module fbp_fair_sched_check
           end
         end
 
-        // a placed job is pending until the engine reports that its packet has started
+        // a placed job is pending until the engine reports it stored, or leaves idle after a
+        // placement on an idle engine
         if (grant_engine[engine]) begin
-          pending_q[engine] <= 1'b1;
-        end else if (!engine_i[engine].idle) begin
+          pending_q[engine]       <= 1'b1;
+          idle_at_grant_q[engine] <= engine_i[engine].idle;
+        end else if (engine_i[engine].stored || (idle_at_grant_q[engine] && !engine_i[engine].idle))
+        begin
           pending_q[engine] <= 1'b0;
         end
       end
@@ -134,7 +139,7 @@ module fbp_fair_sched_check
   always_comb begin
     for (int engine = 0; engine < E; engine++) begin
       ended[engine] = !started_q[engine] && (elapsed_q[engine] >= charge_q[engine]);
-      free[engine]  = ended[engine] && !pending_q[engine];
+      free[engine]  = ended[engine] && !pending_q[engine] && !engine_i[engine].stored;
     end
   end
 

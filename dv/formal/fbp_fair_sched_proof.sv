@@ -23,6 +23,7 @@ module fbp_fair_sched_proof
     input logic [PATCHES-1:0] request_final_i,
     input logic [ENGINES-1:0] drain_i,
     input logic [ENGINES-1:0] idle_i,
+    input logic [ENGINES-1:0] stored_i,
     input iter_t [PATCHES-1:0] weight_i,
     input iter_t guaranteed_i,
     input iter_t maximum_i
@@ -98,6 +99,7 @@ module fbp_fair_sched_proof
     for (int engine = 0; engine < ENGINES; engine++) begin
       engine_status[engine]      = '0;
       engine_status[engine].idle = idle_i[engine];
+      engine_status[engine].stored = stored_i[engine];
     end
   end
 
@@ -199,16 +201,19 @@ module fbp_fair_sched_proof
   end
 
   // bounded wait only: a new request's deadline lies at most DEADLINE_SPAN cycles ahead, and an
-  // engine starts a placed job within START_BOUND cycles
+  // engine takes a placed job within START_BOUND cycles and holds it stored no longer than that
   if (CHECK_WAIT) begin : g_wait_env
     logic [ENGINES-1:0][7:0] start_wait_q;
+    logic [ENGINES-1:0][7:0] stored_wait_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        start_wait_q <= '0;
+        start_wait_q  <= '0;
+        stored_wait_q <= '0;
       end else begin
         for (int engine = 0; engine < ENGINES; engine++) begin
           start_wait_q[engine] <= u_check.pending_q[engine] ? start_wait_q[engine] + 1'b1 : '0;
+          stored_wait_q[engine] <= stored_i[engine] ? stored_wait_q[engine] + 1'b1 : '0;
         end
       end
     end
@@ -224,6 +229,10 @@ module fbp_fair_sched_proof
       start_m :
       assume property (@(posedge clk_i) disable iff (!rst_ni)
           32'(start_wait_q[engine]) < START_BOUND);
+
+      stored_m :
+      assume property (@(posedge clk_i) disable iff (!rst_ni)
+          32'(stored_wait_q[engine]) < START_BOUND);
     end
   end
 
