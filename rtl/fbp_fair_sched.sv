@@ -257,9 +257,10 @@ module fbp_fair_sched
       (request_i[staged_patch].deadline == staged_deadline) &&
       (request_i[staged_patch].window == staged_window) &&
       (request_i[staged_patch].flits == staged_flits);
-  assign grant = settled && staged_valid && staged_current && engine_found;
-  assign revoke = settled && staged_valid && staged_current && !engine_found && urgent &&
-      none_soon && candidate;
+  // a halted patch's revocation goes first, so that it follows the halt within a settling time
+  assign grant = settled && !halted_found && staged_valid && staged_current && engine_found;
+  assign revoke = settled && !halted_found && staged_valid && staged_current && !engine_found &&
+      urgent && none_soon && candidate;
 
   assign others_waiting = |(entered & ~(PATCHES'(1) << staged_patch));
   assign grant_extra = others_waiting ? '0 : staged_extra;
@@ -267,11 +268,10 @@ module fbp_fair_sched
   assign grant_reserved = stamp_i + stamp_t'(grant_charge);
   assign revoke_reserved = stamp_i + stamp_t'(REVOKE_CYCLES);
 
-  // A halted patch's job gives up its extras in a cycle without a placement or an urgent
-  // revocation. The engine still runs its guaranteed iterations, so the cut never ends before them.
-  assign halted_revoke = settled && !grant && !revoke && halted_found;
+  // The engine still runs a halted job's guaranteed iterations, so the cut never ends before them.
+  assign halted_revoke = settled && halted_found;
   assign cut = revoke || halted_revoke;
-  assign cut_engine = revoke ? revoke_engine : halted_engine;
+  assign cut_engine = halted_revoke ? halted_engine : revoke_engine;
   assign cut_reserved = (revoke || halted_late) ? revoke_reserved : halted_floor;
 
   always_comb begin

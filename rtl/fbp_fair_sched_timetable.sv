@@ -238,6 +238,9 @@ module fbp_fair_sched_timetable
           end
         end
 
+        if (halt_i[patch]) begin
+          predicted_q[patch] <= 1'b0;
+        end
         if (flush_i[patch]) begin
           credit_q[patch]         <= '0;
           job_end_passed_q[patch] <= 1'b1;
