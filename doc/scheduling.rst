@@ -68,9 +68,19 @@ that has not begun decoding.
 Stamps are 16 bits wide, and the scheduler compares two of them by the sign of
 their difference. An entry time that has passed is therefore remembered until
 the job is placed, and a reservation end that has passed until the next
-placement on its engine. A job or an engine that waits for longer than half
-the stamp range (32,768 cycles), as under a long hold of the frame port, then
-still reads as due.
+placement on its engine. A waiting job whose deadline has passed is marked
+overdue until it is placed. Its deadline is taken as passed when it lies
+``DEADLINE_CYCLES`` (2,400) or fewer cycles behind the stamp, or more than
+2,400 cycles ahead of it, because a request never names a deadline further
+ahead than that. An overdue job goes ahead of every job that is not, and two
+overdue jobs keep the order they had in the cycle in which the later of them
+fell due. Jobs that are not overdue lie less than 2,400 cycles apart, so the
+order is exact for a wait of any length, as under a long hold of the frame
+port. The one exception is a job whose request rises after its deadline has
+passed, which can follow a hold of the frame port. It goes behind the jobs
+that were already overdue, even those with a later deadline. An overdue job
+has no spare time under rule 2 below, so it gets no extras and can revoke.
+
 Among eligible engines the one with the lowest job-channel occupancy wins, and
 the lowest index breaks a tie. A job that finds no eligible engine waits in the
 scheduler, never behind a running job. An engine must accept the next job's

@@ -96,6 +96,7 @@ module fbp_fair_sched
   window_t chosen_window;
   logic [JOB_LEN_W-1:0] chosen_flits;
   logic chosen_final;
+  logic chosen_overdue;
   logic [PATCHES-1:0] uncovered;
   logic chosen_candidate;
   engine_index_t chosen_revoke_engine;
@@ -127,6 +128,7 @@ module fbp_fair_sched
       .chosen_window_o   (chosen_window),
       .chosen_flits_o    (chosen_flits),
       .chosen_final_o    (chosen_final),
+      .chosen_overdue_o  (chosen_overdue),
       .uncovered_o       (uncovered),
       .candidate_o       (chosen_candidate),
       .revoke_engine_o   (chosen_revoke_engine),
@@ -174,6 +176,7 @@ module fbp_fair_sched
       .chosen_window_i   (chosen_window),
       .chosen_flits_i    (chosen_flits),
       .chosen_final_i    (chosen_final),
+      .chosen_overdue_i  (chosen_overdue),
       .uncovered_i       (uncovered),
       .candidate_i       (chosen_candidate),
       .revoke_engine_i   (chosen_revoke_engine),

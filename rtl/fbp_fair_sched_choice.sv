@@ -29,6 +29,7 @@ module fbp_fair_sched_choice
     input window_t                     chosen_window_i,
     input logic    [    JOB_LEN_W-1:0] chosen_flits_i,
     input logic                        chosen_final_i,
+    input logic                        chosen_overdue_i,
     input logic    [      PATCHES-1:0] uncovered_i,
     input logic                        candidate_i,
     input logic    [ENGINE_INDEX_W-1:0] revoke_engine_i,
@@ -169,8 +170,13 @@ module fbp_fair_sched_choice
       c_window_q <= chosen_window_i;
       c_flits_q <= chosen_flits_i;
       c_final_q <= chosen_final_i;
-      c_rule2_q    <= room_t'(distance_t'(chosen_deadline_i - stamp_i)) -
-          room_t'(guaranteed_time_q[chosen_window_i]) - room_t'(RULE2_BASE);
+      // an overdue job's deadline may read as ahead again, so it gets no spare time at all
+      if (chosen_overdue_i) begin
+        c_rule2_q <= {1'b1, (ROOM_W - 1)'(0)};
+      end else begin
+        c_rule2_q <= room_t'(distance_t'(chosen_deadline_i - stamp_i)) -
+            room_t'(guaranteed_time_q[chosen_window_i]) - room_t'(RULE2_BASE);
+      end
       c_limited_q <= |earliest;
       c_limit_q <= '0;
       for (int patch = 0; patch < PATCHES; patch++) begin

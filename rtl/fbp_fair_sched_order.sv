@@ -32,6 +32,7 @@ module fbp_fair_sched_order
     output window_t                                   chosen_window_o,
     output logic    [     JOB_LEN_W-1:0]              chosen_flits_o,
     output logic                                      chosen_final_o,
+    output logic                                      chosen_overdue_o,
     output logic    [       PATCHES-1:0]              uncovered_o,
     output logic                                      candidate_o,
     output logic    [ENGINE_INDEX_W-1:0]              revoke_engine_o,
@@ -54,6 +55,7 @@ module fbp_fair_sched_order
 
   // stage 1: entry, order matrices and engine flags
   logic [PATCHES-1:0][PATCHES-1:0] before_q;
+  logic [PATCHES-1:0] overdue_q;
   logic [PATCHES-1:0] live_q;
   logic [PATCHES-1:0] formed_q;
   logic [PATCHES-1:0][ENGINES-1:0] cover_q;
@@ -61,10 +63,24 @@ module fbp_fair_sched_order
   logic [ENGINES-1:0] candidate_q;
   logic [ENGINES-1:0][ENGINES-1:0] later_q;
 
+  // A waiting job's deadline lies at most DEADLINE_CYCLES ahead, so one further ahead has passed.
+  // The flag is kept until the job is placed.
+  logic [PATCHES-1:0] overdue;
+
+  always_comb begin
+    for (int patch = 0; patch < PATCHES; patch++) begin
+      stamp_t left;
+      left = request_i[patch].deadline - stamp_i;
+      overdue[patch] = request_i[patch].valid && !granted_i[patch] &&
+          (overdue_q[patch] || (left == '0) || (left > stamp_t'(DEADLINE_CYCLES)));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entered_o          <= '0;
       before_q           <= '0;
+      overdue_q          <= '0;
       predicted_before_o <= '0;
       live_q             <= '0;
       formed_q           <= '0;
@@ -83,15 +99,26 @@ module fbp_fair_sched_order
         job_ended = job_end_passed_i[patch] || stamp_reached(stamp_i, job_end_i[patch]);
         // keep a passed entry until the job is placed, because after half the stamp range
         // the difference to the entry reads as negative again
-        round_formed = formed_q[patch] || stamp_reached(stamp_i, entry);
+        round_formed = formed_q[patch] || stamp_reached(stamp_i, entry) || overdue[patch];
         formed_q[patch] <= request_i[patch].valid && !granted_i[patch] && round_formed;
         entered_o[patch] <= request_i[patch].valid && !granted_i[patch] && job_ended &&
             round_formed;
+        overdue_q[patch] <= overdue[patch];
         // live in the placement cycle, seven cycles after this stamp
         live_q[patch] <= predicted_i[patch] && !ahead[STAMP_W-1] && (ahead > stamp_t'(FLAG_AGE));
         for (int other = 0; other < PATCHES; other++) begin
-          before_q[patch][other] <=
-              distance_t'(request_i[patch].deadline - request_i[other].deadline) < 0;
+          // An overdue job goes ahead of one that is not, and two overdue jobs keep the order
+          // they had when the later one fell due, so no wait reads as negative again.
+          if (overdue_q[patch] && overdue_q[other]) begin
+            before_q[patch][other] <= before_q[patch][other];
+          end else if (overdue_q[patch] != overdue_q[other]) begin
+            before_q[patch][other] <= overdue_q[patch];
+          end else if (overdue[patch] != overdue[other]) begin
+            before_q[patch][other] <= overdue[patch];
+          end else begin
+            before_q[patch][other] <=
+                distance_t'(request_i[patch].deadline - request_i[other].deadline) < 0;
+          end
           predicted_before_o[patch][other] <=
               distance_t'(prediction_i[patch] - prediction_i[other]) < 0;
         end
@@ -177,6 +204,7 @@ module fbp_fair_sched_order
       chosen_window_o   <= '0;
       chosen_flits_o    <= '0;
       chosen_final_o    <= 1'b0;
+      chosen_overdue_o  <= 1'b0;
       uncovered_o       <= '0;
       candidate_o       <= 1'b0;
       revoke_engine_o   <= '0;
@@ -189,8 +217,10 @@ module fbp_fair_sched_order
       chosen_window_o   <= '0;
       chosen_flits_o    <= '0;
       chosen_final_o    <= 1'b0;
+      chosen_overdue_o  <= 1'b0;
       for (int patch = 0; patch < PATCHES; patch++) begin
         if (first[patch]) begin
+          chosen_overdue_o  <= overdue_q[patch];
           chosen_patch_o    <= patch_index_t'(patch);
           chosen_deadline_o <= request_i[patch].deadline;
           chosen_window_o   <= request_i[patch].window;
