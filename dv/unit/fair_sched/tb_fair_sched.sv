@@ -32,6 +32,7 @@ module tb_fair_sched;
   window_t [P-1:0] commit;
   logic [P-1:0][15:0] period;
   logic [P-1:0] flush;
+  logic [P-1:0] phase_halt;
 
   // two schedulers see the same rounds and registers and engines of different speed
   fbp_job_request_t [RUNS-1:0][P-1:0] request;
@@ -60,7 +61,7 @@ module tb_fair_sched;
         .commit_i    (commit),
         .period_i    (period),
         .flush_i     (flush),
-        .halt_i      ('0),
+        .halt_i      (phase_halt),
         .occupancy_o (occupancy[run]),
         .due_o       (due[run])
     );
@@ -138,6 +139,8 @@ module tb_fair_sched;
   int engine_patch[RUNS][E];
   int engine_idle_from[RUNS][E];
   int engine_busy_from[RUNS][E];
+  int engine_stored_from[RUNS][E];
+  int engine_stored_until[RUNS][E];
   int commit_due[RUNS][P];
   int drains_owed[RUNS][E];
   int placed_cycle[RUNS][E];
@@ -337,6 +340,8 @@ module tb_fair_sched;
     for (int e = 0; e < E; e++) begin
       status[run][e] = '0;
       status[run][e].idle = !(cycle >= engine_busy_from[run][e] && cycle < engine_idle_from[run][e]);
+      status[run][e].stored = cycle >= engine_stored_from[run][e] &&
+          cycle < engine_stored_until[run][e];
       drain[run][e] = drains_owed[run][e] != 0 && cycle >= drain_from[run][e];
     end
   endtask
@@ -370,6 +375,11 @@ module tb_fair_sched;
         w = placed_window[run][e];
         reserved = placed_cycle[run][e] + charge(w, int'(control_seen[run][e].extra));
         engine_busy_from[run][e] = cycle + range(2, 30);
+        // the engine of run 0 reports its stored job, the one of run 1 only its busy state
+        if (run == 0) begin
+          engine_stored_from[run][e]  = cycle + 1;
+          engine_stored_until[run][e] = engine_busy_from[run][e] + 3;
+        end
         if (run == 0) begin
           engine_idle_from[run][e] = range(engine_busy_from[run][e] + 20, reserved - 1);
         end else begin
@@ -492,6 +502,7 @@ module tb_fair_sched;
   fbp_job_grant_t stall_grant_seen;
   fbp_job_grant_t halt_grant_seen;
   int halt_delay;
+  bit halt_after_placement;
   int halt_at;
   int halt_revoked_at;
   int halt_freed_at;
@@ -588,7 +599,9 @@ module tb_fair_sched;
         if (cycle <= halt_at || e != halt_engine_of[0] || halt_revoked_at != NEVER) begin
           $fatal(1, "cycle %0d: revocation of engine %0d, halt at %0d", cycle, e, halt_at);
         end
-        if (cycle > halt_at + 12) $fatal(1, "revocation %0d cycles after the halt", cycle - halt_at);
+        // the revoke pulse follows the halt by 2 to 10 cycles, ahead of any placement
+        if (cycle < halt_at + 2 || cycle > halt_at + 10)
+          $fatal(1, "revocation %0d cycles after the halt", cycle - halt_at);
         halt_revoked_at = cycle - 1;
         placed = halt_placed_at[0];
         halt_freed_at = later(halt_revoked_at + REVOKE,
@@ -616,7 +629,10 @@ module tb_fair_sched;
       halt_busy_from[e] = cycle + 5;
       halt_busy_until[e] = cycle + 100;
     end
-    if (halt_placed[0] && halt_at == NEVER && cycle == halt_placed_at[0] + halt_delay) begin
+    // on even seeds the halt follows the last placement, so its revocation waits for the settling
+    if (halt_placed[0] && halt_at == NEVER &&
+        (halt_after_placement ? halt_grant_seen.valid && int'(halt_grant_seen.patch) == E - 1 :
+                                cycle == halt_placed_at[0] + halt_delay)) begin
       halt[0] = 1'b1;
       halt_at = cycle + 1;
     end
@@ -647,6 +663,9 @@ module tb_fair_sched;
     end
     $display("stalled engine: patch %0d placed at %0d; halt at %0d, revoked at %0d, engine free at %0d",
              last, stall_placed_at[last], halt_at, halt_revoked_at, halt_freed_at);
+    if (halt_after_placement && halt_revoked_at + 1 - halt_at != 9)
+      $fatal(1, "halt case: revoke %0d cycles after a halt behind a placement, expected 9",
+             halt_revoked_at + 1 - halt_at);
   endtask
 
 
@@ -658,6 +677,11 @@ module tb_fair_sched;
 
   fbp_job_request_t [P-1:0] phase_request;
   logic [E-1:0] phase_idle;
+  logic [E-1:0] phase_stored;
+  logic [E-1:0] phase_take;
+  int phase_store_from[E];
+  int phase_store_until[E];
+  int phase_starts[E];
   int phase_extra;
 
   function automatic fbp_job_request_t phase_job(int entry_cycle);
@@ -671,6 +695,18 @@ module tb_fair_sched;
     return job;
   endfunction
 
+  // tags alternate from 1 after reset, and a revoke names the latest start
+  task automatic check_tags();
+    for (int e = 0; e < E; e++) begin
+      if (control[0][e].start && control[0][e].tag != !phase_starts[e][0])
+        $fatal(1, "cycle %0d: start %0d of engine %0d with tag %0d", cycle, phase_starts[e] + 1, e,
+               control[0][e].tag);
+      if (control[0][e].revoke && control[0][e].tag != phase_starts[e][0])
+        $fatal(1, "cycle %0d: revoke of engine %0d with tag %0d after %0d starts", cycle, e,
+               control[0][e].tag, phase_starts[e]);
+    end
+  endtask
+
   // drive, then sample the ports half a cycle later
   task automatic phase_drive();
     stamp = stamp_t'(stamp_of(cycle));
@@ -680,15 +716,28 @@ module tb_fair_sched;
       for (int e = 0; e < E; e++) begin
         status[run][e] = '0;
         status[run][e].idle = phase_idle[e];
+        status[run][e].stored = phase_stored[e] ||
+            (cycle >= phase_store_from[e] && cycle < phase_store_until[e]);
         drain[run][e] = drains_owed[run][e] != 0;
       end
     end
     #0.5;
     if (grant[0] != grant[1] || control[0] != control[1] || due[0] != due[1])
       $fatal(1, "cycle %0d: the runs differ in a directed phase", cycle);
+    check_tags();
   endtask
 
+  // an engine that takes its starts reports the job stored for two cycles, one cycle after the start
   task automatic phase_clock();
+    for (int e = 0; e < E; e++) begin
+      if (control[0][e].start) begin
+        phase_starts[e]++;
+        if (phase_take[e]) begin
+          phase_store_from[e]  = cycle + 1;
+          phase_store_until[e] = cycle + 3;
+        end
+      end
+    end
     @(posedge clk);
     #0.1;
     for (int run = 0; run < RUNS; run++) begin
@@ -697,6 +746,24 @@ module tb_fair_sched;
     for (int p = 0; p < P; p++) if (grant_seen[0].valid && int'(grant_seen[0].patch) == p)
       phase_request[p].valid = 1'b0;
     cycle++;
+  endtask
+
+  // reset both runs, with the engines' tags and stored flags cleared
+  task automatic phase_reset();
+    rst_n = 1'b0;
+    phase_request = '0;
+    phase_halt = '0;
+    phase_stored = '0;
+    for (int e = 0; e < E; e++) begin
+      phase_store_from[e] = 0;
+      phase_store_until[e] = 0;
+    end
+    repeat (RESET_CYCLES) begin
+      phase_drive();
+      phase_clock();
+    end
+    for (int e = 0; e < E; e++) phase_starts[e] = 0;
+    rst_n = 1'b1;
   endtask
 
   // one cycle in which the ports must stay quiet
@@ -778,6 +845,7 @@ module tb_fair_sched;
       phase_clock();
     end
     rst_n = 1'b1;
+    for (int e = 0; e < E; e++) phase_starts[e] = 0;
 
     // after the reset every engine is free and the jobs go out in deadline order
     entry_cycle = cycle;
@@ -818,6 +886,201 @@ module tb_fair_sched;
              cycle - 2);
   endtask
 
+  // jobs that have waited past half the stamp range still go ahead of a fresh job
+  task automatic overdue_order_phase();
+    int patch;
+    int engine;
+    int fresh;
+
+    $assertoff(0, g_run[0].dut.u_sched_check.g_wait, g_run[0].dut.u_sched_check.g_wait_sim,
+               g_run[1].dut.u_sched_check.g_wait, g_run[1].dut.u_sched_check.g_wait_sim);
+    fresh = P - 1;
+    phase_request[fresh].valid = 1'b0;
+    repeat (2) phase_quiet("overdue order");
+    phase_request[fresh] = phase_job(cycle);
+    repeat (20) phase_quiet("overdue order");
+    phase_idle[1] = 1'b0;
+    phase_wait_grant("overdue order", cycle + FIRST_PLACEMENT, patch, engine);
+    phase_idle[1] = 1'b1;
+    $asserton(0, g_run[0].dut.u_sched_check.g_wait, g_run[0].dut.u_sched_check.g_wait_sim,
+              g_run[1].dut.u_sched_check.g_wait, g_run[1].dut.u_sched_check.g_wait_sim);
+    if (patch != E + 1 || engine != 1) begin
+      $fatal(1, "overdue order: patch %0d placed on engine %0d, expected patch %0d on engine 1",
+             patch, engine, E + 1);
+    end
+    $display("overdue order: patch %0d, waiting since %0d, placed ahead of a fresh job at %0d",
+             patch, cycle - IDLE_CYCLES, cycle - 2);
+  endtask
+
+  // a job stays stored behind a held result: its engine takes no other job until it decodes
+  localparam int STORED_HOLD = 3000;
+
+  task automatic stored_phase();
+    int patch;
+    int engine;
+    int engine_a;
+    int placed_a;
+    int placed_b;
+    int extra_a;
+    int halted_at;
+    int revoked_at;
+    int released_at;
+    bit [E-1:0] engine_used;
+
+    phase_reset();
+    guaranteed = iter_t'(4);
+    maximum = iter_t'(36);
+    weight = '0;
+    weight[0] = iter_t'(10);
+    weight[E] = iter_t'(10);
+    period = '0;
+    phase_idle = '1;
+    phase_take = '0;
+
+    // three engines keep their jobs pending for good
+    engine_used = '0;
+    for (int p = 1; p < E; p++) phase_request[p] = phase_job(cycle + p);
+    for (int k = 1; k < E; k++) begin
+      phase_wait_grant("stored", cycle + FIRST_PLACEMENT + PLACEMENT_GAP, patch, engine);
+      engine_used[engine] = 1'b1;
+    end
+
+    // job A decodes on the last engine
+    phase_request[0] = phase_job(cycle);
+    phase_request[0].window = window_t'(2);
+    phase_request[0].flits = JOB_LEN_W'(job_flits(2));
+    phase_wait_grant("stored", cycle + FIRST_PLACEMENT, patch, engine_a);
+    placed_a = cycle - 2;
+    extra_a = phase_extra;
+    if (patch != 0 || engine_used[engine_a] || extra_a == 0)
+      $fatal(1, "stored: patch %0d on engine %0d with %0d extras", patch, engine_a, extra_a);
+    phase_idle[engine_a] = 1'b0;
+    phase_stored[engine_a] = 1'b1;
+    repeat (20) phase_quiet("stored");
+    phase_stored[engine_a] = 1'b0;
+
+    // job B follows when A's reservation ends, and stays stored behind A's held result
+    phase_request[E] = phase_job(cycle);
+    phase_request[E].window = window_t'(2);
+    phase_request[E].flits = JOB_LEN_W'(job_flits(2));
+    phase_wait_grant("stored", placed_a + charge(2, extra_a) + FIRST_PLACEMENT, patch, engine);
+    placed_b = cycle - 2;
+    if (patch != E || engine != engine_a || placed_b < placed_a + charge(2, extra_a) ||
+        phase_extra == 0) begin
+      $fatal(1, "stored: patch %0d on engine %0d at %0d with %0d extras", patch, engine, placed_b,
+             phase_extra);
+    end
+    phase_stored[engine_a] = 1'b1;
+
+    // job C waits, and B's patch halts, which revokes B and not A
+    phase_request[E+1] = phase_job(cycle);
+    phase_request[E+1].window = window_t'(2);
+    phase_request[E+1].flits = JOB_LEN_W'(job_flits(2));
+    halted_at = placed_b + 50;
+    revoked_at = -1;
+    while (cycle < placed_b + STORED_HOLD) begin
+      if (cycle == halted_at) phase_halt[E] = 1'b1;
+      phase_drive();
+      if (grant[0].valid) $fatal(1, "cycle %0d: stored: placement while the engine holds a job",
+                                 cycle);
+      for (int e = 0; e < E; e++) begin
+        if (control[0][e].start) $fatal(1, "cycle %0d: stored: start of engine %0d", cycle, e);
+        if (control[0][e].revoke) begin
+          if (e != engine_a || revoked_at >= 0 || control[0][e].tag != 1'b0)
+            $fatal(1, "cycle %0d: stored: revoke of engine %0d with tag %0d", cycle, e,
+                   control[0][e].tag);
+          revoked_at = cycle;
+        end
+      end
+      grant_seen = grant;
+      phase_clock();
+    end
+    if (revoked_at < halted_at + 2 || revoked_at > halted_at + 10)
+      $fatal(1, "stored: halt at %0d, revoke at %0d", halted_at, revoked_at);
+
+    // C goes to the engine once B begins decoding
+    released_at = cycle;
+    phase_stored[engine_a] = 1'b0;
+    phase_wait_grant("stored", released_at + 2, patch, engine);
+    if (patch != E + 1 || engine != engine_a)
+      $fatal(1, "stored: patch %0d placed on engine %0d after the release", patch, engine);
+    phase_halt = '0;
+    $display("stored job: engine %0d held from %0d to %0d, next job placed at %0d, revoke %0d after the halt",
+             engine_a, placed_b, released_at, cycle - 2, revoked_at - halted_at);
+  endtask
+
+  // a halted patch's prediction stops limiting extras 8 cycles after the halt
+  task automatic halt_prediction_phase(int halt_offset, inout int limited, inout int free);
+    int placed_0;
+    int prediction_at;
+    int request_at;
+    int halted_at;
+    int placed_at;
+    int patch;
+    int engine;
+    int lag;
+
+    phase_reset();
+    guaranteed = iter_t'(4);
+    maximum = iter_t'(36);
+    for (int p = 0; p < P; p++) begin
+      weight[p] = iter_t'((p == E) ? 10 : 0);
+      commit[p] = window_t'(1);
+      period[p] = '0;
+    end
+    period[0] = 16'd1;
+    phase_idle = '0;
+    phase_take = '1;
+
+    phase_request[0] = phase_job(cycle);
+    phase_request[0].window = window_t'(2);
+    phase_request[0].flits = JOB_LEN_W'(job_flits(2));
+    phase_request[0].final_job = 1'b0;
+    phase_wait_grant("halt prediction", cycle + FIRST_PLACEMENT, patch, engine);
+    placed_0 = cycle - 2;
+    if (patch != 0 || engine != 0) $fatal(1, "halt prediction: patch %0d on engine %0d", patch, engine);
+    prediction_at = placed_0 + charge(2, 0) + int'(WIND_DOWN);
+    for (int p = 1; p < E; p++) phase_request[p] = phase_job(cycle + p);
+    for (int k = 1; k < E; k++) begin
+      phase_wait_grant("halt prediction", cycle + FIRST_PLACEMENT + PLACEMENT_GAP, patch, engine);
+    end
+
+    request_at = placed_0 + charge(2, 0) + 8;
+    halted_at = request_at + halt_offset;
+    phase_request[E] = phase_job(request_at);
+    phase_request[E].window = window_t'(2);
+    phase_request[E].flits = JOB_LEN_W'(job_flits(2));
+    phase_request[E].valid = 1'b0;
+    placed_at = -1;
+    while (placed_at < 0 || cycle <= placed_at + 1) begin
+      if (cycle == request_at) phase_request[E].valid = 1'b1;
+      if (cycle == halted_at) phase_halt[0] = 1'b1;
+      phase_drive();
+      if (grant[0].valid) begin
+        placed_at = cycle;
+        engine = int'(grant[0].engine);
+        if (int'(grant[0].patch) != E) $fatal(1, "halt prediction: patch %0d placed", grant[0].patch);
+      end
+      if (placed_at >= 0 && cycle == placed_at + 1) phase_extra = int'(control[0][engine].extra);
+      if (placed_at < 0 && cycle > request_at + FIRST_PLACEMENT + 10)
+        $fatal(1, "cycle %0d: halt prediction: no placement", cycle);
+      grant_seen = grant;
+      phase_clock();
+    end
+
+    // the prediction leaves no room for extras before it, and rule 2 gives room for the weight
+    lag = placed_at - halted_at;
+    if (placed_at >= prediction_at) $fatal(1, "halt prediction: placed after the prediction");
+    if (lag >= 8 && phase_extra != 10 || lag < 8 && phase_extra != 0) begin
+      $fatal(1, "halt prediction: halt at %0d, placed at %0d with %0d extras", halted_at, placed_at,
+             phase_extra);
+    end
+    if (lag >= 8) free++;
+    else limited++;
+    phase_halt = '0;
+    if (trace) $display("halt at %0d, placed at %0d with %0d extras", halted_at, placed_at, phase_extra);
+  endtask
+
   // a job placed while a prediction passes, from a few cycles before it to the end of the stages
   task automatic passing_prediction_phase(int offset);
     int placed_at;
@@ -831,6 +1094,7 @@ module tb_fair_sched;
     rst_n = 1'b0;
     phase_request = '0;
     phase_idle = '0;
+    phase_take = '1;
     guaranteed = iter_t'(4);
     maximum = iter_t'(36);
     for (int p = 0; p < P; p++) begin
@@ -844,6 +1108,7 @@ module tb_fair_sched;
       phase_clock();
     end
     rst_n = 1'b1;
+    for (int e = 0; e < E; e++) phase_starts[e] = 0;
 
     // patch 0 predicts its next job at its job end, engine 0 alone ends before it
     phase_request[0] = phase_job(cycle);
@@ -899,6 +1164,7 @@ module tb_fair_sched;
     rst_n = 1'b0;
     phase_request = '0;
     phase_idle = '0;
+    phase_take = '1;
     guaranteed = iter_t'(4);
     maximum = iter_t'(36);
     weight = '0;
@@ -908,6 +1174,7 @@ module tb_fair_sched;
       phase_clock();
     end
     rst_n = 1'b1;
+    for (int e = 0; e < E; e++) phase_starts[e] = 0;
 
     entry_cycle = cycle;
     phase_request[0] = phase_job(entry_cycle);
@@ -974,9 +1241,11 @@ module tb_fair_sched;
     // one patch without prediction
     period[P-1] = '0;
     flush = '0;
+    phase_halt = '0;
     make_jobs();
     // the halt falls in the guaranteed part or after it, drawn apart from the random stream
     halt_delay = 40 + (seed * 97) % (charge(8, 0) + 21);
+    halt_after_placement = seed % 2 == 0;
     directed_setup();
     for (int p = 0; p < P; p++) begin
       credit[p] = 0;
@@ -999,6 +1268,8 @@ module tb_fair_sched;
       for (int run = 0; run < RUNS; run++) begin
         engine_idle_from[run][e] = 0;
         engine_busy_from[run][e] = 0;
+        engine_stored_from[run][e] = 0;
+        engine_stored_until[run][e] = 0;
         drains_owed[run][e] = 0;
         drain_from[run][e] = 0;
       end
@@ -1021,6 +1292,13 @@ module tb_fair_sched;
     repeat (3) @(posedge clk);
     #0.5;
     rst_n = 1'b1;
+    phase_take = '0;
+    phase_stored = '0;
+    for (int e = 0; e < E; e++) begin
+      phase_starts[e] = 0;
+      phase_store_from[e] = 0;
+      phase_store_until[e] = 0;
+    end
 
     for (cycle = 0; cycle < CYCLES; cycle++) begin
       stamp = stamp_t'(stamp_of(cycle));
@@ -1079,6 +1357,7 @@ module tb_fair_sched;
       for (int e = 0; e < E; e++) begin
         if (control[0][e].revoke) check_revoke(cycle - 1, e);
       end
+      check_tags();
 
       if (trace && grant[0].valid)
         $display("cycle %0d grant patch %0d engine %0d", cycle, grant[0].patch, grant[0].engine);
@@ -1096,6 +1375,7 @@ module tb_fair_sched;
         end
       end
 
+      for (int e = 0; e < E; e++) if (control[0][e].start) phase_starts[e]++;
       grant_seen   = grant;
       control_seen = control;
       @(posedge clk);
@@ -1116,6 +1396,18 @@ module tb_fair_sched;
     idle_phase();
     reset_phase();
     long_wait_phase();
+    overdue_order_phase();
+    stored_phase();
+    begin
+      int limited;
+      int free;
+      limited = 0;
+      free = 0;
+      for (int offset = -4; offset <= 4; offset++) halt_prediction_phase(offset, limited, free);
+      if (limited == 0 || free == 0)
+        $fatal(1, "halt prediction: %0d placements limited, %0d free", limited, free);
+      $display("halt prediction: %0d placements limited, %0d free of it", limited, free);
+    end
     for (int offset = -2; offset <= 6; offset++) passing_prediction_phase(offset);
     $display("passing prediction: placements from 2 cycles before to 6 cycles after it checked");
     for (int offset = 0; offset <= 9; offset++) guaranteed_change_phase(offset);
