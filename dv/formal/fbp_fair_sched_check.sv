@@ -59,6 +59,34 @@ module fbp_fair_sched_check
     end
   end
 
+  // A job is charged and started with ITER as it was six cycles before its placement, so that a
+  // write in between applies to the next job only.
+  localparam int unsigned ITER_AGE = 6;
+
+  iter_t guaranteed_age_q[ITER_AGE];
+  iter_t maximum_age_q[ITER_AGE];
+  iter_t charged_guaranteed;
+  iter_t charged_maximum;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int age = 0; age < ITER_AGE; age++) begin
+        guaranteed_age_q[age] <= '0;
+        maximum_age_q[age]    <= '0;
+      end
+    end else begin
+      guaranteed_age_q[0] <= guaranteed_i;
+      maximum_age_q[0]    <= maximum_i;
+      for (int age = 1; age < ITER_AGE; age++) begin
+        guaranteed_age_q[age] <= guaranteed_age_q[age-1];
+        maximum_age_q[age]    <= maximum_age_q[age-1];
+      end
+    end
+  end
+
+  assign charged_guaranteed = guaranteed_age_q[ITER_AGE-1];
+  assign charged_maximum    = maximum_age_q[ITER_AGE-1];
+
   // requests granted and not yet dropped
   logic [P-1:0] granted_q;
   logic [P-1:0] candidate;
@@ -111,7 +139,7 @@ module fbp_fair_sched_check
           length = iteration_length(request_i[grant_index].window);
           elapsed_q[engine] <= count_t'(1);
           length_q[engine]  <= length;
-          charge_q[engine]  <= count_t'(FIXED_CHARGE) + count_t'(guaranteed_i) * length;
+          charge_q[engine]  <= count_t'(FIXED_CHARGE) + count_t'(charged_guaranteed) * length;
         end else begin
           if (elapsed_q[engine] != '1) begin
             elapsed_q[engine] <= elapsed_q[engine] + 1'b1;
@@ -198,7 +226,7 @@ module fbp_fair_sched_check
     end else begin
       for (int engine = 0; engine < E; engine++) begin
         if (grant_engine[engine]) begin
-          end_stamp_q[engine] <= stamp_i + stamp_t'(FIXED_CHARGE) + stamp_t'(guaranteed_i) *
+          end_stamp_q[engine] <= stamp_i + stamp_t'(FIXED_CHARGE) + stamp_t'(charged_guaranteed) *
               stamp_t'(iteration_length(request_i[grant_index].window));
           engine_patch_q[engine] <= grant_index;
         end else if (started_q[engine]) begin
@@ -218,7 +246,8 @@ module fbp_fair_sched_check
           end
         end
         if (grant_patch[patch]) begin
-          job_end_q[patch] <= stamp_i + stamp_t'(FIXED_CHARGE + WIND_DOWN) + stamp_t'(guaranteed_i) *
+          job_end_q[patch] <= stamp_i + stamp_t'(FIXED_CHARGE + WIND_DOWN) +
+              stamp_t'(charged_guaranteed) *
               stamp_t'(iteration_length(request_i[patch].window));
           job_end_passed_q[patch] <= 1'b0;
         end else begin
@@ -248,30 +277,42 @@ module fbp_fair_sched_check
   logic grant_seen_q;
   logic [E-1:0] grant_engine_q;
   logic others_waiting_q;
+  iter_t grant_guaranteed_q;
+  iter_t grant_maximum_q;
   iter_t headroom;
   logic [E-1:0] start;
   iter_t start_extra;
+  iter_t start_guaranteed;
 
-  assign headroom = (maximum_i > guaranteed_i) ? maximum_i - guaranteed_i : '0;
+  assign headroom = (grant_maximum_q > grant_guaranteed_q) ? grant_maximum_q - grant_guaranteed_q :
+      '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      grant_seen_q     <= 1'b0;
-      grant_engine_q   <= '0;
-      others_waiting_q <= 1'b0;
+      grant_seen_q       <= 1'b0;
+      grant_engine_q     <= '0;
+      others_waiting_q   <= 1'b0;
+      grant_guaranteed_q <= '0;
+      grant_maximum_q    <= '0;
     end else begin
       grant_seen_q     <= grant_ok;
       grant_engine_q   <= grant_engine;
       others_waiting_q <= |(entered_q & ~grant_patch);
+      if (grant_ok) begin
+        grant_guaranteed_q <= charged_guaranteed;
+        grant_maximum_q    <= charged_maximum;
+      end
     end
   end
 
   always_comb begin
     start_extra = '0;
+    start_guaranteed = '0;
     for (int engine = 0; engine < E; engine++) begin
       start[engine] = engine_o[engine].start;
       if (grant_engine_q[engine]) begin
         start_extra = engine_o[engine].extra;
+        start_guaranteed = engine_o[engine].guaranteed;
       end
     end
   end
@@ -292,7 +333,7 @@ module fbp_fair_sched_check
 
   assign extra_fits = (start_extra == '0) ||
       (int'(distance_t'(grant_deadline_q - grant_stamp_q)) >= int'(FIXED_CHARGE + WIND_DOWN) +
-       (int'(guaranteed_i) + int'(start_extra)) * int'(grant_length_q));
+       (int'(grant_guaranteed_q) + int'(start_extra)) * int'(grant_length_q));
 
   // cycles that each candidate has waited for its grant
   logic [WAIT_W-1:0] wait_q[P];
@@ -329,6 +370,10 @@ module fbp_fair_sched_check
     extra_headroom_p :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !grant_seen_q || start_extra <= headroom);
+
+    start_guaranteed_p :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !grant_seen_q || start_guaranteed == grant_guaranteed_q);
 
     extra_alone_p :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -374,6 +419,10 @@ module fbp_fair_sched_check
 
   extra_headroom_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_ok |=> start_extra <= headroom);
+
+  start_guaranteed_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_ok |=> start_guaranteed == grant_guaranteed_q);
 
   extra_alone_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

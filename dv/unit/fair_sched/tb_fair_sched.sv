@@ -1217,6 +1217,81 @@ module tb_fair_sched;
                         entry_cycle + change_offset, placed_at, sent, cycle);
   endtask
 
+  // ITER falls from 4 and 36 to 5 and 7 around a placement with extras, and the job keeps the
+  // setting of six cycles before its placement
+  task automatic iter_extra_phase(int change_offset, inout int old_setting, inout int new_setting);
+    int entry_cycle;
+    int change_at;
+    int placed_at;
+    int sent;
+    int extra;
+    int engine;
+    int expected_guaranteed;
+    int expected_extra;
+    int expected_end;
+
+    phase_reset();
+    guaranteed = iter_t'(4);
+    maximum = iter_t'(36);
+    weight = '0;
+    weight[0] = iter_t'(10);
+    period = '0;
+    phase_idle = '0;
+    phase_take = '1;
+
+    // the request rises a cycle later, so that ITER can also change before it
+    entry_cycle = cycle + 1;
+    change_at = entry_cycle + change_offset;
+    phase_request[0] = phase_job(entry_cycle);
+    phase_request[0].window = window_t'(2);
+    phase_request[0].flits = JOB_LEN_W'(job_flits(2));
+    phase_request[0].valid = 1'b0;
+    placed_at = -1;
+    engine = 0;
+    sent = 0;
+    extra = 0;
+    while (placed_at < 0 || cycle <= placed_at + 1) begin
+      if (cycle == entry_cycle) phase_request[0].valid = 1'b1;
+      if (cycle == change_at) begin
+        guaranteed = iter_t'(5);
+        maximum = iter_t'(7);
+      end
+      phase_drive();
+      if (grant[0].valid) begin
+        placed_at = cycle;
+        engine = int'(grant[0].engine);
+      end
+      if (placed_at >= 0 && cycle == placed_at + 1) begin
+        sent = int'(control[0][engine].guaranteed);
+        extra = int'(control[0][engine].extra);
+      end
+      if (placed_at < 0 && cycle > entry_cycle + FIRST_PLACEMENT)
+        $fatal(1, "cycle %0d: ITER with extras: no placement", cycle);
+      grant_seen = grant;
+      phase_clock();
+    end
+
+    // rule 2 leaves room for ten extras, so the credit or the headroom decides
+    expected_guaranteed = (change_at <= placed_at - 6) ? 5 : 4;
+    expected_extra = (change_at <= placed_at - 6) ? 2 : 10;
+    if (sent != expected_guaranteed || extra != expected_extra) begin
+      $fatal(1, "ITER with extras: written at %0d, placed at %0d with %0d and %0d extras, expected %0d and %0d",
+             change_at, placed_at, sent, extra, expected_guaranteed, expected_extra);
+    end
+    while (!due[0][0]) begin
+      if (cycle > placed_at + FIXED + 20 * slots(2) + int'(WIND_DOWN) + 2)
+        $fatal(1, "cycle %0d: ITER with extras: no job end", cycle);
+      phase_quiet("ITER with extras");
+    end
+    expected_end = placed_at + FIXED + (sent + extra) * slots(2) + int'(WIND_DOWN);
+    if (cycle < expected_end || cycle > expected_end + 2) begin
+      $fatal(1, "ITER with extras: placed at %0d, job end at %0d, expected %0d", placed_at, cycle,
+             expected_end);
+    end
+    if (change_at <= placed_at - 6) new_setting++;
+    else old_setting++;
+  endtask
+
   // main loop
   int seed;
   int grant_cycle;
@@ -1412,6 +1487,18 @@ module tb_fair_sched;
     $display("passing prediction: placements from 2 cycles before to 6 cycles after it checked");
     for (int offset = 0; offset <= 9; offset++) guaranteed_change_phase(offset);
     $display("ITER change: sent iterations match the charge around a placement");
+    begin
+      int old_setting;
+      int new_setting;
+      old_setting = 0;
+      new_setting = 0;
+      for (int offset = -1; offset <= 9; offset++) iter_extra_phase(offset, old_setting, new_setting);
+      if (old_setting == 0 || new_setting == 0)
+        $fatal(1, "ITER with extras: %0d jobs with the old setting, %0d with the new", old_setting,
+               new_setting);
+      $display("ITER with extras: %0d jobs charged with the old setting, %0d with the new",
+               old_setting, new_setting);
+    end
 
     $display("%0d grants, %0d with extras, %0d exact under rule 2, %0d of them after a prediction",
              grants, extras_granted, rule2_exact, passed_exact);
