@@ -108,7 +108,8 @@ of its jobs is placed and capped at 32. A flush clears it. When a job of window 
 placed at cycle ``t``, the scheduler reserves ``x`` extra iterations for it,
 the largest value for which all of the following hold.
 
-#. ``x`` is at most the patch's credit and at most
+#. ``x`` is at most the patch's credit after the refill of this placement
+   (the credit before it plus ``P_WEIGHT``, capped at 32) and at most
    ``ITER.maximum - ITER.guaranteed``.
 #. ``t + charge(W, x) + WIND_DOWN + M <= deadline``, with the pipeline margin
    ``M = 8`` cycles.
@@ -136,8 +137,12 @@ at::
 with ``s`` the stamp of the placed window's last round, ``C_p`` the committed
 rounds (``P_CTRL.C``) and ``P_p`` the round period (``P_PERIOD``). The
 prediction is live while ``pi_p`` lies in the future. It is dropped when the
-patch's next job is placed, when ``pi_p`` passes, and by a flush. A final job,
-and a patch with ``P_PERIOD`` zero, leave no prediction. A revocation that cuts
+patch's next job is placed, when ``pi_p`` passes, and when the patch halts
+(see Halted patches). A final job,
+a patch with ``P_PERIOD`` zero, and a patch whose ``C_p * P_p`` is 32,496
+cycles or more leave no prediction. The last limit keeps ``s + C_p * P_p +
+FORM`` within half the stamp range of ``s``, so that a live prediction never
+reads as passed. A revocation that cuts
 ``E_p`` moves ``pi_p`` with it.
 
 Rule 4 considers the live predictions. They are ranked by time, ties by patch
