@@ -234,7 +234,7 @@ make later records late.
      - zero
    * - 56:54
      - ``fault_cause``
-     - for a fault record: 1 ``MISSING``, 2 ``SHARE``, 3 ``DET_FULL``, 4 ``SOFTWARE``
+     - for a fault record: 1 ``MISSING``, 2 ``SHARE``, 3 ``DET_FULL``
    * - 53:38
      - ``latency``
      - cycles from the stamp of the window's last round to the cycle in which the record is first offered, modulo 2^16

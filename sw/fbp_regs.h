@@ -90,7 +90,6 @@
 #define FBP_FAULT_MISSING           1u
 #define FBP_FAULT_SHARE             2u
 #define FBP_FAULT_DET_FULL          3u
-#define FBP_FAULT_SOFTWARE          4u
 
 /* profile port addresses */
 #define FBP_TABLE_SLOT_HEADER       0u
