@@ -22,40 +22,40 @@ module fbp_fair_sched_timetable
     input logic [ENGINES-1:0] stored_i,
     input logic               settled_i,
 
-    input logic                         grant_i,
-    input logic    [ PATCH_INDEX_W-1:0] grant_patch_i,
-    input logic    [     JOB_LEN_W-1:0] grant_flits_i,
-    input iter_t                        grant_extra_i,
-    input stamp_t                       grant_reserved_i,
-    input logic    [      CHARGE_W-1:0] grant_lead_i,
-    input logic    [      CREDIT_W-1:0] grant_available_i,
-    input logic                         grant_predict_i,
-    input stamp_t                       grant_predicted_round_i,
-    input logic                         revoke_i,
-    input logic    [ENGINE_INDEX_W-1:0] revoke_engine_i,
-    input stamp_t                       revoke_reserved_i,
+    input logic                        grant_i,
+    input logic   [ PATCH_INDEX_W-1:0] grant_patch_i,
+    input logic   [     JOB_LEN_W-1:0] grant_flits_i,
+    input iter_t                       grant_extra_i,
+    input stamp_t                      grant_reserved_i,
+    input logic   [      CHARGE_W-1:0] grant_lead_i,
+    input logic   [      CREDIT_W-1:0] grant_available_i,
+    input logic                        grant_predict_i,
+    input stamp_t                      grant_predicted_round_i,
+    input logic                        revoke_i,
+    input logic   [ENGINE_INDEX_W-1:0] revoke_engine_i,
+    input stamp_t                      revoke_reserved_i,
 
-    output logic   [ENGINES-1:0]                   eligible_o,
-    output logic                                   engine_found_o,
-    output logic   [ENGINE_INDEX_W-1:0]            engine_pick_o,
-    output stamp_t [ENGINES-1:0]                   reserved_o,
-    output logic   [ENGINES-1:0]                   ended_o,
-    output stamp_t [ENGINES-1:0]                   guaranteed_end_o,
-    output logic   [ENGINES-1:0]                   has_extra_o,
-    output logic   [ENGINES-1:0]                   pending_o,
-    output logic   [ENGINES-1:0][OCCUPANCY_W-1:0]  occupancy_o,
-    output logic   [PATCHES-1:0]                   granted_o,
-    output logic   [PATCH_INDEX_W-1:0]             round_robin_o,
-    output stamp_t [PATCHES-1:0]                   job_end_o,
-    output logic   [PATCHES-1:0]                   job_end_passed_o,
-    output logic   [PATCHES-1:0]                   predicted_o,
-    output stamp_t [PATCHES-1:0]                   prediction_o,
-    output logic   [PATCHES-1:0][CREDIT_W-1:0]     credit_o,
+    output logic   [       ENGINES-1:0]                  eligible_o,
+    output logic                                         engine_found_o,
+    output logic   [ENGINE_INDEX_W-1:0]                  engine_pick_o,
+    output stamp_t [       ENGINES-1:0]                  reserved_o,
+    output logic   [       ENGINES-1:0]                  ended_o,
+    output stamp_t [       ENGINES-1:0]                  guaranteed_end_o,
+    output logic   [       ENGINES-1:0]                  has_extra_o,
+    output logic   [       ENGINES-1:0]                  pending_o,
+    output logic   [       ENGINES-1:0][OCCUPANCY_W-1:0] occupancy_o,
+    output logic   [       PATCHES-1:0]                  granted_o,
+    output logic   [ PATCH_INDEX_W-1:0]                  round_robin_o,
+    output stamp_t [       PATCHES-1:0]                  job_end_o,
+    output logic   [       PATCHES-1:0]                  job_end_passed_o,
+    output logic   [       PATCHES-1:0]                  predicted_o,
+    output stamp_t [       PATCHES-1:0]                  prediction_o,
+    output logic   [       PATCHES-1:0][   CREDIT_W-1:0] credit_o,
 
-    output logic                      halted_found_o,
-    output logic [ENGINE_INDEX_W-1:0] halted_engine_o,
-    output logic                      halted_late_o,
-    output stamp_t                    halted_floor_o
+    output logic                        halted_found_o,
+    output logic   [ENGINE_INDEX_W-1:0] halted_engine_o,
+    output logic                        halted_late_o,
+    output stamp_t                      halted_floor_o
 );
 
   typedef logic signed [STAMP_W-1:0] distance_t;
@@ -301,6 +301,7 @@ module fbp_fair_sched_timetable
           guaranteed_end_q[engine] <= stamp_i + stamp_t'(grant_lead_i);
           has_extra_q[engine]      <= grant_extra_i != '0;
           engine_patch_q[engine]   <= grant_patch_i;
+          idle_at_grant_q[engine]  <= idle_i[engine];
         end else begin
           if (engine_revoke) begin
             reserved_q[engine]  <= revoke_reserved_i;
@@ -313,8 +314,7 @@ module fbp_fair_sched_timetable
         // idle at the placement. An engine still unloading a held result is not idle, so its
         // busy state says nothing of the new start.
         if (engine_grant) begin
-          pending_q[engine]       <= 1'b1;
-          idle_at_grant_q[engine] <= idle_i[engine];
+          pending_q[engine] <= 1'b1;
         end else if (stored_i[engine] || (idle_at_grant_q[engine] && !idle_i[engine])) begin
           pending_q[engine] <= 1'b0;
         end
