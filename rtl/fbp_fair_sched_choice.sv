@@ -13,29 +13,29 @@ module fbp_fair_sched_choice
     input logic   rst_ni,
     input stamp_t stamp_i,
 
-    input iter_t                                     guaranteed_i,
-    input iter_t                                     maximum_i,
-    input iter_t   [PATCHES-1:0]                     weight_i,
-    input window_t [PATCHES-1:0]                     commit_i,
-    input logic    [PATCHES-1:0][              15:0] period_i,
-    input stamp_t  [PATCHES-1:0]                     prediction_i,
-    input logic    [PATCHES-1:0][      CREDIT_W-1:0] credit_i,
-    input logic    [PATCHES-1:0][       PATCHES-1:0] predicted_before_i,
+    input iter_t                               guaranteed_i,
+    input iter_t                               maximum_i,
+    input iter_t   [PATCHES-1:0]               weight_i,
+    input window_t [PATCHES-1:0]               commit_i,
+    input logic    [PATCHES-1:0][        15:0] period_i,
+    input stamp_t  [PATCHES-1:0]               prediction_i,
+    input logic    [PATCHES-1:0][CREDIT_W-1:0] credit_i,
+    input logic    [PATCHES-1:0][ PATCHES-1:0] predicted_before_i,
 
-    input logic                          chosen_valid_i,
-    input logic    [      PATCHES-1:0] chosen_i,
-    input logic    [PATCH_INDEX_W-1:0] chosen_patch_i,
-    input stamp_t                      chosen_deadline_i,
-    input window_t                     chosen_window_i,
-    input logic    [    JOB_LEN_W-1:0] chosen_flits_i,
-    input logic                        chosen_final_i,
-    input logic                        chosen_overdue_i,
-    input logic    [      PATCHES-1:0] uncovered_i,
-    input logic                        candidate_i,
+    input logic                         chosen_valid_i,
+    input logic    [       PATCHES-1:0] chosen_i,
+    input logic    [ PATCH_INDEX_W-1:0] chosen_patch_i,
+    input stamp_t                       chosen_deadline_i,
+    input window_t                      chosen_window_i,
+    input logic    [     JOB_LEN_W-1:0] chosen_flits_i,
+    input logic                         chosen_final_i,
+    input logic                         chosen_overdue_i,
+    input logic    [       PATCHES-1:0] uncovered_i,
+    input logic                         candidate_i,
     input logic    [ENGINE_INDEX_W-1:0] revoke_engine_i,
     input logic                         none_soon_i,
 
-    output logic                          staged_valid_o,
+    output logic                         staged_valid_o,
     output logic    [ PATCH_INDEX_W-1:0] staged_patch_o,
     output stamp_t                       staged_deadline_o,
     output window_t                      staged_window_o,
@@ -80,8 +80,8 @@ module fbp_fair_sched_choice
 
   // G * L_max(W) for every window length, from the register setting
   charge_t guaranteed_time_q[MAX_WINDOW+1];
-  iter_t guaranteed_q;
-  iter_t maximum_q;
+  iter_t   guaranteed_q;
+  iter_t   maximum_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -130,46 +130,47 @@ module fbp_fair_sched_choice
     end
   end
 
-  logic c_valid_q;
-  patch_index_t c_patch_q;
-  stamp_t c_deadline_q;
-  window_t c_window_q;
-  logic [JOB_LEN_W-1:0] c_flits_q;
-  logic c_final_q;
-  room_t c_rule2_q;
-  logic c_limited_q;
+  // fields that every stage carries
+  typedef struct packed {
+    logic                 valid;
+    patch_index_t         patch;
+    stamp_t               deadline;
+    window_t              window;
+    logic [JOB_LEN_W-1:0] flits;
+    logic                 final_job;
+    charge_t              guaranteed_time;
+    iter_t                guaranteed;
+    iter_t                maximum;
+    logic                 candidate;
+    engine_index_t        revoke_engine;
+    logic                 none_soon;
+  } job_t;
+
+  job_t   c_job_q;
+  room_t  c_rule2_q;
+  logic   c_limited_q;
   stamp_t c_limit_q;
-  logic c_candidate_q;
-  engine_index_t c_revoke_engine_q;
-  logic c_none_soon_q;
-  charge_t c_guaranteed_time_q;
-  iter_t c_guaranteed_q;
-  iter_t c_maximum_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      c_valid_q         <= 1'b0;
-      c_patch_q         <= '0;
-      c_deadline_q      <= '0;
-      c_window_q        <= '0;
-      c_flits_q         <= '0;
-      c_final_q         <= 1'b0;
-      c_rule2_q         <= '0;
-      c_limited_q       <= 1'b0;
-      c_limit_q         <= '0;
-      c_candidate_q     <= 1'b0;
-      c_revoke_engine_q <= '0;
-      c_none_soon_q     <= 1'b0;
-      c_guaranteed_time_q <= '0;
-      c_guaranteed_q    <= '0;
-      c_maximum_q       <= '0;
+      c_job_q     <= '0;
+      c_rule2_q   <= '0;
+      c_limited_q <= 1'b0;
+      c_limit_q   <= '0;
     end else begin
-      c_valid_q <= chosen_valid_i;
-      c_patch_q <= chosen_patch_i;
-      c_deadline_q <= chosen_deadline_i;
-      c_window_q <= chosen_window_i;
-      c_flits_q <= chosen_flits_i;
-      c_final_q <= chosen_final_i;
+      c_job_q.valid           <= chosen_valid_i;
+      c_job_q.patch           <= chosen_patch_i;
+      c_job_q.deadline        <= chosen_deadline_i;
+      c_job_q.window          <= chosen_window_i;
+      c_job_q.flits           <= chosen_flits_i;
+      c_job_q.final_job       <= chosen_final_i;
+      c_job_q.guaranteed_time <= guaranteed_time_q[chosen_window_i];
+      c_job_q.guaranteed      <= guaranteed_q;
+      c_job_q.maximum         <= maximum_q;
+      c_job_q.candidate       <= candidate_i;
+      c_job_q.revoke_engine   <= revoke_engine_i;
+      c_job_q.none_soon       <= none_soon_i;
+
       // an overdue job's deadline may read as ahead again, so it gets no spare time at all
       if (chosen_overdue_i) begin
         c_rule2_q <= {1'b1, (ROOM_W - 1)'(0)};
@@ -177,19 +178,14 @@ module fbp_fair_sched_choice
         c_rule2_q <= room_t'(distance_t'(chosen_deadline_i - stamp_i)) -
             room_t'(guaranteed_time_q[chosen_window_i]) - room_t'(RULE2_BASE);
       end
+
       c_limited_q <= |earliest;
-      c_limit_q <= '0;
+      c_limit_q   <= '0;
       for (int patch = 0; patch < PATCHES; patch++) begin
         if (earliest[patch]) begin
           c_limit_q <= prediction_i[patch];
         end
       end
-      c_candidate_q     <= candidate_i;
-      c_revoke_engine_q <= revoke_engine_i;
-      c_none_soon_q     <= none_soon_i;
-      c_guaranteed_time_q <= guaranteed_time_q[chosen_window_i];
-      c_guaranteed_q    <= guaranteed_q;
-      c_maximum_q       <= maximum_q;
     end
   end
 
@@ -200,70 +196,37 @@ module fbp_fair_sched_choice
   always_comb begin
     for (int unsigned count = 1; count <= MAX_EXTRA; count++) begin
       rule2_fits[count] = !c_rule2_q[ROOM_W-1] &&
-          (room_t'(count * slots_of(c_window_q)) <= c_rule2_q);
+          (room_t'(count * slots_of(c_job_q.window)) <= c_rule2_q);
     end
   end
 
-  assign refilled = {1'b0, credit_i[c_patch_q]} + (CREDIT_W + 1)'(weight_i[c_patch_q]);
+  assign refilled = {1'b0, credit_i[c_job_q.patch]} + (CREDIT_W + 1)'(weight_i[c_job_q.patch]);
 
-  logic d_valid_q;
-  patch_index_t d_patch_q;
-  stamp_t d_deadline_q;
-  window_t d_window_q;
-  logic [JOB_LEN_W-1:0] d_flits_q;
-  logic d_final_q;
+  job_t d_job_q;
   logic [MAX_EXTRA:1] d_rule2_fits_q;
   logic d_limited_q;
   room_t d_rule4_q;
   logic [CREDIT_W-1:0] d_available_q;
   logic d_urgent_q;
-  logic d_candidate_q;
-  engine_index_t d_revoke_engine_q;
-  logic d_none_soon_q;
-  charge_t d_guaranteed_time_q;
-  iter_t d_guaranteed_q;
-  iter_t d_maximum_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      d_valid_q         <= 1'b0;
-      d_patch_q         <= '0;
-      d_deadline_q      <= '0;
-      d_window_q        <= '0;
-      d_flits_q         <= '0;
-      d_final_q         <= 1'b0;
-      d_rule2_fits_q    <= '0;
-      d_limited_q       <= 1'b0;
-      d_rule4_q         <= '0;
-      d_available_q     <= '0;
-      d_urgent_q        <= 1'b0;
-      d_candidate_q     <= 1'b0;
-      d_revoke_engine_q <= '0;
-      d_none_soon_q     <= 1'b0;
-      d_guaranteed_time_q <= '0;
-      d_guaranteed_q    <= '0;
-      d_maximum_q       <= '0;
+      d_job_q        <= '0;
+      d_rule2_fits_q <= '0;
+      d_limited_q    <= 1'b0;
+      d_rule4_q      <= '0;
+      d_available_q  <= '0;
+      d_urgent_q     <= 1'b0;
     end else begin
-      d_valid_q <= c_valid_q;
-      d_patch_q <= c_patch_q;
-      d_deadline_q <= c_deadline_q;
-      d_window_q <= c_window_q;
-      d_flits_q <= c_flits_q;
-      d_final_q <= c_final_q;
+      d_job_q <= c_job_q;
       d_rule2_fits_q <= rule2_fits;
       d_limited_q <= c_limited_q;
       // one cycle older stamp than rule 2, so one cycle more of margin
       d_rule4_q <= room_t'(distance_t'(c_limit_q - stamp_i)) -
-          room_t'(c_guaranteed_time_q) - room_t'(RULE4_BASE - 1);
+          room_t'(c_job_q.guaranteed_time) - room_t'(RULE4_BASE - 1);
       d_available_q <= (refilled > (CREDIT_W + 1)'(MAX_EXTRA)) ? CREDIT_W'(MAX_EXTRA) :
           CREDIT_W'(refilled);
       d_urgent_q <= c_rule2_q <= room_t'(URGENT_SPARE);
-      d_candidate_q <= c_candidate_q;
-      d_revoke_engine_q <= c_revoke_engine_q;
-      d_none_soon_q <= c_none_soon_q;
-      d_guaranteed_time_q <= c_guaranteed_time_q;
-      d_guaranteed_q <= c_guaranteed_q;
-      d_maximum_q <= c_maximum_q;
     end
   end
 
@@ -271,66 +234,34 @@ module fbp_fair_sched_choice
   logic [MAX_EXTRA:1] allowed;
   iter_t headroom;
 
-  assign headroom = (d_maximum_q > d_guaranteed_q) ? d_maximum_q - d_guaranteed_q : '0;
+  assign headroom = (d_job_q.maximum > d_job_q.guaranteed) ?
+      d_job_q.maximum - d_job_q.guaranteed : '0;
 
   always_comb begin
     for (int unsigned count = 1; count <= MAX_EXTRA; count++) begin
       allowed[count] = d_rule2_fits_q[count] &&
           (!d_limited_q || (!d_rule4_q[ROOM_W-1] &&
-          (room_t'(count * slots_of(d_window_q)) <= d_rule4_q))) &&
+          (room_t'(count * slots_of(d_job_q.window)) <= d_rule4_q))) &&
           (CREDIT_W'(count) <= d_available_q) && (iter_t'(count) <= headroom);
     end
   end
 
-  logic e_valid_q;
-  patch_index_t e_patch_q;
-  stamp_t e_deadline_q;
-  window_t e_window_q;
-  logic [JOB_LEN_W-1:0] e_flits_q;
-  logic e_final_q;
+  job_t e_job_q;
   logic [MAX_EXTRA:1] e_allowed_q;
   logic [CREDIT_W-1:0] e_available_q;
   logic e_urgent_q;
-  logic e_candidate_q;
-  engine_index_t e_revoke_engine_q;
-  logic e_none_soon_q;
-  charge_t e_guaranteed_time_q;
-  iter_t e_guaranteed_q;
-  iter_t e_maximum_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      e_valid_q         <= 1'b0;
-      e_patch_q         <= '0;
-      e_deadline_q      <= '0;
-      e_window_q        <= '0;
-      e_flits_q         <= '0;
-      e_final_q         <= 1'b0;
-      e_allowed_q       <= '0;
-      e_available_q     <= '0;
-      e_urgent_q        <= 1'b0;
-      e_candidate_q     <= 1'b0;
-      e_revoke_engine_q <= '0;
-      e_none_soon_q     <= 1'b0;
-      e_guaranteed_time_q <= '0;
-      e_guaranteed_q    <= '0;
-      e_maximum_q       <= '0;
+      e_job_q       <= '0;
+      e_allowed_q   <= '0;
+      e_available_q <= '0;
+      e_urgent_q    <= 1'b0;
     end else begin
-      e_valid_q         <= d_valid_q;
-      e_patch_q         <= d_patch_q;
-      e_deadline_q      <= d_deadline_q;
-      e_window_q        <= d_window_q;
-      e_flits_q         <= d_flits_q;
-      e_final_q         <= d_final_q;
-      e_allowed_q       <= allowed;
-      e_available_q     <= d_available_q;
-      e_urgent_q        <= d_urgent_q;
-      e_candidate_q     <= d_candidate_q;
-      e_revoke_engine_q <= d_revoke_engine_q;
-      e_none_soon_q     <= d_none_soon_q;
-      e_guaranteed_time_q <= d_guaranteed_time_q;
-      e_guaranteed_q    <= d_guaranteed_q;
-      e_maximum_q       <= d_maximum_q;
+      e_job_q       <= d_job_q;
+      e_allowed_q   <= allowed;
+      e_available_q <= d_available_q;
+      e_urgent_q    <= d_urgent_q;
     end
   end
 
@@ -346,55 +277,22 @@ module fbp_fair_sched_choice
     end
   end
 
-  logic f_valid_q;
-  patch_index_t f_patch_q;
-  stamp_t f_deadline_q;
-  window_t f_window_q;
-  logic [JOB_LEN_W-1:0] f_flits_q;
-  logic f_final_q;
+  job_t f_job_q;
   iter_t f_extra_q;
   logic [CREDIT_W-1:0] f_available_q;
   logic f_urgent_q;
-  logic f_candidate_q;
-  engine_index_t f_revoke_engine_q;
-  logic f_none_soon_q;
-  charge_t f_guaranteed_time_q;
-  iter_t f_guaranteed_q;
-  iter_t f_maximum_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      f_valid_q         <= 1'b0;
-      f_patch_q         <= '0;
-      f_deadline_q      <= '0;
-      f_window_q        <= '0;
-      f_flits_q         <= '0;
-      f_final_q         <= 1'b0;
-      f_extra_q         <= '0;
-      f_available_q     <= '0;
-      f_urgent_q        <= 1'b0;
-      f_candidate_q     <= 1'b0;
-      f_revoke_engine_q <= '0;
-      f_none_soon_q     <= 1'b0;
-      f_guaranteed_time_q <= '0;
-      f_guaranteed_q    <= '0;
-      f_maximum_q       <= '0;
+      f_job_q       <= '0;
+      f_extra_q     <= '0;
+      f_available_q <= '0;
+      f_urgent_q    <= 1'b0;
     end else begin
-      f_valid_q         <= e_valid_q;
-      f_patch_q         <= e_patch_q;
-      f_deadline_q      <= e_deadline_q;
-      f_window_q        <= e_window_q;
-      f_flits_q         <= e_flits_q;
-      f_final_q         <= e_final_q;
-      f_extra_q         <= extra;
-      f_available_q     <= e_available_q;
-      f_urgent_q        <= e_urgent_q;
-      f_candidate_q     <= e_candidate_q;
-      f_revoke_engine_q <= e_revoke_engine_q;
-      f_none_soon_q     <= e_none_soon_q;
-      f_guaranteed_time_q <= e_guaranteed_time_q;
-      f_guaranteed_q    <= e_guaranteed_q;
-      f_maximum_q       <= e_maximum_q;
+      f_job_q       <= e_job_q;
+      f_extra_q     <= extra;
+      f_available_q <= e_available_q;
+      f_urgent_q    <= e_urgent_q;
     end
   end
 
@@ -439,58 +337,58 @@ module fbp_fair_sched_choice
       g_guaranteed_q      <= '0;
       g_maximum_q         <= '0;
     end else begin
-      g_valid_q <= f_valid_q;
-      g_patch_q <= f_patch_q;
-      g_deadline_q <= f_deadline_q;
-      g_window_q <= f_window_q;
-      g_flits_q <= f_flits_q;
+      g_valid_q <= f_job_q.valid;
+      g_patch_q <= f_job_q.patch;
+      g_deadline_q <= f_job_q.deadline;
+      g_window_q <= f_job_q.window;
+      g_flits_q <= f_job_q.flits;
       g_extra_q <= f_extra_q;
-      g_base_charge_q <= CHARGE_W'(FIXED_CHARGE) + f_guaranteed_time_q;
-      g_full_charge_q <= CHARGE_W'(FIXED_CHARGE) + f_guaranteed_time_q +
+      g_base_charge_q <= CHARGE_W'(FIXED_CHARGE) + f_job_q.guaranteed_time;
+      g_full_charge_q <= CHARGE_W'(FIXED_CHARGE) + f_job_q.guaranteed_time +
           CHARGE_W'(f_extra_q * slots_of(
-          f_window_q
+          f_job_q.window
       ));
-      g_guaranteed_lead_q <= CHARGE_W'(GUARANTEED_LEAD) + f_guaranteed_time_q;
+      g_guaranteed_lead_q <= CHARGE_W'(GUARANTEED_LEAD) + f_job_q.guaranteed_time;
       g_available_q <= f_available_q;
       // a span past half the stamp range cannot be told from the past
-      g_predict_q <= !f_final_q && (period_i[f_patch_q] != '0) &&
-          (span_q[f_patch_q] < SPAN_W'(2 ** (STAMP_W - 1) - FORM_ALLOWANCE));
-      g_predicted_round_q <= f_deadline_q + stamp_t'(span_q[f_patch_q]) -
+      g_predict_q <= !f_job_q.final_job && (period_i[f_job_q.patch] != '0) &&
+          (span_q[f_job_q.patch] < SPAN_W'(2 ** (STAMP_W - 1) - FORM_ALLOWANCE));
+      g_predicted_round_q <= f_job_q.deadline + stamp_t'(span_q[f_job_q.patch]) -
           stamp_t'(DEADLINE_CYCLES - FORM_ALLOWANCE);
       g_urgent_q <= f_urgent_q;
-      g_candidate_q <= f_candidate_q;
-      g_revoke_engine_q <= f_revoke_engine_q;
-      g_none_soon_q <= f_none_soon_q;
-      g_guaranteed_q <= f_guaranteed_q;
-      g_maximum_q <= f_maximum_q;
+      g_candidate_q <= f_job_q.candidate;
+      g_revoke_engine_q <= f_job_q.revoke_engine;
+      g_none_soon_q <= f_job_q.none_soon;
+      g_guaranteed_q <= f_job_q.guaranteed;
+      g_maximum_q <= f_job_q.maximum;
     end
   end
 
-  assign staged_valid_o    = g_valid_q;
-  assign staged_patch_o    = g_patch_q;
-  assign staged_deadline_o = g_deadline_q;
-  assign staged_window_o   = g_window_q;
-  assign staged_flits_o    = g_flits_q;
-  assign staged_extra_o    = g_extra_q;
+  assign staged_valid_o      = g_valid_q;
+  assign staged_patch_o      = g_patch_q;
+  assign staged_deadline_o   = g_deadline_q;
+  assign staged_window_o     = g_window_q;
+  assign staged_flits_o      = g_flits_q;
+  assign staged_extra_o      = g_extra_q;
   assign staged_guaranteed_o = g_guaranteed_q;
-  assign staged_maximum_o  = g_maximum_q;
-  assign base_charge_o     = g_base_charge_q;
-  assign full_charge_o     = g_full_charge_q;
-  assign guaranteed_lead_o = g_guaranteed_lead_q;
-  assign available_o       = g_available_q;
-  assign predict_o         = g_predict_q;
-  assign predicted_round_o = g_predicted_round_q;
-  assign urgent_o          = g_urgent_q;
-  assign candidate_o       = g_candidate_q;
-  assign revoke_engine_o   = g_revoke_engine_q;
-  assign none_soon_o       = g_none_soon_q;
+  assign staged_maximum_o    = g_maximum_q;
+  assign base_charge_o       = g_base_charge_q;
+  assign full_charge_o       = g_full_charge_q;
+  assign guaranteed_lead_o   = g_guaranteed_lead_q;
+  assign available_o         = g_available_q;
+  assign predict_o           = g_predict_q;
+  assign predicted_round_o   = g_predicted_round_q;
+  assign urgent_o            = g_urgent_q;
+  assign candidate_o         = g_candidate_q;
+  assign revoke_engine_o     = g_revoke_engine_q;
+  assign none_soon_o         = g_none_soon_q;
 
 `ifndef SYNTHESIS
   // the guaranteed time is read at the window length of a request, 2 to MAX_WINDOW
   window_in_table_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (32'(chosen_window_i) <= MAX_WINDOW) && (32'(c_window_q) <= MAX_WINDOW) &&
-      (32'(f_window_q) <= MAX_WINDOW));
+      (32'(chosen_window_i) <= MAX_WINDOW) && (32'(c_job_q.window) <= MAX_WINDOW) &&
+      (32'(f_job_q.window) <= MAX_WINDOW));
 `endif
 
 endmodule
