@@ -300,10 +300,15 @@ than one 17-bit addition or comparison.
    * - 6
      - ``x`` from the thermometer of allowed counts
    * - 7
-     - charges, guaranteed end and the prediction of the chosen job
+     - reservation ends, job ends and guaranteed end for the next cycle's
+       stamp, the prediction of the chosen job, the comparison of its request
 
 The placement or revocation is decided in the cycle after stage 7, from the
-registered stages and the engines' eligibility in that cycle. The flags of
+registered stages and the engines' eligibility in that cycle. Stage 7 adds
+the charges to the stamp of that cycle and compares the chosen job's request
+with its payload one cycle ahead, so the decision only selects between
+registered values. A request must therefore keep its payload while it is
+raised, which the scheduler asserts. The flags of
 stage 1 are therefore seven cycles old, so a job is placed no earlier than
 seven cycles after its entry, and the choice among waiting jobs is made from
 the jobs that had entered seven cycles before. Rule 3 looks at the jobs that

@@ -32,14 +32,12 @@ module fbp_fair_sched
   localparam int unsigned PATCH_INDEX_W = (PATCHES > 1) ? $clog2(PATCHES) : 1;
   localparam int unsigned ENGINE_INDEX_W = (ENGINES > 1) ? $clog2(ENGINES) : 1;
   localparam int unsigned CREDIT_W = $clog2(MAX_EXTRA + 1);
-  localparam int unsigned CHARGE_W = 13;
   localparam int unsigned MARGIN = 8;
   localparam int unsigned SETTLE = 8;
 
   typedef logic signed [STAMP_W-1:0] distance_t;
   typedef logic [PATCH_INDEX_W-1:0] patch_index_t;
   typedef logic [ENGINE_INDEX_W-1:0] engine_index_t;
-  typedef logic [CHARGE_W-1:0] charge_t;
 
   // timetable
   logic [PATCHES-1:0] request_valid;
@@ -57,6 +55,7 @@ module fbp_fair_sched
   engine_index_t halted_engine;
   logic halted_late;
   stamp_t halted_floor;
+  stamp_t halted_job_end;
   logic [PATCHES-1:0] granted;
   patch_index_t round_robin;
   stamp_t [PATCHES-1:0] job_end;
@@ -72,8 +71,11 @@ module fbp_fair_sched
   engine_index_t cut_engine;
   iter_t grant_extra;
   stamp_t grant_reserved;
-  stamp_t revoke_reserved;
+  stamp_t grant_job_end;
+  stamp_t revoke_reserved_q;
+  stamp_t revoke_job_end_q;
   stamp_t cut_reserved;
+  stamp_t cut_job_end;
   logic settled;
 
   always_comb begin
@@ -144,9 +146,13 @@ module fbp_fair_sched
   iter_t staged_extra;
   iter_t staged_guaranteed;
   iter_t staged_maximum;
-  charge_t base_charge;
-  charge_t full_charge;
-  charge_t guaranteed_lead;
+  logic [PATCHES-1:0] staged_chosen;
+  logic staged_match;
+  stamp_t base_reserved;
+  stamp_t full_reserved;
+  stamp_t base_job_end;
+  stamp_t full_job_end;
+  stamp_t staged_guaranteed_end;
   logic [CREDIT_W-1:0] available;
   logic predict;
   stamp_t predicted_round;
@@ -169,6 +175,7 @@ module fbp_fair_sched
       .prediction_i       (prediction),
       .credit_i           (credit),
       .predicted_before_i (predicted_before),
+      .request_i          (request_i),
       .chosen_valid_i     (chosen_valid),
       .chosen_i           (chosen),
       .chosen_patch_i     (chosen_patch),
@@ -189,9 +196,13 @@ module fbp_fair_sched
       .staged_extra_o     (staged_extra),
       .staged_guaranteed_o(staged_guaranteed),
       .staged_maximum_o   (staged_maximum),
-      .base_charge_o      (base_charge),
-      .full_charge_o      (full_charge),
-      .guaranteed_lead_o  (guaranteed_lead),
+      .staged_chosen_o    (staged_chosen),
+      .staged_match_o     (staged_match),
+      .base_reserved_o    (base_reserved),
+      .full_reserved_o    (full_reserved),
+      .base_job_end_o     (base_job_end),
+      .full_job_end_o     (full_job_end),
+      .guaranteed_end_o   (staged_guaranteed_end),
       .available_o        (available),
       .predict_o          (predict),
       .predicted_round_o  (predicted_round),
@@ -218,14 +229,17 @@ module fbp_fair_sched
       .grant_patch_i          (staged_patch),
       .grant_flits_i          (staged_flits),
       .grant_extra_i          (grant_extra),
+      .grant_chosen_i         (staged_chosen),
       .grant_reserved_i       (grant_reserved),
-      .grant_lead_i           (guaranteed_lead),
+      .grant_job_end_i        (grant_job_end),
+      .grant_guaranteed_end_i (staged_guaranteed_end),
       .grant_available_i      (available),
       .grant_predict_i        (predict),
       .grant_predicted_round_i(predicted_round),
       .revoke_i               (cut),
       .revoke_engine_i        (cut_engine),
       .revoke_reserved_i      (cut_reserved),
+      .revoke_job_end_i       (cut_job_end),
       .eligible_o             (eligible),
       .engine_found_o         (engine_found),
       .engine_pick_o          (engine_pick),
@@ -245,37 +259,46 @@ module fbp_fair_sched
       .halted_found_o         (halted_found),
       .halted_engine_o        (halted_engine),
       .halted_late_o          (halted_late),
-      .halted_floor_o         (halted_floor)
+      .halted_floor_o         (halted_floor),
+      .halted_job_end_o       (halted_job_end)
   );
 
-  // the staged job still stands only while its request is unchanged
+  // The staged job still stands only while its request is unchanged. The payload was compared
+  // a cycle ahead, and a request keeps its payload while it is raised.
   logic staged_current;
   logic others_waiting;
-  charge_t grant_charge;
   logic [3:0] settle_q;
 
   assign settled = settle_q == '0;
 
-  assign staged_current = request_i[staged_patch].valid && !granted[staged_patch] &&
-      (request_i[staged_patch].deadline == staged_deadline) &&
-      (request_i[staged_patch].window == staged_window) &&
-      (request_i[staged_patch].flits == staged_flits);
+  assign staged_current = staged_match && |(staged_chosen & request_valid & ~granted);
   // a halted patch's revocation goes first, so that it follows the halt within a settling time
   assign grant = settled && !halted_found && staged_valid && staged_current && engine_found;
   assign revoke = settled && !halted_found && staged_valid && staged_current && !engine_found &&
       urgent && none_soon && candidate;
 
-  assign others_waiting = |(entered & ~(PATCHES'(1) << staged_patch));
+  assign others_waiting = |(entered & ~staged_chosen);
   assign grant_extra = others_waiting ? '0 : staged_extra;
-  assign grant_charge = others_waiting ? base_charge : full_charge;
-  assign grant_reserved = stamp_i + stamp_t'(grant_charge);
-  assign revoke_reserved = stamp_i + stamp_t'(REVOKE_CYCLES);
+  assign grant_reserved = others_waiting ? base_reserved : full_reserved;
+  assign grant_job_end = others_waiting ? base_job_end : full_job_end;
+
+  // reservation and job end of a revocation in this cycle, from last cycle's stamp
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      revoke_reserved_q <= '0;
+      revoke_job_end_q  <= '0;
+    end else begin
+      revoke_reserved_q <= stamp_i + stamp_t'(REVOKE_CYCLES + 1);
+      revoke_job_end_q  <= stamp_i + stamp_t'(REVOKE_CYCLES + WIND_DOWN + 1);
+    end
+  end
 
   // The engine still runs a halted job's guaranteed iterations, so the cut never ends before them.
   assign halted_revoke = settled && halted_found;
   assign cut = revoke || halted_revoke;
   assign cut_engine = halted_revoke ? halted_engine : revoke_engine;
-  assign cut_reserved = (revoke || halted_late) ? revoke_reserved : halted_floor;
+  assign cut_reserved = (revoke || halted_late) ? revoke_reserved_q : halted_floor;
+  assign cut_job_end = (revoke || halted_late) ? revoke_job_end_q : halted_job_end;
 
   always_comb begin
     grant_o        = '0;
@@ -346,6 +369,28 @@ module fbp_fair_sched
   grant_to_eligible_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       grant_o.valid |-> eligible[grant_o.engine[ENGINE_INDEX_W-1:0]]);
+
+  for (genvar patch = 0; patch < PATCHES; patch++) begin : g_request_check
+    request_holds_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) request_i[patch].valid && $past(
+        request_i[patch].valid
+    ) && $past(
+        rst_ni
+    ) |-> $stable(
+        request_i[patch]
+    ));
+  end
+
+  grant_ends_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant |-> (grant_job_end == grant_reserved + stamp_t'(WIND_DOWN)) &&
+      (grant_reserved - staged_guaranteed_end == stamp_t'(CHARGE_UNLOAD) + stamp_t'(grant_extra) *
+       ((staged_window < window_t'(2)) ? stamp_t'(PIPE_DEPTH) : stamp_t'({staged_window, 3'b000}))));
+
+  revoke_ends_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cut |-> (cut_job_end == cut_reserved + stamp_t'(WIND_DOWN)) &&
+      ((!revoke && !halted_late) || (cut_reserved == stamp_i + stamp_t'(REVOKE_CYCLES))));
 
   no_start_while_stored_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -13,14 +13,15 @@ module fbp_fair_sched_choice
     input logic   rst_ni,
     input stamp_t stamp_i,
 
-    input iter_t                               guaranteed_i,
-    input iter_t                               maximum_i,
-    input iter_t   [PATCHES-1:0]               weight_i,
-    input window_t [PATCHES-1:0]               commit_i,
-    input logic    [PATCHES-1:0][        15:0] period_i,
-    input stamp_t  [PATCHES-1:0]               prediction_i,
-    input logic    [PATCHES-1:0][CREDIT_W-1:0] credit_i,
-    input logic    [PATCHES-1:0][ PATCHES-1:0] predicted_before_i,
+    input iter_t                                        guaranteed_i,
+    input iter_t                                        maximum_i,
+    input iter_t            [PATCHES-1:0]               weight_i,
+    input window_t          [PATCHES-1:0]               commit_i,
+    input logic             [PATCHES-1:0][        15:0] period_i,
+    input stamp_t           [PATCHES-1:0]               prediction_i,
+    input logic             [PATCHES-1:0][CREDIT_W-1:0] credit_i,
+    input logic             [PATCHES-1:0][ PATCHES-1:0] predicted_before_i,
+    input fbp_job_request_t [PATCHES-1:0]               request_i,
 
     input logic                         chosen_valid_i,
     input logic    [       PATCHES-1:0] chosen_i,
@@ -43,9 +44,13 @@ module fbp_fair_sched_choice
     output iter_t                        staged_extra_o,
     output iter_t                        staged_guaranteed_o,
     output iter_t                        staged_maximum_o,
-    output logic    [      CHARGE_W-1:0] base_charge_o,
-    output logic    [      CHARGE_W-1:0] full_charge_o,
-    output logic    [      CHARGE_W-1:0] guaranteed_lead_o,
+    output logic    [       PATCHES-1:0] staged_chosen_o,
+    output logic                         staged_match_o,
+    output stamp_t                       base_reserved_o,
+    output stamp_t                       full_reserved_o,
+    output stamp_t                       base_job_end_o,
+    output stamp_t                       full_job_end_o,
+    output stamp_t                       guaranteed_end_o,
     output logic    [      CREDIT_W-1:0] available_o,
     output logic                         predict_o,
     output stamp_t                       predicted_round_o,
@@ -279,22 +284,36 @@ module fbp_fair_sched_choice
 
   job_t f_job_q;
   iter_t f_extra_q;
+  charge_t f_extra_time_q;
   logic [CREDIT_W-1:0] f_available_q;
   logic f_urgent_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      f_job_q       <= '0;
-      f_extra_q     <= '0;
-      f_available_q <= '0;
-      f_urgent_q    <= 1'b0;
+      f_job_q        <= '0;
+      f_extra_q      <= '0;
+      f_extra_time_q <= '0;
+      f_available_q  <= '0;
+      f_urgent_q     <= 1'b0;
     end else begin
-      f_job_q       <= e_job_q;
-      f_extra_q     <= extra;
-      f_available_q <= e_available_q;
-      f_urgent_q    <= e_urgent_q;
+      f_job_q        <= e_job_q;
+      f_extra_q      <= extra;
+      f_extra_time_q <= CHARGE_W'(extra * slots_of(e_job_q.window));
+      f_available_q  <= e_available_q;
+      f_urgent_q     <= e_urgent_q;
     end
   end
+
+  // The ends are taken for the next cycle's stamp, when the job can be placed, so that the
+  // placement cycle adds nothing. The request is compared a cycle ahead for the same reason.
+  stamp_t next_stamp;
+  logic   f_match;
+
+  assign next_stamp = stamp_i + 1'b1;
+  assign f_match = request_i[f_job_q.patch].valid &&
+      (request_i[f_job_q.patch].deadline == f_job_q.deadline) &&
+      (request_i[f_job_q.patch].window == f_job_q.window) &&
+      (request_i[f_job_q.patch].flits == f_job_q.flits);
 
   // stage 7: charges, job end and prediction of the chosen job
   logic g_valid_q;
@@ -303,9 +322,13 @@ module fbp_fair_sched_choice
   window_t g_window_q;
   logic [JOB_LEN_W-1:0] g_flits_q;
   iter_t g_extra_q;
-  charge_t g_base_charge_q;
-  charge_t g_full_charge_q;
-  charge_t g_guaranteed_lead_q;
+  logic [PATCHES-1:0] g_chosen_q;
+  logic g_match_q;
+  stamp_t g_base_reserved_q;
+  stamp_t g_full_reserved_q;
+  stamp_t g_base_job_end_q;
+  stamp_t g_full_job_end_q;
+  stamp_t g_guaranteed_end_q;
   logic [CREDIT_W-1:0] g_available_q;
   logic g_predict_q;
   stamp_t g_predicted_round_q;
@@ -324,9 +347,13 @@ module fbp_fair_sched_choice
       g_window_q          <= '0;
       g_flits_q           <= '0;
       g_extra_q           <= '0;
-      g_base_charge_q     <= '0;
-      g_full_charge_q     <= '0;
-      g_guaranteed_lead_q <= '0;
+      g_chosen_q          <= '0;
+      g_match_q           <= 1'b0;
+      g_base_reserved_q   <= '0;
+      g_full_reserved_q   <= '0;
+      g_base_job_end_q    <= '0;
+      g_full_job_end_q    <= '0;
+      g_guaranteed_end_q  <= '0;
       g_available_q       <= '0;
       g_predict_q         <= 1'b0;
       g_predicted_round_q <= '0;
@@ -343,12 +370,17 @@ module fbp_fair_sched_choice
       g_window_q <= f_job_q.window;
       g_flits_q <= f_job_q.flits;
       g_extra_q <= f_extra_q;
-      g_base_charge_q <= CHARGE_W'(FIXED_CHARGE) + f_job_q.guaranteed_time;
-      g_full_charge_q <= CHARGE_W'(FIXED_CHARGE) + f_job_q.guaranteed_time +
-          CHARGE_W'(f_extra_q * slots_of(
-          f_job_q.window
-      ));
-      g_guaranteed_lead_q <= CHARGE_W'(GUARANTEED_LEAD) + f_job_q.guaranteed_time;
+      g_chosen_q <= PATCHES'(1) << f_job_q.patch;
+      g_match_q <= f_match;
+      g_base_reserved_q <= next_stamp + stamp_t'(FIXED_CHARGE) + stamp_t'(f_job_q.guaranteed_time);
+      g_full_reserved_q <= next_stamp + stamp_t'(FIXED_CHARGE) + stamp_t'(f_job_q.guaranteed_time) +
+          stamp_t'(f_extra_time_q);
+      g_base_job_end_q <= next_stamp + stamp_t'(FIXED_CHARGE + WIND_DOWN) +
+          stamp_t'(f_job_q.guaranteed_time);
+      g_full_job_end_q <= next_stamp + stamp_t'(FIXED_CHARGE + WIND_DOWN) +
+          stamp_t'(f_job_q.guaranteed_time) + stamp_t'(f_extra_time_q);
+      g_guaranteed_end_q <= next_stamp + stamp_t'(GUARANTEED_LEAD) +
+          stamp_t'(f_job_q.guaranteed_time);
       g_available_q <= f_available_q;
       // a span past half the stamp range cannot be told from the past
       g_predict_q <= !f_job_q.final_job && (period_i[f_job_q.patch] != '0) &&
@@ -372,9 +404,13 @@ module fbp_fair_sched_choice
   assign staged_extra_o      = g_extra_q;
   assign staged_guaranteed_o = g_guaranteed_q;
   assign staged_maximum_o    = g_maximum_q;
-  assign base_charge_o       = g_base_charge_q;
-  assign full_charge_o       = g_full_charge_q;
-  assign guaranteed_lead_o   = g_guaranteed_lead_q;
+  assign staged_chosen_o     = g_chosen_q;
+  assign staged_match_o      = g_match_q;
+  assign base_reserved_o     = g_base_reserved_q;
+  assign full_reserved_o     = g_full_reserved_q;
+  assign base_job_end_o      = g_base_job_end_q;
+  assign full_job_end_o      = g_full_job_end_q;
+  assign guaranteed_end_o    = g_guaranteed_end_q;
   assign available_o         = g_available_q;
   assign predict_o           = g_predict_q;
   assign predicted_round_o   = g_predicted_round_q;

@@ -7,8 +7,7 @@ module fbp_fair_sched_timetable
     localparam int unsigned PATCH_INDEX_W = (PATCHES > 1) ? $clog2(PATCHES) : 1,
     localparam int unsigned ENGINE_INDEX_W = (ENGINES > 1) ? $clog2(ENGINES) : 1,
     localparam int unsigned OCCUPANCY_W = JOB_LEN_W + 2,
-    localparam int unsigned CREDIT_W = $clog2(MAX_EXTRA + 1),
-    localparam int unsigned CHARGE_W = 13
+    localparam int unsigned CREDIT_W = $clog2(MAX_EXTRA + 1)
 ) (
     input logic   clk_i,
     input logic   rst_ni,
@@ -24,16 +23,19 @@ module fbp_fair_sched_timetable
 
     input logic                        grant_i,
     input logic   [ PATCH_INDEX_W-1:0] grant_patch_i,
+    input logic   [       PATCHES-1:0] grant_chosen_i,
     input logic   [     JOB_LEN_W-1:0] grant_flits_i,
     input iter_t                       grant_extra_i,
     input stamp_t                      grant_reserved_i,
-    input logic   [      CHARGE_W-1:0] grant_lead_i,
+    input stamp_t                      grant_job_end_i,
+    input stamp_t                      grant_guaranteed_end_i,
     input logic   [      CREDIT_W-1:0] grant_available_i,
     input logic                        grant_predict_i,
     input stamp_t                      grant_predicted_round_i,
     input logic                        revoke_i,
     input logic   [ENGINE_INDEX_W-1:0] revoke_engine_i,
     input stamp_t                      revoke_reserved_i,
+    input stamp_t                      revoke_job_end_i,
 
     output logic   [       ENGINES-1:0]                  eligible_o,
     output logic                                         engine_found_o,
@@ -55,7 +57,8 @@ module fbp_fair_sched_timetable
     output logic                        halted_found_o,
     output logic   [ENGINE_INDEX_W-1:0] halted_engine_o,
     output logic                        halted_late_o,
-    output stamp_t                      halted_floor_o
+    output stamp_t                      halted_floor_o,
+    output stamp_t                      halted_job_end_o
 );
 
   typedef logic signed [STAMP_W-1:0] distance_t;
@@ -155,6 +158,7 @@ module fbp_fair_sched_timetable
   engine_index_t halted_engine_q;
   logic halted_late_q;
   stamp_t halted_floor_q;
+  stamp_t halted_job_end_q;
 
   always_comb begin
     halted_found  = 1'b0;
@@ -183,13 +187,35 @@ module fbp_fair_sched_timetable
     if (!rst_ni) begin
       halted_found_q  <= 1'b0;
       halted_engine_q <= '0;
-      halted_late_q   <= 1'b0;
-      halted_floor_q  <= '0;
+      halted_late_q    <= 1'b0;
+      halted_floor_q   <= '0;
+      halted_job_end_q <= '0;
     end else begin
-      halted_found_q  <= halted_found;
-      halted_engine_q <= halted_engine;
-      halted_late_q   <= reached(stamp_i + stamp_t'(REVOKE_CYCLES + 1), halted_floor);
-      halted_floor_q  <= halted_floor;
+      halted_found_q   <= halted_found;
+      halted_engine_q  <= halted_engine;
+      halted_late_q    <= reached(stamp_i + stamp_t'(REVOKE_CYCLES + 1), halted_floor);
+      halted_floor_q   <= halted_floor;
+      halted_job_end_q <= halted_floor + stamp_t'(WIND_DOWN);
+    end
+  end
+
+  // Whether each engine's job still owns its patch's job end, taken a cycle ahead. Both sides
+  // change only at decisions, and none follows a decision in the next cycle.
+  logic [ENGINES-1:0] owns_end;
+  logic [ENGINES-1:0] owns_end_q;
+
+  always_comb begin
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      owns_end[engine] = job_end_q[engine_patch_q[engine]] ==
+          reserved_q[engine] + stamp_t'(WIND_DOWN);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owns_end_q <= '0;
+    end else begin
+      owns_end_q <= owns_end;
     end
   end
 
@@ -209,10 +235,10 @@ module fbp_fair_sched_timetable
       for (int patch = 0; patch < PATCHES; patch++) begin
         logic placed;
         logic cut;
-        placed = grant_i && (grant_patch_i == patch_index_t'(patch));
+        placed = grant_i && grant_chosen_i[patch];
         // a flushed patch may already own a newer job end than the revoked job
         cut = revoke_i && (engine_patch_q[revoke_engine_i] == patch_index_t'(patch)) &&
-            (job_end_q[patch] == reserved_q[revoke_engine_i] + stamp_t'(WIND_DOWN));
+            owns_end_q[revoke_engine_i];
 
         if (placed) begin
           granted_q[patch] <= 1'b1;
@@ -222,13 +248,13 @@ module fbp_fair_sched_timetable
 
         if (placed) begin
           credit_q[patch]          <= grant_available_i - CREDIT_W'(grant_extra_i);
-          job_end_q[patch]         <= grant_reserved_i + stamp_t'(WIND_DOWN);
+          job_end_q[patch]         <= grant_job_end_i;
           job_end_passed_q[patch]  <= 1'b0;
           predicted_q[patch]       <= grant_predict_i;
           predicted_round_q[patch] <= grant_predicted_round_i;
         end else begin
           if (cut && !job_end_passed_q[patch]) begin
-            job_end_q[patch] <= revoke_reserved_i + stamp_t'(WIND_DOWN);
+            job_end_q[patch] <= revoke_job_end_i;
           end else if (reached(stamp_i, job_end_q[patch])) begin
             job_end_passed_q[patch] <= 1'b1;
           end
@@ -298,7 +324,7 @@ module fbp_fair_sched_timetable
         if (engine_grant) begin
           reserved_q[engine]       <= grant_reserved_i;
           ended_q[engine]          <= 1'b0;
-          guaranteed_end_q[engine] <= stamp_i + stamp_t'(grant_lead_i);
+          guaranteed_end_q[engine] <= grant_guaranteed_end_i;
           has_extra_q[engine]      <= grant_extra_i != '0;
           engine_patch_q[engine]   <= grant_patch_i;
           idle_at_grant_q[engine]  <= idle_i[engine];
@@ -344,6 +370,7 @@ module fbp_fair_sched_timetable
   assign halted_engine_o  = halted_engine_q;
   assign halted_late_o    = halted_late_q;
   assign halted_floor_o   = halted_floor_q;
+  assign halted_job_end_o = halted_job_end_q;
 
   always_comb begin
     for (int patch = 0; patch < PATCHES; patch++) begin
@@ -359,6 +386,9 @@ module fbp_fair_sched_timetable
   reserve_passed_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       settled_i |-> ((reserve_passed_q ^ ~still_running) & ~ended_q) == '0);
+
+  owns_end_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) settled_i |-> owns_end_q == owns_end);
 
   revoke_shortens_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
