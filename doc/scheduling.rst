@@ -69,10 +69,9 @@ Stamps are 16 bits wide, and the scheduler compares two of them by the sign of
 their difference. An entry time that has passed is therefore remembered until
 the job is placed, and a reservation end that has passed until the next
 placement on its engine. A waiting job whose deadline has passed is marked
-overdue until it is placed. Its deadline is taken as passed when it lies
-``DEADLINE_CYCLES`` (2,400) or fewer cycles behind the stamp, or more than
-2,400 cycles ahead of it, because a request never names a deadline further
-ahead than that. An overdue job goes ahead of every job that is not, and two
+overdue until it is placed. Its deadline is taken as passed unless it lies
+1 to 2,400 cycles (``DEADLINE_CYCLES``) ahead of the stamp, modulo 2^16,
+because a request never names a deadline further ahead than that. An overdue job goes ahead of every job that is not, and two
 overdue jobs keep the order they had in the cycle in which the later of them
 fell due. Jobs that are not overdue lie less than 2,400 cycles apart, so the
 order is exact for a wait of any length, as under a long hold of the frame
