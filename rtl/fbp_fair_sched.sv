@@ -272,6 +272,7 @@ module fbp_fair_sched
   assign settled = settle_q == '0;
 
   assign staged_current = staged_match && |(staged_chosen & request_valid & ~granted);
+
   // a halted patch's revocation goes first, so that it follows the halt within a settling time
   assign grant = settled && !halted_found && staged_valid && staged_current && engine_found;
   assign revoke = settled && !halted_found && staged_valid && staged_current && !engine_found &&
