@@ -56,15 +56,30 @@ A job's deadline is the arrival stamp of its window's last round plus 2,400
 cycles. Waiting jobs are dispatched earliest deadline first, with patch
 round-robin between equal deadlines. At most one job is placed per cycle.
 
-An engine is eligible when ``R_e`` has passed and no job is pending for it (a
-placed job whose packet has not yet started on the engine counts as pending).
+An engine is eligible when ``R_e`` has passed, no job is pending for it and
+it reports no stored job. A placed job is pending until the engine reports it
+stored, or, when the engine was idle at the placement, until the engine leaves
+idle. An engine reports ``stored`` from the start of a job until that job
+begins decoding, which can be long after ``R_e`` when the result ahead of it is
+held by the result network. An engine therefore holds at most one job besides
+the one it decodes or unloads, and no start ever overwrites the budget of a job
+that has not begun decoding.
 
 Stamps are 16 bits wide, and the scheduler compares two of them by the sign of
 their difference. An entry time that has passed is therefore remembered until
 the job is placed, and a reservation end that has passed until the next
-placement on its engine. A job or an engine that waits for longer than half
-the stamp range (32,768 cycles), as under a long hold of the frame port, then
-still reads as due.
+placement on its engine. A waiting job whose deadline has passed is marked
+overdue until it is placed. Its deadline is taken as passed unless it lies
+1 to 2,400 cycles (``DEADLINE_CYCLES``) ahead of the stamp, modulo 2^16,
+because a request never names a deadline further ahead than that. An overdue job goes ahead of every job that is not, and two
+overdue jobs keep the order they had in the cycle in which the later of them
+fell due. Jobs that are not overdue lie less than 2,400 cycles apart, so the
+order is exact for a wait of any length, as under a long hold of the frame
+port. The one exception is a job whose request rises after its deadline has
+passed, which can follow a hold of the frame port. It goes behind the jobs
+that were already overdue, even those with a later deadline. An overdue job
+has no spare time under rule 2 below, so it gets no extras and can revoke.
+
 Among eligible engines the one with the lowest job-channel occupancy wins, and
 the lowest index breaks a tie. A job that finds no eligible engine waits in the
 scheduler, never behind a running job. An engine must accept the next job's
@@ -92,7 +107,8 @@ of its jobs is placed and capped at 32. A flush clears it. When a job of window 
 placed at cycle ``t``, the scheduler reserves ``x`` extra iterations for it,
 the largest value for which all of the following hold.
 
-#. ``x`` is at most the patch's credit and at most
+#. ``x`` is at most the patch's credit after the refill of this placement
+   (the credit before it plus ``P_WEIGHT``, capped at 32) and at most
    ``ITER.maximum - ITER.guaranteed``.
 #. ``t + charge(W, x) + WIND_DOWN + M <= deadline``, with the pipeline margin
    ``M = 8`` cycles.
@@ -120,8 +136,12 @@ at::
 with ``s`` the stamp of the placed window's last round, ``C_p`` the committed
 rounds (``P_CTRL.C``) and ``P_p`` the round period (``P_PERIOD``). The
 prediction is live while ``pi_p`` lies in the future. It is dropped when the
-patch's next job is placed, when ``pi_p`` passes, and by a flush. A final job,
-and a patch with ``P_PERIOD`` zero, leave no prediction. A revocation that cuts
+patch's next job is placed, when ``pi_p`` passes, and when the patch halts
+(see Halted patches). A final job,
+a patch with ``P_PERIOD`` zero, and a patch whose ``C_p * P_p`` is 32,496
+cycles or more leave no prediction. The last limit keeps ``s + C_p * P_p +
+FORM`` within half the stamp range of ``s``, so that a live prediction never
+reads as passed. A revocation that cuts
 ``E_p`` moves ``pi_p`` with it.
 
 Rule 4 considers the live predictions. They are ranked by time, ties by patch
@@ -166,9 +186,20 @@ completed iteration, the number of iterations completed, ``converged`` clear
 and ``revoked`` set, and the record reports that iteration count with
 ``failed`` set. With a ready result port, the last result flit of a revoked
 job with ``C`` committed rounds is offered ``3 + result_flits(C)`` cycles after
-the revocation (22 cycles at ``C = 8``), within the cut reservation. A revoke
-pulse that reaches an engine whose job has already ended is cleared by the
-next job's start.
+the revocation (22 cycles at ``C = 8``), within the cut reservation.
+
+Job tags
+~~~~~~~~
+
+Each engine has a job tag of one bit, which reset clears. Every ``start``
+carries the complement of the engine's previous tag, and every ``revoke`` and
+``grant_extra`` carries the tag of the engine's latest start. That job is the
+one whose reservation the timetable holds, whether it is decoding or still
+stored behind the job ahead of it. The engine applies the pulse to the job
+with that tag and drops it when that job has already stopped, so a revocation
+never reaches the job before or after the one it was meant for. One bit is
+enough because an engine holds at most two jobs, one decoding or unloading and
+one stored.
 
 Halted patches
 ~~~~~~~~~~~~~~
@@ -216,15 +247,16 @@ placements and revocations, which are themselves such decisions. By induction
 over the cycles, the sequence of decisions is a function of the stamps and
 registers alone.
 
-Three signals of actual progress reach the scheduler: a raised request, the
-pending flags and the job-channel occupancies. None of them changes a decision
-while the timetable holds:
+Four signals of actual progress reach the scheduler: a raised request, the
+pending flags, the engines' ``stored`` flags and the job-channel occupancies.
+None of them changes a decision while the timetable holds:
 
 * A job's rounds are stored before ``s + FORM``, and its patch's previous job is
   committed before ``E_p``, so the request is raised before the entry time.
 * An engine's previous job is unloaded by ``R_e`` and its packet was taken long
-  before, so every eligible engine has no pending job and an empty channel.
-  The occupancy choice then always falls to the lowest eligible index.
+  before, so the engine has no pending or stored job and an empty channel
+  when ``R_e`` passes. The occupancy choice then always falls to the lowest
+  eligible index.
 
 The timetable holds whenever the frame port takes every record as it is
 offered. If records are held up, a commit can come after ``E_p`` and the patch
@@ -267,10 +299,15 @@ than one 17-bit addition or comparison.
    * - 6
      - ``x`` from the thermometer of allowed counts
    * - 7
-     - charges, guaranteed end and the prediction of the chosen job
+     - reservation ends, job ends and guaranteed end for the next cycle's
+       stamp, the prediction of the chosen job, the comparison of its request
 
 The placement or revocation is decided in the cycle after stage 7, from the
-registered stages and the engines' eligibility in that cycle. The flags of
+registered stages and the engines' eligibility in that cycle. Stage 7 adds
+the charges to the stamp of that cycle and compares the chosen job's request
+with its payload one cycle ahead, so the decision only selects between
+registered values. A request must therefore keep its payload while it is
+raised, which the scheduler asserts. The flags of
 stage 1 are therefore seven cycles old, so a job is placed no earlier than
 seven cycles after its entry, and the choice among waiting jobs is made from
 the jobs that had entered seven cycles before. Rule 3 looks at the jobs that

@@ -7,8 +7,7 @@ module fbp_fair_sched_timetable
     localparam int unsigned PATCH_INDEX_W = (PATCHES > 1) ? $clog2(PATCHES) : 1,
     localparam int unsigned ENGINE_INDEX_W = (ENGINES > 1) ? $clog2(ENGINES) : 1,
     localparam int unsigned OCCUPANCY_W = JOB_LEN_W + 2,
-    localparam int unsigned CREDIT_W = $clog2(MAX_EXTRA + 1),
-    localparam int unsigned CHARGE_W = 13
+    localparam int unsigned CREDIT_W = $clog2(MAX_EXTRA + 1)
 ) (
     input logic   clk_i,
     input logic   rst_ni,
@@ -19,42 +18,47 @@ module fbp_fair_sched_timetable
     input logic [PATCHES-1:0] halt_i,
     input logic [ENGINES-1:0] drain_i,
     input logic [ENGINES-1:0] idle_i,
+    input logic [ENGINES-1:0] stored_i,
     input logic               settled_i,
 
-    input logic                         grant_i,
-    input logic    [ PATCH_INDEX_W-1:0] grant_patch_i,
-    input logic    [     JOB_LEN_W-1:0] grant_flits_i,
-    input iter_t                        grant_extra_i,
-    input stamp_t                       grant_reserved_i,
-    input logic    [      CHARGE_W-1:0] grant_lead_i,
-    input logic    [      CREDIT_W-1:0] grant_available_i,
-    input logic                         grant_predict_i,
-    input stamp_t                       grant_predicted_round_i,
-    input logic                         revoke_i,
-    input logic    [ENGINE_INDEX_W-1:0] revoke_engine_i,
-    input stamp_t                       revoke_reserved_i,
+    input logic                        grant_i,
+    input logic   [ PATCH_INDEX_W-1:0] grant_patch_i,
+    input logic   [       PATCHES-1:0] grant_chosen_i,
+    input logic   [     JOB_LEN_W-1:0] grant_flits_i,
+    input iter_t                       grant_extra_i,
+    input stamp_t                      grant_reserved_i,
+    input stamp_t                      grant_job_end_i,
+    input stamp_t                      grant_guaranteed_end_i,
+    input logic   [      CREDIT_W-1:0] grant_available_i,
+    input logic                        grant_predict_i,
+    input stamp_t                      grant_predicted_round_i,
+    input logic                        revoke_i,
+    input logic   [ENGINE_INDEX_W-1:0] revoke_engine_i,
+    input stamp_t                      revoke_reserved_i,
+    input stamp_t                      revoke_job_end_i,
 
-    output logic   [ENGINES-1:0]                   eligible_o,
-    output logic                                   engine_found_o,
-    output logic   [ENGINE_INDEX_W-1:0]            engine_pick_o,
-    output stamp_t [ENGINES-1:0]                   reserved_o,
-    output logic   [ENGINES-1:0]                   ended_o,
-    output stamp_t [ENGINES-1:0]                   guaranteed_end_o,
-    output logic   [ENGINES-1:0]                   has_extra_o,
-    output logic   [ENGINES-1:0]                   pending_o,
-    output logic   [ENGINES-1:0][OCCUPANCY_W-1:0]  occupancy_o,
-    output logic   [PATCHES-1:0]                   granted_o,
-    output logic   [PATCH_INDEX_W-1:0]             round_robin_o,
-    output stamp_t [PATCHES-1:0]                   job_end_o,
-    output logic   [PATCHES-1:0]                   job_end_passed_o,
-    output logic   [PATCHES-1:0]                   predicted_o,
-    output stamp_t [PATCHES-1:0]                   prediction_o,
-    output logic   [PATCHES-1:0][CREDIT_W-1:0]     credit_o,
+    output logic   [       ENGINES-1:0]                  eligible_o,
+    output logic                                         engine_found_o,
+    output logic   [ENGINE_INDEX_W-1:0]                  engine_pick_o,
+    output stamp_t [       ENGINES-1:0]                  reserved_o,
+    output logic   [       ENGINES-1:0]                  ended_o,
+    output stamp_t [       ENGINES-1:0]                  guaranteed_end_o,
+    output logic   [       ENGINES-1:0]                  has_extra_o,
+    output logic   [       ENGINES-1:0]                  pending_o,
+    output logic   [       ENGINES-1:0][OCCUPANCY_W-1:0] occupancy_o,
+    output logic   [       PATCHES-1:0]                  granted_o,
+    output logic   [ PATCH_INDEX_W-1:0]                  round_robin_o,
+    output stamp_t [       PATCHES-1:0]                  job_end_o,
+    output logic   [       PATCHES-1:0]                  job_end_passed_o,
+    output logic   [       PATCHES-1:0]                  predicted_o,
+    output stamp_t [       PATCHES-1:0]                  prediction_o,
+    output logic   [       PATCHES-1:0][   CREDIT_W-1:0] credit_o,
 
-    output logic                      halted_found_o,
-    output logic [ENGINE_INDEX_W-1:0] halted_engine_o,
-    output logic                      halted_late_o,
-    output stamp_t                    halted_floor_o
+    output logic                        halted_found_o,
+    output logic   [ENGINE_INDEX_W-1:0] halted_engine_o,
+    output logic                        halted_late_o,
+    output stamp_t                      halted_floor_o,
+    output stamp_t                      halted_job_end_o
 );
 
   typedef logic signed [STAMP_W-1:0] distance_t;
@@ -74,6 +78,7 @@ module fbp_fair_sched_timetable
   logic [ENGINES-1:0] has_extra_q;
   patch_index_t engine_patch_q[ENGINES];
   logic [ENGINES-1:0] pending_q;
+  logic [ENGINES-1:0] idle_at_grant_q;
   logic [ENGINES-1:0][OCCUPANCY_W-1:0] occupancy_q;
 
   // patch state
@@ -128,7 +133,8 @@ module fbp_fair_sched_timetable
       stamp_t since_reserved;
       since_reserved = stamp_i - reserved_q[engine];
       still_running[engine] = since_reserved[STAMP_W-1];
-      eligible[engine] = !pending_q[engine] && (ended_q[engine] || reserve_passed_q[engine]);
+      eligible[engine] = !pending_q[engine] && !stored_i[engine] &&
+          (ended_q[engine] || reserve_passed_q[engine]);
     end
   end
 
@@ -152,6 +158,7 @@ module fbp_fair_sched_timetable
   engine_index_t halted_engine_q;
   logic halted_late_q;
   stamp_t halted_floor_q;
+  stamp_t halted_job_end_q;
 
   always_comb begin
     halted_found  = 1'b0;
@@ -180,13 +187,35 @@ module fbp_fair_sched_timetable
     if (!rst_ni) begin
       halted_found_q  <= 1'b0;
       halted_engine_q <= '0;
-      halted_late_q   <= 1'b0;
-      halted_floor_q  <= '0;
+      halted_late_q    <= 1'b0;
+      halted_floor_q   <= '0;
+      halted_job_end_q <= '0;
     end else begin
-      halted_found_q  <= halted_found;
-      halted_engine_q <= halted_engine;
-      halted_late_q   <= reached(stamp_i + stamp_t'(REVOKE_CYCLES + 1), halted_floor);
-      halted_floor_q  <= halted_floor;
+      halted_found_q   <= halted_found;
+      halted_engine_q  <= halted_engine;
+      halted_late_q    <= reached(stamp_i + stamp_t'(REVOKE_CYCLES + 1), halted_floor);
+      halted_floor_q   <= halted_floor;
+      halted_job_end_q <= halted_floor + stamp_t'(WIND_DOWN);
+    end
+  end
+
+  // Whether each engine's job still owns its patch's job end, taken a cycle ahead. Both sides
+  // change only at decisions, and none follows a decision in the next cycle.
+  logic [ENGINES-1:0] owns_end;
+  logic [ENGINES-1:0] owns_end_q;
+
+  always_comb begin
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      owns_end[engine] = job_end_q[engine_patch_q[engine]] ==
+          reserved_q[engine] + stamp_t'(WIND_DOWN);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owns_end_q <= '0;
+    end else begin
+      owns_end_q <= owns_end;
     end
   end
 
@@ -206,10 +235,10 @@ module fbp_fair_sched_timetable
       for (int patch = 0; patch < PATCHES; patch++) begin
         logic placed;
         logic cut;
-        placed = grant_i && (grant_patch_i == patch_index_t'(patch));
+        placed = grant_i && grant_chosen_i[patch];
         // a flushed patch may already own a newer job end than the revoked job
         cut = revoke_i && (engine_patch_q[revoke_engine_i] == patch_index_t'(patch)) &&
-            (job_end_q[patch] == reserved_q[revoke_engine_i] + stamp_t'(WIND_DOWN));
+            owns_end_q[revoke_engine_i];
 
         if (placed) begin
           granted_q[patch] <= 1'b1;
@@ -219,13 +248,13 @@ module fbp_fair_sched_timetable
 
         if (placed) begin
           credit_q[patch]          <= grant_available_i - CREDIT_W'(grant_extra_i);
-          job_end_q[patch]         <= grant_reserved_i + stamp_t'(WIND_DOWN);
+          job_end_q[patch]         <= grant_job_end_i;
           job_end_passed_q[patch]  <= 1'b0;
           predicted_q[patch]       <= grant_predict_i;
           predicted_round_q[patch] <= grant_predicted_round_i;
         end else begin
           if (cut && !job_end_passed_q[patch]) begin
-            job_end_q[patch] <= revoke_reserved_i + stamp_t'(WIND_DOWN);
+            job_end_q[patch] <= revoke_job_end_i;
           end else if (reached(stamp_i, job_end_q[patch])) begin
             job_end_passed_q[patch] <= 1'b1;
           end
@@ -235,6 +264,9 @@ module fbp_fair_sched_timetable
           end
         end
 
+        if (halt_i[patch]) begin
+          predicted_q[patch] <= 1'b0;
+        end
         if (flush_i[patch]) begin
           credit_q[patch]         <= '0;
           job_end_passed_q[patch] <= 1'b1;
@@ -286,14 +318,16 @@ module fbp_fair_sched_timetable
         has_extra_q[engine]      <= 1'b0;
         engine_patch_q[engine]   <= '0;
         pending_q[engine]        <= 1'b0;
+        idle_at_grant_q[engine]  <= 1'b0;
         occupancy_q[engine]      <= '0;
       end else begin
         if (engine_grant) begin
           reserved_q[engine]       <= grant_reserved_i;
           ended_q[engine]          <= 1'b0;
-          guaranteed_end_q[engine] <= stamp_i + stamp_t'(grant_lead_i);
+          guaranteed_end_q[engine] <= grant_guaranteed_end_i;
           has_extra_q[engine]      <= grant_extra_i != '0;
           engine_patch_q[engine]   <= grant_patch_i;
+          idle_at_grant_q[engine]  <= idle_i[engine];
         end else begin
           if (engine_revoke) begin
             reserved_q[engine]  <= revoke_reserved_i;
@@ -302,9 +336,12 @@ module fbp_fair_sched_timetable
             ended_q[engine] <= 1'b1;
           end
         end
+        // A placed job is pending until the engine reports it stored, or leaves idle when it was
+        // idle at the placement. An engine still unloading a held result is not idle, so its
+        // busy state says nothing of the new start.
         if (engine_grant) begin
           pending_q[engine] <= 1'b1;
-        end else if (!idle_i[engine]) begin
+        end else if (stored_i[engine] || (idle_at_grant_q[engine] && !idle_i[engine])) begin
           pending_q[engine] <= 1'b0;
         end
         occupancy_q[engine] <= occupancy_q[engine] +
@@ -333,6 +370,7 @@ module fbp_fair_sched_timetable
   assign halted_engine_o  = halted_engine_q;
   assign halted_late_o    = halted_late_q;
   assign halted_floor_o   = halted_floor_q;
+  assign halted_job_end_o = halted_job_end_q;
 
   always_comb begin
     for (int patch = 0; patch < PATCHES; patch++) begin
@@ -348,6 +386,9 @@ module fbp_fair_sched_timetable
   reserve_passed_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       settled_i |-> ((reserve_passed_q ^ ~still_running) & ~ended_q) == '0);
+
+  owns_end_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) settled_i |-> owns_end_q == owns_end);
 
   revoke_shortens_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
