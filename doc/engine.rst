@@ -40,11 +40,11 @@ Ports
    * - ``sched_i``
      - in
      - ``fbp_sched_to_engine_t``
-     - ``start`` with ``guaranteed`` and ``extra``, ``grant_extra`` and ``revoke`` pulses
+     - ``start`` with ``guaranteed`` and ``extra``, ``grant_extra`` and ``revoke`` pulses, each with ``tag``
    * - ``sched_o``
      - out
      - ``fbp_engine_to_sched_t``
-     - ``idle``, ``ending``, ``iteration_done``, ``iterations`` and ``patch``, registered
+     - ``idle``, ``stored``, ``ending``, ``iteration_done``, ``iterations`` and ``patch``, registered
    * - ``result_valid_o``, ``result_ready_i``, ``result_flit_o``
      - out, in, out
      - ``result_flit_t``
@@ -169,12 +169,51 @@ decision bits still hold the last completed iteration, so the result of a
 revoked job carries that iteration's decision, the number of iterations
 completed, ``converged`` clear and ``revoked`` set. The budget is ``guaranteed``
 plus ``extra`` from the start sideband plus one per ``grant_extra`` pulse,
-saturating at 63. The
-values of ``start`` are held for the next job and taken when it starts
-decoding. A ``grant_extra`` or ``revoke`` counts for the job in decoding, or for
-the next job when none is decoding, and ``start`` clears those of the next
-job. An extra iteration counts only when it is granted before the previous
-iteration completes, because the walker has already issued part of it.
+saturating at 63. An extra iteration counts only when it is granted before
+the previous iteration completes, because the walker has already issued part
+of it.
+
+Iteration budgets
+~~~~~~~~~~~~~~~~~
+
+The control holds two budgets, each of ``guaranteed``, the extras, a pending
+revoke and the ``tag`` of the start that wrote it. The stored budget belongs
+to the job whose ``start`` has arrived and which has not begun decoding, and
+the decoding budget to the job that decodes or was the last to decode. A
+``start`` writes the stored budget and clears its revoke. In the cycle the job
+begins decoding, the stored budget is copied to the decoding budget together
+with any pulse of that cycle, and the stored budget is released.
+
+``sched_o.stored`` is set from the cycle after a ``start`` until the cycle
+after its job begins decoding. The scheduler must not send ``start`` while
+``stored`` is set, and every ``start`` must carry the complement of the
+previous start's ``tag``, so the two jobs in an engine never share a tag. A
+``grant_extra`` or ``revoke`` carries the tag of the job it is meant for and is
+applied as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition
+     - pulse applied to
+   * - a job is decoding and has not stopped, and its tag matches
+     - the decoding budget
+   * - otherwise, a budget is stored and its tag matches
+     - the stored budget
+   * - otherwise
+     - none, the pulse is dropped
+
+A pulse for a job that has already stopped therefore reaches neither the job
+stored behind it nor a later job. A pulse in the cycle of a ``start`` with the
+new tag counts for the new job.
+
+The control asserts that no ``start`` arrives while a budget is stored, that
+the tag of a ``start`` differs from that of a job still decoding, that a stored
+budget changes only by its own pulses until its job begins decoding, and that
+every job begins decoding with a stored budget.
+
+Restart legs
+~~~~~~~~~~~~
 
 Restart legs follow the slot header of window slot 0. After the last
 iteration of a leg the walker issues one empty slot that carries the start

@@ -221,42 +221,76 @@ module fbp_conv_ctrl #(
   assign resume_o = resume_q;
   assign init_done = !load_q && !init_busy_q && !init_q;
 
-  // iteration budget: start sets the budget of the next job, which takes it when it starts
-  // decoding, and grants and revokes count for the job in decoding or else for the next one
-  iter_t guaranteed_pending_q;
-  logic [ITER_W:0] extras_pending_q;
-  logic revoke_pending_q;
+  // iteration budgets of the stored job and of the decoding job, each with the tag of its start
+  logic stored_q;
+  logic stored_tag_q;
+  iter_t stored_guaranteed_q;
+  logic [ITER_W:0] stored_extras_q;
+  logic stored_revoke_q;
+  logic stored_next;
+  logic [ITER_W:0] stored_extras_next;
+  logic stored_revoke_next;
+  logic tag_q;
   iter_t guaranteed_q;
   logic [ITER_W:0] extras_q;
   logic revoke_q;
   logic [ITER_W:0] budget;
+  logic pulse_to_decoding;
+  logic pulse_to_stored;
+
+  // a grant or revoke goes to the job whose tag it carries, the decoding job first, and is
+  // dropped when that job has stopped
+  assign pulse_to_decoding = decoding && sched_i.tag == tag_q;
+  assign pulse_to_stored = !pulse_to_decoding
+      && (sched_i.start || (stored_q && sched_i.tag == stored_tag_q));
+
+  always_comb begin
+    stored_next = stored_q;
+    stored_extras_next = stored_extras_q;
+    stored_revoke_next = stored_revoke_q;
+    if (sched_i.start) begin
+      stored_next = 1'b1;
+      stored_extras_next = (ITER_W + 1)'(sched_i.extra);
+      stored_revoke_next = 1'b0;
+    end
+    if (pulse_to_stored && sched_i.grant_extra && stored_extras_next != '1) begin
+      stored_extras_next = stored_extras_next + 1'b1;
+    end
+    if (pulse_to_stored && sched_i.revoke) begin
+      stored_revoke_next = 1'b1;
+    end
+    if (start) begin
+      stored_next = 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      guaranteed_pending_q <= '0;
-      extras_pending_q <= '0;
-      revoke_pending_q <= 1'b0;
+      stored_q <= 1'b0;
+      stored_tag_q <= 1'b0;
+      stored_guaranteed_q <= '0;
+      stored_extras_q <= '0;
+      stored_revoke_q <= 1'b0;
+      tag_q <= 1'b0;
       guaranteed_q <= '0;
       extras_q <= '0;
       revoke_q <= 1'b0;
     end else begin
+      stored_q <= stored_next;
+      stored_extras_q <= stored_extras_next;
+      stored_revoke_q <= stored_revoke_next;
       if (sched_i.start) begin
-        guaranteed_pending_q <= sched_i.guaranteed;
-        extras_pending_q <= (ITER_W + 1)'(sched_i.extra);
-        revoke_pending_q <= 1'b0;
-      end else if (!decoding) begin
-        if (sched_i.grant_extra && extras_pending_q != '1) begin
-          extras_pending_q <= extras_pending_q + 1'b1;
-        end
-        if (sched_i.revoke) begin
-          revoke_pending_q <= 1'b1;
-        end
+        stored_tag_q <= sched_i.tag;
+        stored_guaranteed_q <= sched_i.guaranteed;
       end
+
+      // the decoding job takes the stored budget with the pulses of its first cycle
       if (start) begin
-        guaranteed_q <= guaranteed_pending_q;
-        extras_q <= extras_pending_q;
-        revoke_q <= revoke_pending_q;
-      end else if (decoding) begin
+        tag_q <= stored_tag_q;
+        guaranteed_q <= stored_guaranteed_q;
+        extras_q <= stored_extras_next;
+        revoke_q <= stored_revoke_next;
+      end else if (pulse_to_decoding) begin
         if (sched_i.grant_extra && extras_q != '1) begin
           extras_q <= extras_q + 1'b1;
         end
@@ -330,7 +364,7 @@ module fbp_conv_ctrl #(
   end
 
   assign leg_restart = complete && !stop && write_leg_end_i;
-  assign guaranteed_o = guaranteed_pending_q;
+  assign guaranteed_o = stored_guaranteed_q;
   assign snapshot_o = complete;
   assign start_o = start;
   assign stop_o = stop;
@@ -469,6 +503,7 @@ module fbp_conv_ctrl #(
     end else begin
       sched_o.idle <= job_state_q == JOB_EMPTY && unload_state_q == UNLOAD_IDLE
           && !result_valid_o && !stop;
+      sched_o.stored <= stored_next;
       sched_o.ending <= unload_state_q == UNLOAD_BUSY || result_valid_o || stop;
       sched_o.iteration_done <= complete;
       sched_o.iterations <= complete ? completed_next : iteration_count;
@@ -503,6 +538,24 @@ module fbp_conv_ctrl #(
   revoke_keeps_guaranteed_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       stop && stop_revoked |-> (complete ? completed_next : completed_q) >= guaranteed_q);
+  start_unstored_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sched_i.start |-> !stored_q);
+  start_tag_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_i.start && decoding |-> sched_i.tag != tag_q);
+  stored_kept_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stored_q && !start |=> stored_q && $stable(
+      stored_tag_q
+  ) && $stable(
+      stored_guaranteed_q
+  ) && stored_extras_q >= $past(
+      stored_extras_q
+  ) && (stored_revoke_q || !$past(
+      stored_revoke_q
+  )));
+  decode_budget_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> stored_q);
   decode_idle_unload_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_state_q == JOB_DECODING |-> unload_state_q == UNLOAD_IDLE);

@@ -273,6 +273,7 @@ module tb_engine #(
     int extras;
     bit grants_on_start;
     bit revoke_test;
+    bit revoked_expected;
     int revoke_pulses;
     int profile[MAX_WINDOW];
     int phase[MAX_WINDOW];
@@ -536,7 +537,13 @@ module tb_engine #(
     job_valid = 1'b0;
   endtask
 
+  // as the scheduler, every start carries the complement of the previous start's tag, and grants
+  // and revokes carry the tag of the latest start
+  bit sched_tag;
+
   task automatic sched_start(int guaranteed, int extra);
+    sched_tag = !sched_tag;
+    sched_to_engine.tag = sched_tag;
     sched_to_engine.start = 1'b1;
     sched_to_engine.guaranteed = iter_t'(guaranteed);
     sched_to_engine.extra = iter_t'(extra);
@@ -697,7 +704,7 @@ module tb_engine #(
         || header.window_start != round_t'(job.window_start)
         || header.commit_rounds != window_t'(job.n) || header.final_job != job.final_job
         || header.engine != engine_t'(EngineId) || header.deadline != stamp_t'(job.deadline)
-        || (header.revoked && !job.revoke_test)) begin
+        || (!job.revoke_test && header.revoked != job.revoked_expected)) begin
       $fatal(1, "result header fields differ: %h", packet[0]);
     end
     for (int s = 0; s < MAX_WINDOW; s++) begin
@@ -804,13 +811,17 @@ module tb_engine #(
   task automatic wait_results();
     while (expected.size() != 0) @(posedge clk);
     while (!engine_to_sched.idle) @(posedge clk);
+    #1;
   endtask
 
   // as the scheduler: a new job only for an idle engine or one ending its last job
   task automatic wait_eligible();
     forever begin
       @(negedge clk);
-      if (jobs_sent == jobs_ended && (engine_to_sched.idle || engine_to_sched.ending)) break;
+      if (jobs_sent == jobs_ended && (engine_to_sched.idle || engine_to_sched.ending)
+          && !engine_to_sched.stored) begin
+        break;
+      end
     end
   endtask
 
@@ -839,6 +850,7 @@ module tb_engine #(
     job_valid = 1'b0;
     table_valid = 1'b0;
     sched_to_engine = '0;
+    sched_tag = 1'b0;
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1'b1;
@@ -1058,6 +1070,8 @@ module tb_engine #(
     job.extras = 0;
     model_decode(job);
     expected.push_back(job);
+    sched_tag = 1'b1;
+    sched_to_engine.tag = sched_tag;
     sched_to_engine.start = 1'b1;
     sched_to_engine.guaranteed = iter_t'(job.guaranteed);
     sched_to_engine.extra = '0;
@@ -1418,6 +1432,117 @@ module tb_engine #(
              revokes_held);
   endtask
 
+  task automatic sched_pulse(bit grant, bit revoke, bit tag);
+    sched_to_engine.tag = tag;
+    sched_to_engine.grant_extra = grant;
+    sched_to_engine.revoke = revoke;
+    @(posedge clk);
+    #1;
+    sched_to_engine.grant_extra = 1'b0;
+    sched_to_engine.revoke = 1'b0;
+    sched_to_engine.tag = sched_tag;
+  endtask
+
+  // A second job is started while the first decodes and then stays stored behind the first
+  // job's result, which the port holds for longer than a job. Grants and revokes carry the tag of
+  // the job they are meant for, and a stale one carries the tag of the job that has stopped.
+  task automatic test_stored_budget();
+    int saved_ready;
+    int revokes_in_decode;
+    int stale_pulses;
+    revokes_in_decode = 0;
+    stale_pulses = 0;
+    saved_ready = result_ready_percent;
+    for (int k = 0; k < 6; k++) begin
+      job_c first;
+      job_c second;
+      int   first_extra;
+      int   first_grants;
+      int   first_late_grants;
+      int   second_extra;
+      int   second_grants;
+      bit   second_revoked;
+      bit   first_tag;
+      int   pulses;
+
+      first = random_job(range(2, MAX_WINDOW), 50, 30);
+      first.guaranteed = range(2, 6);
+      first.grants_on_start = 1;
+      first_extra = range(0, 4);
+      first_grants = range(0, 2);
+      first_late_grants = range(1, 2);
+      first.extras = first_extra + first_grants + first_late_grants;
+      model_decode(first);
+
+      second = random_job(range(2, MAX_WINDOW), chance(30) ? 5 : 50, 30);
+      second.guaranteed = range(1, 6);
+      second.grants_on_start = 1;
+      second_extra = range(0, 4);
+      second_grants = range(0, 2);
+      second_revoked = (k % 2 == 0);
+      if (second_revoked) begin
+        second.extras = 0;
+        model_decode(second);
+        second.revoked_expected = !second.converged && second_extra + second_grants > 0;
+      end else begin
+        second.extras = second_extra + second_grants;
+        model_decode(second);
+      end
+
+      // first job, its budget raised while stored and again while decoding
+      wait_eligible();
+      result_ready_percent = 0;
+      expected.push_back(first);
+      sched_start(first.guaranteed, first_extra);
+      first_tag = sched_tag;
+      repeat (first_grants) sched_pulse(1'b1, 1'b0, first_tag);
+      send_job(first, 1);
+      iteration_pulses = 0;
+      while (iteration_pulses == 0) @(posedge clk);
+      #1;
+      repeat (first_late_grants) sched_pulse(1'b1, 1'b0, first_tag);
+
+      // second job started while the first decodes
+      expected.push_back(second);
+      sched_start(second.guaranteed, second_extra);
+      repeat (second_grants) sched_pulse(1'b1, 1'b0, sched_tag);
+      if (second_revoked) begin
+        if (!engine_to_sched.ending && !result_valid) revokes_in_decode++;
+        sched_pulse(1'b0, 1'b1, sched_tag);
+      end
+      if (!engine_to_sched.stored) $fatal(1, "a started job is not reported stored");
+
+      // pulses for the first job after it has stopped are dropped
+      while (!result_valid) @(posedge clk);
+      #1;
+      if (chance(70)) begin
+        sched_pulse(1'b0, 1'b1, first_tag);
+        sched_pulse(1'b1, 1'b0, first_tag);
+        stale_pulses++;
+      end
+      send_job(second, 1);
+
+      // hold the first result for longer than a job, the second job stays stored
+      pulses = iteration_pulses;
+      repeat (1000) begin
+        @(posedge clk);
+        if (!engine_to_sched.stored)
+          $fatal(1, "stored job no longer reported behind a held result");
+      end
+      if (iteration_pulses != pulses) $fatal(1, "the stored job decoded behind a held result");
+      result_ready_percent = 100;
+      while (iteration_pulses == pulses) @(posedge clk);
+      if (engine_to_sched.stored) $fatal(1, "a decoding job is still reported stored");
+      wait_results();
+    end
+    result_ready_percent = saved_ready;
+    if (revokes_in_decode == 0)
+      $fatal(1, "no revoke reached the engine while the first job decoded");
+    if (stale_pulses == 0) $fatal(1, "no stale pulse was sent");
+    $display("stored budgets: %0d revokes while the first job decoded, %0d stale pulses",
+             revokes_in_decode, stale_pulses);
+  endtask
+
   // main sequence
   int seed;
   string test_name;
@@ -1425,6 +1550,7 @@ module tb_engine #(
 
   initial begin
     cycle = 0;
+    sched_tag = 0;
     jobs_sent = 0;
     jobs_ended = 0;
     results_checked = 0;
@@ -1462,6 +1588,7 @@ module tb_engine #(
     end
     if (test_name == "all" || test_name == "table_writes") test_table_writes();
     if (test_name == "all" || test_name == "extras_revoke") test_extras_revoke();
+    if (test_name == "all" || test_name == "stored_budget") test_stored_budget();
     if (test_name == "all" || test_name == "reset_mid_job") test_reset_mid_job();
     if (test_name == "all" || test_name == "occupancy") test_occupancy();
     if ($value$plusargs("vectors=%s", vector_dir)) test_vectors(vector_dir);
