@@ -77,6 +77,34 @@ module tb_engine #(
     end
   end
 
+  // Every job's result must be complete within JobCycles after the job's last flit. Cycles in
+  // which the result port holds an offered flit are not counted, so that a deliberate hold
+  // cannot fire it. The longest job allowed (63 iterations of 64 beats, three leg switches, the
+  // drain and the unload of the job ahead) takes about 4,400 cycles.
+  localparam longint unsigned JobCycles = 6000;
+  longint unsigned counted_cycles;
+  longint unsigned job_last_flit[$];
+  int jobs_received;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_last_flit.delete();
+    end else begin
+      if (!(result_valid && !result_ready)) counted_cycles++;
+      if (job_valid && job_ready && job_flit.last) begin
+        job_last_flit.push_back(counted_cycles);
+        jobs_received++;
+      end
+      if (result_valid && result_ready && result_flit.last && job_last_flit.size() != 0) begin
+        void'(job_last_flit.pop_front());
+      end
+      if (job_last_flit.size() != 0 && counted_cycles - job_last_flit[0] > JobCycles) begin
+        $fatal(1, "job watchdog: no result %0d cycles after the last flit of job %0d (cycle %0d)",
+               JobCycles, jobs_received - job_last_flit.size() + 1, cycle);
+      end
+    end
+  end
+
   // random numbers, xorshift on the test seed
   longint unsigned rng_state;
 
@@ -1550,6 +1578,8 @@ module tb_engine #(
 
   initial begin
     cycle = 0;
+    counted_cycles = 0;
+    jobs_received = 0;
     sched_tag = 0;
     jobs_sent = 0;
     jobs_ended = 0;
