@@ -699,6 +699,71 @@ module tb_engine #(
   int revokes_held;
   bit revoked_at_once;
 
+  // A converged result must reproduce the folded syndrome of every enabled check of a committed
+  // slot. Such a check reaches no uncommitted slot, so the result's own rows decide it, and the
+  // parity comes from the profile and the job alone, never from the behavioural decoder.
+  int converged_results;
+  int syndrome_checks;
+
+  function automatic void check_syndrome(job_c job, logic [FLIT_W-1:0] flits[$]);
+    bit decided[MAX_WINDOW*Mechs];
+    for (int g = 0; g < MAX_WINDOW * Mechs; g++) begin
+      decided[g] = (g < FLIT_W * (flits.size() - 1)) && flits[1+g/FLIT_W][g%FLIT_W];
+    end
+    converged_results++;
+    for (int s = 0; s < job.n; s++) begin
+      int p;
+      int f;
+      p = job.profile[s];
+      f = job.phase[s];
+      for (int b = 0; b < slot_beats(job, s); b++) begin
+        bit open;
+        bit parity;
+        int det;
+        int first;
+        open = 0;
+        parity = 0;
+        det = 0;
+        first = 0;
+        for (int l = 0; l <= LANES; l++) begin
+          if (open && (l == LANES || !ln_valid[p][f][b][l] || ln_first[p][f][b][l])) begin
+            if (job.enable[Dets*s+det] && parity != job.syndrome[Dets*s+det]) begin
+              $fatal(1, "converged result misses slot %0d detector %0d (beat %0d lane %0d)", s,
+                     det, b, first);
+            end
+            syndrome_checks++;
+            open = 0;
+          end
+          if (l < LANES && ln_valid[p][f][b][l]) begin
+            int back;
+            int mech;
+            int target;
+            if (!open) begin
+              open = 1;
+              parity = 0;
+              det = ln_det[p][f][b][l];
+              first = l;
+            end
+            back   = ln_back[p][f][b][l];
+            mech   = ln_mech[p][f][b][l];
+            target = s - back;
+            if (back > job.since_start[s] || (back > job.since_swap[s] && !ln_keep[p][f][b][l])
+                || (target >= 0 && mech >= slot_mechs(
+                    job, target
+                ))) begin
+              continue;
+            end
+            if (target < 0) begin
+              parity ^= job.history[Mechs*(target+HISTORY_ROUNDS)+mech];
+            end else begin
+              parity ^= decided[Mechs*target+mech];
+            end
+          end
+        end
+      end
+    end
+  endfunction
+
   function automatic void check_packet();
     job_c job;
     fbp_result_header_t header;
@@ -728,6 +793,7 @@ module tb_engine #(
     if (packet.size() != rows + 1) begin
       $fatal(1, "result of %0d flits, expected %0d", packet.size(), rows + 1);
     end
+    if (header.converged) check_syndrome(job, packet);
     if (header.patch != patch_t'(job.patch) || header.epoch != epoch_t'(job.epoch)
         || header.window_start != round_t'(job.window_start)
         || header.commit_rounds != window_t'(job.n) || header.final_job != job.final_job
@@ -763,6 +829,8 @@ module tb_engine #(
   logic [FLIT_W:0] vector_expected_all[$];
   logic [FLIT_W-1:0] vector_mask[$];
   int vector_packets;
+  logic [FLIT_W-1:0] vector_packet[$];
+  job_c vector_jobs[$];
 
   always @(posedge clk) begin
     if (rst_n && result_valid && result_ready && vector_mode) begin
@@ -775,7 +843,15 @@ module tb_engine #(
         $fatal(1, "vector result %0d flit differs: %0d %h, expected %0d %h mask %h", vector_packets,
                result_flit.last, result_flit.data, flit[FLIT_W], flit[FLIT_W-1:0], mask);
       end
+      vector_packet.push_back(result_flit.data);
       if (result_flit.last) begin
+        fbp_result_header_t header;
+        job_c job;
+        header = fbp_result_header_t'(vector_packet[0]);
+        if (vector_jobs.size() == 0) $fatal(1, "vector result without a job");
+        job = vector_jobs.pop_front();
+        if (header.converged) check_syndrome(job, vector_packet);
+        vector_packet.delete();
         vector_packets++;
         results_checked++;
       end
@@ -1341,6 +1417,7 @@ module tb_engine #(
         begin
           job = vector_job(packet_flits, guaranteed);
           job.extras = extra;
+          vector_jobs.push_back(job);
           model_decode(job);
           index = 0;
           for (int k = 0; k < sent; k++) begin
@@ -1580,6 +1657,8 @@ module tb_engine #(
     cycle = 0;
     counted_cycles = 0;
     jobs_received = 0;
+    converged_results = 0;
+    syndrome_checks = 0;
     sched_tag = 0;
     jobs_sent = 0;
     jobs_ended = 0;
@@ -1624,6 +1703,11 @@ module tb_engine #(
     if ($value$plusargs("vectors=%s", vector_dir)) test_vectors(vector_dir);
 
     if (results_checked == 0) $fatal(1, "no result was checked");
+    if (test_name == "all" && syndrome_checks == 0) begin
+      $fatal(1, "no check of a converged result was evaluated");
+    end
+    $display("%0d converged results reproduce their syndrome, %0d checks", converged_results,
+             syndrome_checks);
     $display("%0d results checked, msg_width %0d", results_checked, MSG_WIDTH);
     $display("PASS tb_engine");
     $finish;
