@@ -77,6 +77,34 @@ module tb_engine #(
     end
   end
 
+  // Every job's result must be complete within JobCycles after the job's last flit. Cycles in
+  // which the result port holds an offered flit are not counted, so that a deliberate hold
+  // cannot fire it. The longest job allowed (63 iterations of 64 beats, three leg switches, the
+  // drain and the unload of the job ahead) takes about 4,400 cycles.
+  localparam longint unsigned JobCycles = 6000;
+  longint unsigned counted_cycles;
+  longint unsigned job_last_flit[$];
+  int jobs_received;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_last_flit.delete();
+    end else begin
+      if (!(result_valid && !result_ready)) counted_cycles++;
+      if (job_valid && job_ready && job_flit.last) begin
+        job_last_flit.push_back(counted_cycles);
+        jobs_received++;
+      end
+      if (result_valid && result_ready && result_flit.last && job_last_flit.size() != 0) begin
+        void'(job_last_flit.pop_front());
+      end
+      if (job_last_flit.size() != 0 && counted_cycles - job_last_flit[0] > JobCycles) begin
+        $fatal(1, "job watchdog: no result %0d cycles after the last flit of job %0d (cycle %0d)",
+               JobCycles, jobs_received - job_last_flit.size() + 1, cycle);
+      end
+    end
+  end
+
   // random numbers, xorshift on the test seed
   longint unsigned rng_state;
 
@@ -273,6 +301,7 @@ module tb_engine #(
     int extras;
     bit grants_on_start;
     bit revoke_test;
+    bit revoked_expected;
     int revoke_pulses;
     int profile[MAX_WINDOW];
     int phase[MAX_WINDOW];
@@ -536,7 +565,13 @@ module tb_engine #(
     job_valid = 1'b0;
   endtask
 
+  // as the scheduler, every start carries the complement of the previous start's tag, and grants
+  // and revokes carry the tag of the latest start
+  bit sched_tag;
+
   task automatic sched_start(int guaranteed, int extra);
+    sched_tag = !sched_tag;
+    sched_to_engine.tag = sched_tag;
     sched_to_engine.start = 1'b1;
     sched_to_engine.guaranteed = iter_t'(guaranteed);
     sched_to_engine.extra = iter_t'(extra);
@@ -664,6 +699,71 @@ module tb_engine #(
   int revokes_held;
   bit revoked_at_once;
 
+  // A converged result must reproduce the folded syndrome of every enabled check of a committed
+  // slot. Such a check reaches no uncommitted slot, so the result's own rows decide it, and the
+  // parity comes from the profile and the job alone, never from the behavioural decoder.
+  int converged_results;
+  int syndrome_checks;
+
+  function automatic void check_syndrome(job_c job, logic [FLIT_W-1:0] flits[$]);
+    bit decided[MAX_WINDOW*Mechs];
+    for (int g = 0; g < MAX_WINDOW * Mechs; g++) begin
+      decided[g] = (g < FLIT_W * (flits.size() - 1)) && flits[1+g/FLIT_W][g%FLIT_W];
+    end
+    converged_results++;
+    for (int s = 0; s < job.n; s++) begin
+      int p;
+      int f;
+      p = job.profile[s];
+      f = job.phase[s];
+      for (int b = 0; b < slot_beats(job, s); b++) begin
+        bit open;
+        bit parity;
+        int det;
+        int first;
+        open = 0;
+        parity = 0;
+        det = 0;
+        first = 0;
+        for (int l = 0; l <= LANES; l++) begin
+          if (open && (l == LANES || !ln_valid[p][f][b][l] || ln_first[p][f][b][l])) begin
+            if (job.enable[Dets*s+det] && parity != job.syndrome[Dets*s+det]) begin
+              $fatal(1, "converged result misses slot %0d detector %0d (beat %0d lane %0d)", s,
+                     det, b, first);
+            end
+            syndrome_checks++;
+            open = 0;
+          end
+          if (l < LANES && ln_valid[p][f][b][l]) begin
+            int back;
+            int mech;
+            int target;
+            if (!open) begin
+              open = 1;
+              parity = 0;
+              det = ln_det[p][f][b][l];
+              first = l;
+            end
+            back   = ln_back[p][f][b][l];
+            mech   = ln_mech[p][f][b][l];
+            target = s - back;
+            if (back > job.since_start[s] || (back > job.since_swap[s] && !ln_keep[p][f][b][l])
+                || (target >= 0 && mech >= slot_mechs(
+                    job, target
+                ))) begin
+              continue;
+            end
+            if (target < 0) begin
+              parity ^= job.history[Mechs*(target+HISTORY_ROUNDS)+mech];
+            end else begin
+              parity ^= decided[Mechs*target+mech];
+            end
+          end
+        end
+      end
+    end
+  endfunction
+
   function automatic void check_packet();
     job_c job;
     fbp_result_header_t header;
@@ -693,11 +793,12 @@ module tb_engine #(
     if (packet.size() != rows + 1) begin
       $fatal(1, "result of %0d flits, expected %0d", packet.size(), rows + 1);
     end
+    if (header.converged) check_syndrome(job, packet);
     if (header.patch != patch_t'(job.patch) || header.epoch != epoch_t'(job.epoch)
         || header.window_start != round_t'(job.window_start)
         || header.commit_rounds != window_t'(job.n) || header.final_job != job.final_job
         || header.engine != engine_t'(EngineId) || header.deadline != stamp_t'(job.deadline)
-        || (header.revoked && !job.revoke_test)) begin
+        || (!job.revoke_test && header.revoked != job.revoked_expected)) begin
       $fatal(1, "result header fields differ: %h", packet[0]);
     end
     for (int s = 0; s < MAX_WINDOW; s++) begin
@@ -728,6 +829,8 @@ module tb_engine #(
   logic [FLIT_W:0] vector_expected_all[$];
   logic [FLIT_W-1:0] vector_mask[$];
   int vector_packets;
+  logic [FLIT_W-1:0] vector_packet[$];
+  job_c vector_jobs[$];
 
   always @(posedge clk) begin
     if (rst_n && result_valid && result_ready && vector_mode) begin
@@ -740,7 +843,15 @@ module tb_engine #(
         $fatal(1, "vector result %0d flit differs: %0d %h, expected %0d %h mask %h", vector_packets,
                result_flit.last, result_flit.data, flit[FLIT_W], flit[FLIT_W-1:0], mask);
       end
+      vector_packet.push_back(result_flit.data);
       if (result_flit.last) begin
+        fbp_result_header_t header;
+        job_c job;
+        header = fbp_result_header_t'(vector_packet[0]);
+        if (vector_jobs.size() == 0) $fatal(1, "vector result without a job");
+        job = vector_jobs.pop_front();
+        if (header.converged) check_syndrome(job, vector_packet);
+        vector_packet.delete();
         vector_packets++;
         results_checked++;
       end
@@ -804,13 +915,17 @@ module tb_engine #(
   task automatic wait_results();
     while (expected.size() != 0) @(posedge clk);
     while (!engine_to_sched.idle) @(posedge clk);
+    #1;
   endtask
 
   // as the scheduler: a new job only for an idle engine or one ending its last job
   task automatic wait_eligible();
     forever begin
       @(negedge clk);
-      if (jobs_sent == jobs_ended && (engine_to_sched.idle || engine_to_sched.ending)) break;
+      if (jobs_sent == jobs_ended && (engine_to_sched.idle || engine_to_sched.ending)
+          && !engine_to_sched.stored) begin
+        break;
+      end
     end
   endtask
 
@@ -839,6 +954,7 @@ module tb_engine #(
     job_valid = 1'b0;
     table_valid = 1'b0;
     sched_to_engine = '0;
+    sched_tag = 1'b0;
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1'b1;
@@ -1058,6 +1174,8 @@ module tb_engine #(
     job.extras = 0;
     model_decode(job);
     expected.push_back(job);
+    sched_tag = 1'b1;
+    sched_to_engine.tag = sched_tag;
     sched_to_engine.start = 1'b1;
     sched_to_engine.guaranteed = iter_t'(job.guaranteed);
     sched_to_engine.extra = '0;
@@ -1299,6 +1417,7 @@ module tb_engine #(
         begin
           job = vector_job(packet_flits, guaranteed);
           job.extras = extra;
+          vector_jobs.push_back(job);
           model_decode(job);
           index = 0;
           for (int k = 0; k < sent; k++) begin
@@ -1418,6 +1537,117 @@ module tb_engine #(
              revokes_held);
   endtask
 
+  task automatic sched_pulse(bit grant, bit revoke, bit tag);
+    sched_to_engine.tag = tag;
+    sched_to_engine.grant_extra = grant;
+    sched_to_engine.revoke = revoke;
+    @(posedge clk);
+    #1;
+    sched_to_engine.grant_extra = 1'b0;
+    sched_to_engine.revoke = 1'b0;
+    sched_to_engine.tag = sched_tag;
+  endtask
+
+  // A second job is started while the first decodes and then stays stored behind the first
+  // job's result, which the port holds for longer than a job. Grants and revokes carry the tag of
+  // the job they are meant for, and a stale one carries the tag of the job that has stopped.
+  task automatic test_stored_budget();
+    int saved_ready;
+    int revokes_in_decode;
+    int stale_pulses;
+    revokes_in_decode = 0;
+    stale_pulses = 0;
+    saved_ready = result_ready_percent;
+    for (int k = 0; k < 6; k++) begin
+      job_c first;
+      job_c second;
+      int   first_extra;
+      int   first_grants;
+      int   first_late_grants;
+      int   second_extra;
+      int   second_grants;
+      bit   second_revoked;
+      bit   first_tag;
+      int   pulses;
+
+      first = random_job(range(2, MAX_WINDOW), 50, 30);
+      first.guaranteed = range(2, 6);
+      first.grants_on_start = 1;
+      first_extra = range(0, 4);
+      first_grants = range(0, 2);
+      first_late_grants = range(1, 2);
+      first.extras = first_extra + first_grants + first_late_grants;
+      model_decode(first);
+
+      second = random_job(range(2, MAX_WINDOW), chance(30) ? 5 : 50, 30);
+      second.guaranteed = range(1, 6);
+      second.grants_on_start = 1;
+      second_extra = range(0, 4);
+      second_grants = range(0, 2);
+      second_revoked = (k % 2 == 0);
+      if (second_revoked) begin
+        second.extras = 0;
+        model_decode(second);
+        second.revoked_expected = !second.converged && second_extra + second_grants > 0;
+      end else begin
+        second.extras = second_extra + second_grants;
+        model_decode(second);
+      end
+
+      // first job, its budget raised while stored and again while decoding
+      wait_eligible();
+      result_ready_percent = 0;
+      expected.push_back(first);
+      sched_start(first.guaranteed, first_extra);
+      first_tag = sched_tag;
+      repeat (first_grants) sched_pulse(1'b1, 1'b0, first_tag);
+      send_job(first, 1);
+      iteration_pulses = 0;
+      while (iteration_pulses == 0) @(posedge clk);
+      #1;
+      repeat (first_late_grants) sched_pulse(1'b1, 1'b0, first_tag);
+
+      // second job started while the first decodes
+      expected.push_back(second);
+      sched_start(second.guaranteed, second_extra);
+      repeat (second_grants) sched_pulse(1'b1, 1'b0, sched_tag);
+      if (second_revoked) begin
+        if (!engine_to_sched.ending && !result_valid) revokes_in_decode++;
+        sched_pulse(1'b0, 1'b1, sched_tag);
+      end
+      if (!engine_to_sched.stored) $fatal(1, "a started job is not reported stored");
+
+      // pulses for the first job after it has stopped are dropped
+      while (!result_valid) @(posedge clk);
+      #1;
+      if (chance(70)) begin
+        sched_pulse(1'b0, 1'b1, first_tag);
+        sched_pulse(1'b1, 1'b0, first_tag);
+        stale_pulses++;
+      end
+      send_job(second, 1);
+
+      // hold the first result for longer than a job, the second job stays stored
+      pulses = iteration_pulses;
+      repeat (1000) begin
+        @(posedge clk);
+        if (!engine_to_sched.stored)
+          $fatal(1, "stored job no longer reported behind a held result");
+      end
+      if (iteration_pulses != pulses) $fatal(1, "the stored job decoded behind a held result");
+      result_ready_percent = 100;
+      while (iteration_pulses == pulses) @(posedge clk);
+      if (engine_to_sched.stored) $fatal(1, "a decoding job is still reported stored");
+      wait_results();
+    end
+    result_ready_percent = saved_ready;
+    if (revokes_in_decode == 0)
+      $fatal(1, "no revoke reached the engine while the first job decoded");
+    if (stale_pulses == 0) $fatal(1, "no stale pulse was sent");
+    $display("stored budgets: %0d revokes while the first job decoded, %0d stale pulses",
+             revokes_in_decode, stale_pulses);
+  endtask
+
   // main sequence
   int seed;
   string test_name;
@@ -1425,6 +1655,11 @@ module tb_engine #(
 
   initial begin
     cycle = 0;
+    counted_cycles = 0;
+    jobs_received = 0;
+    converged_results = 0;
+    syndrome_checks = 0;
+    sched_tag = 0;
     jobs_sent = 0;
     jobs_ended = 0;
     results_checked = 0;
@@ -1462,11 +1697,17 @@ module tb_engine #(
     end
     if (test_name == "all" || test_name == "table_writes") test_table_writes();
     if (test_name == "all" || test_name == "extras_revoke") test_extras_revoke();
+    if (test_name == "all" || test_name == "stored_budget") test_stored_budget();
     if (test_name == "all" || test_name == "reset_mid_job") test_reset_mid_job();
     if (test_name == "all" || test_name == "occupancy") test_occupancy();
     if ($value$plusargs("vectors=%s", vector_dir)) test_vectors(vector_dir);
 
     if (results_checked == 0) $fatal(1, "no result was checked");
+    if (test_name == "all" && syndrome_checks == 0) begin
+      $fatal(1, "no check of a converged result was evaluated");
+    end
+    $display("%0d converged results reproduce their syndrome, %0d checks", converged_results,
+             syndrome_checks);
     $display("%0d results checked, msg_width %0d", results_checked, MSG_WIDTH);
     $display("PASS tb_engine");
     $finish;
