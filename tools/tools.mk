@@ -30,7 +30,7 @@ export SYNTH_KEEP
 synth_run = tools/synth $(1) $(2) $(3) $(4)
 
 # netlist against RTL
-eqcheck_run = tools/eqcheck $(1) $(2) $(3) $(4) $(5)
+equiv_run = tools/eqcheck $(1) $(2) $(3) $(4) $(5)
 
 # stock layout flow, with laypnr in the place of openroad
 pnr_run = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
