@@ -109,7 +109,7 @@ UNITS_DONE := $(BUILD)/test/units.done
 PARALLEL := $(MAKE) --no-print-directory -k -O -j$(JOBS)
 
 .PHONY: help check-tools ci lint elab test test-model formal formal-extra mutants mutants-all \
-  mutants-draw mutants-prune synth synth-report pnr pnr-check eqcheck coverage clean tool-versions test-engine-vectors accuracy \
+  mutants-draw mutants-prune synth synth-report pnr pnr-check equiv coverage clean tool-versions test-engine-vectors accuracy \
   test-parallel test-parallel-top test-parallel-vectors test-parallel-model test-units-done \
   engine-prepare-all engine-link engine-runs
 
@@ -130,7 +130,7 @@ help:
 	@echo "make gate-top    one top-level test (GATE_TEST=$(GATE_TEST)) on the netlist"
 	@echo "make pnr         layout of the synthesized netlist with $(PNR_CONFIG)"
 	@echo "make pnr-check   per-corner slack, unrouted nets and reports of the last layout"
-	@echo "make eqcheck     routed netlist against the RTL (EQ_NETLIST=... for another)"
+	@echo "make equiv       equivalence of the routed netlist and the RTL (EQ_NETLIST=... for another)"
 	@echo "make coverage    line and branch coverage of rtl/ and the cover points, from unit and top-level runs"
 	@echo "make accuracy    fixed-point against floating-point failure rate of the model"
 	@echo "JOBS=$(JOBS) builds and runs at once"
@@ -439,9 +439,9 @@ pnr-check:
 	  echo "pnr: the corner report failed, see $(BUILD)/pnr/$(SYNTH_TOP)/corners.log"; exit 1; }
 	@$(PYTHON) scripts/pnr_check.py $(BUILD)/pnr/$(SYNTH_TOP) $(SYNTH_TOP) "$(PNR_CORNERS)"
 
-eqcheck:
+equiv:
 	@$(call write_list,$(SYNTH_TOP))
-	@$(call eqcheck_run,$(SYNTH_TOP),$(LISTS)/$(SYNTH_TOP).f,$(EQ_NETLIST),$(SYNTH_DIR)/stages,$(BUILD)/eqcheck/$(SYNTH_TOP))
+	@$(call equiv_run,$(SYNTH_TOP),$(LISTS)/$(SYNTH_TOP).f,$(EQ_NETLIST),$(SYNTH_DIR)/stages,$(BUILD)/equiv/$(SYNTH_TOP))
 
 coverage:
 	@if [ "$(COVERAGE_REUSE)" != 1 ]; then \
@@ -465,4 +465,4 @@ coverage:
 	exit $$status
 
 clean:
-	rm -rf $(addprefix $(BUILD)/,lists lint elab test toptb toptb-coverage formal mutants synth pnr eqcheck coverage)
+	rm -rf $(addprefix $(BUILD)/,lists lint elab test toptb toptb-coverage formal mutants synth pnr equiv coverage)
