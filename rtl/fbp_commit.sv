@@ -84,9 +84,14 @@ module fbp_commit
       ((state_q == STATE_IDLE) && !fault_pending_any);
   assign accept_flit = result_valid_i && result_ready_o;
   assign header_flit = accept_flit && (state_q == STATE_IDLE);
-  assign header_good = (32'(incoming_header.patch) < CFG.patches) &&
-      !patch_halt_i[incoming_patch] && (incoming_header.epoch == epoch_i[incoming_patch]) &&
-      !flush_i[incoming_patch];
+  // The index is tested apart from the patch, so that synthesis sees every read in range.
+  always_comb begin
+    header_good = 1'b0;
+    if (32'(incoming_patch) < CFG.patches) begin
+      header_good = (32'(incoming_header.patch) < CFG.patches) && !patch_halt_i[incoming_patch] &&
+          (incoming_header.epoch == epoch_i[incoming_patch]) && !flush_i[incoming_patch];
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (header_flit) begin
@@ -259,11 +264,13 @@ module fbp_commit
   end
 
   always_comb begin
-    fault_record             = '0;
-    fault_record.patch       = patch_t'(fault_patch);
-    fault_record.first_round = fault_round_q[fault_patch];
-    fault_record.fault       = 1'b1;
-    fault_record.fault_cause = fault_cause_q[fault_patch];
+    fault_record       = '0;
+    fault_record.patch = patch_t'(fault_patch);
+    fault_record.fault = 1'b1;
+    if (32'(fault_patch) < CFG.patches) begin
+      fault_record.first_round = fault_round_q[fault_patch];
+      fault_record.fault_cause = fault_cause_q[fault_patch];
+    end
   end
 
   assign fault_load = (state_q == STATE_IDLE) && fault_pending_any && record_free;

@@ -142,42 +142,55 @@ module fbp_syn_ingress #(
   // a long packet fails the beat count of packet_good on its tlast
   assign packet_broken = (!first_beat && broken_q) || user_changed;
 
-  assign packet_flushed = (!first_beat && flushed_q) || (packet_in_range && flush_i[packet_index]);
-
   assign packet_good = !packet_broken && syn_req_i.tlast && beat_index == LAST_BEAT;
 
   // The round of a first beat is compared with every patch's expected round, and the patch
   // index only selects the outcome, so that the index and the compare do not form one path.
+  // The outcomes cover every index value, so that no read passes their end.
   logic [2**INDEX_W-1:0] round_equal;
   logic [2**INDEX_W-1:0] round_ahead;
+  logic [2**INDEX_W-1:0] patch_closed;
+  logic [2**INDEX_W-1:0] patch_running;
+  logic [2**INDEX_W-1:0] patch_full;
+  logic [2**INDEX_W-1:0] patch_slot;
+  logic [2**INDEX_W-1:0] patch_flush;
 
   always_comb begin
     round_t distance;
 
-    round_equal = '0;
-    round_ahead = '0;
+    round_equal   = '0;
+    round_ahead   = '0;
+    patch_closed  = '0;
+    patch_running = '0;
+    patch_full    = '0;
+    patch_slot    = '0;
+    patch_flush   = '0;
     for (int p = 0; p < PATCHES; p++) begin
-      distance       = syn_req_i.tuser.round - status_q[p].expected;
+      distance = syn_req_i.tuser.round - status_q[p].expected;
       round_equal[p] = distance == '0;
       round_ahead[p] = distance <= AHEAD_LIMIT;
+      patch_closed[p] = !patch_enable_i[p] || patch_halt_i[p] || status_q[p].state == STATE_FAULTED;
+      patch_running[p] = status_q[p].state == STATE_RUNNING;
+      patch_full[p] = share_count[p] == SHARE_FULL;
+      patch_slot[p] = share_head[p] ^ share_count[p][0];
+      patch_flush[p] = flush_i[p];
     end
   end
 
+  assign packet_flushed = (!first_beat && flushed_q) ||
+      (packet_in_range && patch_flush[packet_index]);
+
   // checks of the first beat
   always_comb begin
-    state_e state;
-    logic   full;
+    logic full;
 
-    state = status_q[packet_index].state;
-    full  = share_count[packet_index] == SHARE_FULL;
+    full = patch_full[packet_index];
 
     if (!packet_in_range) begin
       verdict_now = VERDICT_RANGE;
-    end else if (!global_enable_i || !patch_enable_i[packet_index]) begin
+    end else if (!global_enable_i || patch_closed[packet_index]) begin
       verdict_now = VERDICT_DROP;
-    end else if (patch_halt_i[packet_index] || state == STATE_FAULTED) begin
-      verdict_now = VERDICT_DROP;
-    end else if (state == STATE_RUNNING) begin
+    end else if (patch_running[packet_index]) begin
       if (syn_req_i.tuser.start) begin
         verdict_now = VERDICT_DROP;
       end else if (round_equal[packet_index]) begin
@@ -195,9 +208,8 @@ module fbp_syn_ingress #(
   end
 
   assign packet_verdict = first_beat ? verdict_now : verdict_q;
-  assign packet_room = first_beat ? share_count[packet_index] != SHARE_FULL : room_q;
-  assign packet_slot = first_beat ?
-      share_head[packet_index] ^ share_count[packet_index][0] : slot_q;
+  assign packet_room = first_beat ? !patch_full[packet_index] : room_q;
+  assign packet_slot = first_beat ? patch_slot[packet_index] : slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -34,6 +34,7 @@ module fbp_syn_ingress_buffer #(
   import fbp_pkg::stamp_t;
 
   localparam int unsigned SLOTS = 2;
+  localparam int unsigned INDEX_VALUES = 2 ** INDEX_W;
   localparam int unsigned SHARE_WORDS = SLOTS * ROUND_BEATS;
   localparam int unsigned DEPTH = PATCHES * SHARE_WORDS;
   localparam int unsigned ADDR_W = $clog2(DEPTH);
@@ -90,7 +91,8 @@ module fbp_syn_ingress_buffer #(
   logic                               issue_orphan_q;
   round_meta_t                        issue_meta_q;
 
-  logic            [     PATCHES-1:0] eligible;
+  logic            [INDEX_VALUES-1:0] eligible;
+  logic            [INDEX_VALUES-1:0] patch_flush;
   logic                               pick_found;
   index_t                             pick;
   logic                               credit;
@@ -189,6 +191,12 @@ module fbp_syn_ingress_buffer #(
     assign share_head_o[p]  = share_head_q[p];
   end
 
+  // per-patch flags cover every index value, so that no read passes their end
+  if (INDEX_VALUES > PATCHES) begin : g_index_pad
+    assign eligible[INDEX_VALUES-1:PATCHES] = '0;
+  end
+  assign patch_flush = INDEX_VALUES'(flush_i);
+
   // round robin from the patch after the last one served
   always_comb begin
     logic [INDEX_W:0] candidate;
@@ -224,19 +232,21 @@ module fbp_syn_ingress_buffer #(
   assign issue_new = !busy_q && pick_found;
   assign issue = credit && (busy_q || pick_found);
   assign issue_patch = busy_q ? issue_patch_q : pick;
-  assign issue_slot = busy_q ? issue_slot_q : share_head_q[pick] ^ (pend_q && pend_patch_q == pick);
+  // pick is always a patch of the build, and its range test bounds the reads for synthesis
+  assign issue_slot = busy_q ? issue_slot_q :
+      ((32'(pick) < PATCHES) && share_head_q[pick]) ^ (pend_q && pend_patch_q == pick);
   assign issue_beat = busy_q ? issue_beat_q : '0;
   assign issue_seq = busy_q ? issue_seq_q : seq_q;
   assign issue_orphan = busy_q && issue_orphan_q;
-  assign issue_meta = busy_q ? issue_meta_q : meta_q[pick][issue_slot];
+  assign issue_meta = busy_q ? issue_meta_q : (32'(pick) < PATCHES) ? meta_q[pick][issue_slot] : '0;
 
   // a flush cancels every round of the patch the former has not begun, even a
   // first beat on offer, and the rest of a begun round is sent as zeros because
   // its slot is free from the flush on
   assign issue_started = started && issue_seq == started_seq;
-  assign issue_kill = flush_i[issue_patch] && !issue_started;
+  assign issue_kill = patch_flush[issue_patch] && !issue_started;
   assign issue_fire = issue && !issue_kill;
-  assign issue_zero = issue_orphan || flush_i[issue_patch];
+  assign issue_zero = issue_orphan || patch_flush[issue_patch];
   assign read = issue_fire && !issue_zero;
   assign read_addr = share_addr(issue_patch, issue_slot, issue_beat);
 
@@ -266,7 +276,7 @@ module fbp_syn_ingress_buffer #(
           rr_q  <= pick;
           seq_q <= seq_q + 1'b1;
         end
-      end else if (busy_q && flush_i[issue_patch_q]) begin
+      end else if (busy_q && patch_flush[issue_patch_q]) begin
         busy_q         <= issue_started;
         issue_orphan_q <= 1'b1;
       end
@@ -274,7 +284,7 @@ module fbp_syn_ingress_buffer #(
       if (issue_fire && issue_beat == LAST_BEAT && !issue_zero) begin
         pend_q       <= 1'b1;
         pend_patch_q <= issue_patch;
-      end else if (release_slot || (pend_q && flush_i[pend_patch_q])) begin
+      end else if (release_slot || (pend_q && patch_flush[pend_patch_q])) begin
         pend_q <= 1'b0;
       end
     end
@@ -316,7 +326,7 @@ module fbp_syn_ingress_buffer #(
   end
 
   // a flush kills every entry of the patch outside the begun round
-  function automatic logic flush_kills(logic [PATCHES-1:0] flush, index_t patch, seq_t seq,
+  function automatic logic flush_kills(logic [INDEX_VALUES-1:0] flush, index_t patch, seq_t seq,
                                        logic keep, seq_t keep_seq);
     return flush[patch] && !(keep && seq == keep_seq);
   endfunction
@@ -324,11 +334,11 @@ module fbp_syn_ingress_buffer #(
   always_comb begin
     push_entry = inflight_entry_q;
     push_entry.beat.data = inflight_zero_q ? '0 : read_data;
-    if (flush_i[index_t'(push_entry.beat.patch)]) begin
+    if (patch_flush[index_t'(push_entry.beat.patch)]) begin
       push_entry.frees = 1'b0;
     end
     if (flush_kills(
-            flush_i, index_t'(push_entry.beat.patch), push_entry.seq, started, started_seq
+            patch_flush, index_t'(push_entry.beat.patch), push_entry.seq, started, started_seq
         )) begin
       push_entry.dead = 1'b1;
     end
@@ -378,11 +388,11 @@ module fbp_syn_ingress_buffer #(
         fifo_dead_q[e]  <= push_entry.dead;
         fifo_frees_q[e] <= push_entry.frees;
       end else begin
-        if (flush_i[index_t'(fifo_beat_q[e].patch)]) begin
+        if (patch_flush[index_t'(fifo_beat_q[e].patch)]) begin
           fifo_frees_q[e] <= 1'b0;
         end
         if (flush_kills(
-                flush_i, index_t'(fifo_beat_q[e].patch), fifo_seq_q[e], started, started_seq
+                patch_flush, index_t'(fifo_beat_q[e].patch), fifo_seq_q[e], started, started_seq
             )) begin
           fifo_dead_q[e] <= 1'b1;
         end
@@ -401,7 +411,7 @@ module fbp_syn_ingress_buffer #(
   // handshake to the former, where only a flush withdraws a first beat on offer
   round_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      round_valid_o && !round_ready_i && !(flush_i[index_t'(round_beat_o.patch)] && !mid_q) |=>
+      round_valid_o && !round_ready_i && !(patch_flush[index_t'(round_beat_o.patch)] && !mid_q) |=>
       round_valid_o && $stable(
       round_beat_o
   ));

@@ -188,11 +188,17 @@ module fbp_window_mgr #(
   logic                                hist_write;
   hist_addr_t                          hist_write_addr;
   hist_idx_t                           commit_index_next;
+  patch_index_t                        commit_patch;
+  hist_idx_t                           commit_hist_ptr;
   logic                                commit_done;
 
   assign commit_ready_o = rst_ni;
   assign commit_fire    = commit_valid_i && commit_ready_o;
   assign commit_header  = fbp_result_header_t'(commit_flit_i.data);
+
+  // results name patches of the build only, and the range test bounds the read for synthesis
+  assign commit_patch = index_of(commit_header.patch);
+  assign commit_hist_ptr = (32'(commit_patch) < Patches) ? hist_ptr_q[commit_patch] : '0;
 
   always_comb begin
     row_merged = row_acc_q | (RowAccW'(commit_flit_i.data) << (int'(row_units_q) * UnitW));
@@ -220,7 +226,7 @@ module fbp_window_mgr #(
         commit_rounds_q  <= commit_header.commit_rounds;
         commit_final_q   <= commit_header.final_job;
         commit_written_q <= '0;
-        commit_index_q   <= hist_ptr_q[index_of(commit_header.patch)];
+        commit_index_q   <= commit_hist_ptr;
         row_units_q      <= '0;
       end else begin
         commit_header_q <= commit_flit_i.last;

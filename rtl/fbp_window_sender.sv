@@ -177,6 +177,12 @@ module fbp_window_sender #(
   window_t                          pop_len;
   slot_t                            pop_head;
   hist_count_t                      pop_hist_count;
+  hist_idx_t                        pop_hist_ptr;
+  window_t                          pop_commit;
+  logic                             pop_final;
+  stamp_t                           pop_deadline;
+  epoch_t                           pop_epoch;
+  fbp_slot_tag_t   [ DET_SLOTS-1:0] pop_slot_tags;
   fbp_slot_tag_t   [MAX_WINDOW-1:0] pop_tags;
 
   logic            [   GatherW-1:0] gather_end;
@@ -192,13 +198,31 @@ module fbp_window_sender #(
   assign fifo_pop = send_state_q == SEND_IDLE && fifo_valid_q[0];
 
   // job of the queue head
+  // The queue holds patches of the build only. The range test bounds the reads for synthesis.
   always_comb begin
     pop_patch      = fifo_entry_q[0].patch;
-    pop_len        = job_len_i[index_of(pop_patch)];
-    pop_head       = head_i[index_of(pop_patch)];
-    pop_hist_count = hist_count_i[index_of(pop_patch)];
+    pop_len        = '0;
+    pop_head       = '0;
+    pop_hist_count = '0;
+    pop_hist_ptr   = '0;
+    pop_commit     = '0;
+    pop_final      = 1'b0;
+    pop_deadline   = '0;
+    pop_epoch      = '0;
+    pop_slot_tags  = '0;
+    if (32'(index_of(pop_patch)) < Patches) begin
+      pop_len        = job_len_i[index_of(pop_patch)];
+      pop_head       = head_i[index_of(pop_patch)];
+      pop_hist_count = hist_count_i[index_of(pop_patch)];
+      pop_hist_ptr   = hist_ptr_i[index_of(pop_patch)];
+      pop_commit     = job_commit_i[index_of(pop_patch)];
+      pop_final      = job_final_i[index_of(pop_patch)];
+      pop_deadline   = job_deadline_i[index_of(pop_patch)];
+      pop_epoch      = epoch_i[index_of(pop_patch)];
+      pop_slot_tags  = tag_i[index_of(pop_patch)];
+    end
     for (int k = 0; k < MAX_WINDOW; k++) begin
-      pop_tags[k] = (k < int'(pop_len)) ? tag_i[index_of(pop_patch)][pop_head+slot_t'(k)] : '0;
+      pop_tags[k] = (k < int'(pop_len)) ? pop_slot_tags[pop_head+slot_t'(k)] : '0;
     end
   end
 
@@ -211,7 +235,7 @@ module fbp_window_sender #(
   assign det_read_slot_o = fifo_pop ? pop_head : send_head_q + slot_t'(gather_index_q);
   assign hist_read_o = fifo_pop ||
       (send_state_q == SEND_FLITS && int'(gather_index_q) < HISTORY_ROUNDS);
-  assign hist_read_index_o = fifo_pop ? hist_ptr_i[index_of(pop_patch)] : send_hist_index_q;
+  assign hist_read_index_o = fifo_pop ? pop_hist_ptr : send_hist_index_q;
 
   // a flit waits until the rows it covers have been captured
   always_comb begin
@@ -312,10 +336,10 @@ module fbp_window_sender #(
         send_patch_q      <= pop_patch;
         send_engine_q     <= fifo_entry_q[0].engine;
         send_len_q        <= pop_len;
-        send_commit_q     <= job_commit_i[index_of(pop_patch)];
-        send_final_q      <= job_final_i[index_of(pop_patch)];
-        send_deadline_q   <= job_deadline_i[index_of(pop_patch)];
-        send_epoch_q      <= epoch_i[index_of(pop_patch)];
+        send_commit_q     <= pop_commit;
+        send_final_q      <= pop_final;
+        send_deadline_q   <= pop_deadline;
+        send_epoch_q      <= pop_epoch;
         send_head_q       <= pop_head;
         send_hist_count_q <= pop_hist_count;
         gather_index_q    <= GatherW'(1);
