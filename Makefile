@@ -37,11 +37,6 @@ else
 endif
 WAIVERS := $(wildcard rtl/lint/*.vlt)
 
-# The one- and three-patch builds index per-patch arrays of no power-of-two size in some 80 places.
-# The synthesis lint shows 20 such warnings of a code and holds the rest back, so every one of
-# them cannot be matched to a waiver, and these builds are left out of the elaboration check.
-ELAB_SKIP ?= fbp_top_p1_e1_w2_m5 fbp_top_p3_e2_w5_m8
-ELAB_BUILDS := $(filter-out $(ELAB_SKIP),$(BUILDS))
 LISTS := $(BUILD)/lists
 
 # a wrapper build adds its own file to the shipped list
@@ -232,13 +227,12 @@ lint-one.%:
 
 elab:
 	@rm -rf $(BUILD)/elab; mkdir -p $(BUILD)/elab; \
-	if [ -z "$(strip $(ELAB_BUILDS))" ]; then \
+	if [ -z "$(strip $(BUILDS))" ]; then \
 	  echo "elab: $(RTL_LIST) lists no fbp_* module"; echo fail >$(BUILD)/elab/builds.result; \
 	fi; \
-	$(if $(filter $(ELAB_SKIP),$(BUILDS)),echo "elab: left out $(filter $(ELAB_SKIP),$(BUILDS)) (ELAB_SKIP, see the Makefile)";) \
-	$(PARALLEL) $(addprefix elab-one.,$(ELAB_BUILDS)) || true; \
-	$(call tally,elab,$(if $(strip $(ELAB_BUILDS)),,$(BUILD)/elab/builds.result) \
-	  $(foreach top,$(ELAB_BUILDS),$(BUILD)/elab/$(top).result))
+	$(PARALLEL) $(addprefix elab-one.,$(BUILDS)) || true; \
+	$(call tally,elab,$(if $(strip $(BUILDS)),,$(BUILD)/elab/builds.result) \
+	  $(foreach top,$(BUILDS),$(BUILD)/elab/$(top).result))
 
 elab-one.%:
 	@$(call write_list,$*); \
