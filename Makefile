@@ -88,6 +88,12 @@ COVERAGE_EXCLUSIONS := dv/coverage_exclusions.txt
 TOPTB_COVERAGE_BUILD ?= $(BUILD)/toptb-coverage
 export COVERAGE
 
+# hits and misses of the compiler cache during a run, from its counters before and after
+CCACHE_DELTA := awk -F '\t' 'NR == FNR { before[$$1] = $$2; next } { after[$$1] = $$2 } \
+  END { hits = after["direct_cache_hit"] + after["preprocessed_cache_hit"] - \
+  before["direct_cache_hit"] - before["preprocessed_cache_hit"]; \
+  printf "ci: compiler cache %d hits, %d misses\n", hits, after["cache_miss"] - before["cache_miss"] }'
+
 # ci steps in order, with the test runs instrumented for the coverage step
 CI_STEPS ?= lint test elab coverage formal mutants
 CI_BESIDE ?= lint elab formal
@@ -150,6 +156,7 @@ CI_ALONGSIDE = $(filter $(CI_BESIDE) $(CI_AFTER_UNITS),$(CI_STEPS))
 
 ci:
 	@ci_start=$$(date +%s); rm -rf $(BUILD)/ci; mkdir -p $(BUILD)/ci; rm -f $(UNITS_DONE); \
+	$(if $(OBJCACHE),ccache --print-stats >$(BUILD)/ci/ccache.before 2>/dev/null || true;) \
 	run_step() { \
 	  local start=$$(date +%s) status=0 args=; \
 	  case $$1 in test) args="$(CI_ARGS_test)" ;; coverage) args="$(CI_ARGS_coverage)" ;; \
@@ -183,6 +190,7 @@ ci:
 	done; \
 	took=$$(( $$(date +%s) - ci_start )); \
 	printf 'ci: %dm%02ds in all with JOBS=%s\n' $$((took / 60)) $$((took % 60)) $(JOBS); \
+	$(if $(OBJCACHE),ccache --print-stats 2>/dev/null | $(CCACHE_DELTA) $(BUILD)/ci/ccache.before - || true;) \
 	echo "ci: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
@@ -198,46 +206,49 @@ echo "$(1): $$passed passed, $$failed failed"; \
 endef
 
 lint:
-	@rm -rf $(BUILD)/lint; mkdir -p $(BUILD)/lint; \
+	@rm -rf $(BUILD)/lint; mkdir -p $(BUILD)/lint; start=$$(date +%s); \
 	if scripts/rtl_tops.sh $(RTL_LIST) >/dev/null; then echo pass >$(BUILD)/lint/rtl_tops.result; \
 	else echo "  FAIL  $(RTL_LIST) and its modules"; echo fail >$(BUILD)/lint/rtl_tops.result; fi; \
 	if [ -z "$(strip $(BUILDS))" ]; then \
 	  echo "lint: $(RTL_LIST) lists no fbp_* module"; echo fail >$(BUILD)/lint/builds.result; \
 	fi; \
 	$(PARALLEL) $(addprefix lint-one.,$(BUILDS)) || true; \
+	echo "lint: $$(( $$(date +%s) - start )) s"; \
 	$(call tally,lint,$(BUILD)/lint/rtl_tops.result $(if $(strip $(BUILDS)),,$(BUILD)/lint/builds.result) \
 	  $(foreach top,$(BUILDS),$(BUILD)/lint/$(top).verilator.result $(BUILD)/lint/$(top).slang.result))
 
 lint-one.%:
 	@$(call write_list,$*); \
-	log=$(BUILD)/lint/$*.verilator.log; \
+	log=$(BUILD)/lint/$*.verilator.log; start=$$(date +%s); \
 	if $(VERILATOR) --lint-only -Wall --top-module $* $(WAIVERS) -f $(LISTS)/$*.f -f $(MACRO_MODELS) >$$log 2>&1; then \
-	  echo "  PASS  verilator $*"; echo pass >$(BUILD)/lint/$*.verilator.result; \
+	  echo "  PASS  verilator $* ($$(( $$(date +%s) - start )) s)"; echo pass >$(BUILD)/lint/$*.verilator.result; \
 	else \
-	  echo "  FAIL  verilator $* (see $$log)"; echo fail >$(BUILD)/lint/$*.verilator.result; \
+	  echo "  FAIL  verilator $* ($$(( $$(date +%s) - start )) s, see $$log)"; echo fail >$(BUILD)/lint/$*.verilator.result; \
 	  grep -m 10 '^%' $$log | sed 's/^/        /' || true; \
 	fi; \
-	log=$(BUILD)/lint/$*.slang.log; \
+	log=$(BUILD)/lint/$*.slang.log; start=$$(date +%s); \
 	if $(SLANG) --top $* -Werror -f $(LISTS)/$*.f -f $(MACRO_MODELS) >$$log 2>&1; then \
-	  echo "  PASS  slang $*"; echo pass >$(BUILD)/lint/$*.slang.result; \
+	  echo "  PASS  slang $* ($$(( $$(date +%s) - start )) s)"; echo pass >$(BUILD)/lint/$*.slang.result; \
 	else \
-	  echo "  FAIL  slang $* (see $$log)"; echo fail >$(BUILD)/lint/$*.slang.result; \
+	  echo "  FAIL  slang $* ($$(( $$(date +%s) - start )) s, see $$log)"; echo fail >$(BUILD)/lint/$*.slang.result; \
 	  grep -m 10 -E 'error|warning' $$log | sed 's/^/        /' || true; \
 	fi
 
 elab:
-	@rm -rf $(BUILD)/elab; mkdir -p $(BUILD)/elab; \
+	@rm -rf $(BUILD)/elab; mkdir -p $(BUILD)/elab; start=$$(date +%s); \
 	if [ -z "$(strip $(BUILDS))" ]; then \
 	  echo "elab: $(RTL_LIST) lists no fbp_* module"; echo fail >$(BUILD)/elab/builds.result; \
 	fi; \
 	$(PARALLEL) $(addprefix elab-one.,$(BUILDS)) || true; \
+	echo "elab: $$(( $$(date +%s) - start )) s"; \
 	$(call tally,elab,$(if $(strip $(BUILDS)),,$(BUILD)/elab/builds.result) \
 	  $(foreach top,$(BUILDS),$(BUILD)/elab/$(top).result))
 
 elab-one.%:
-	@$(call write_list,$*); \
+	@$(call write_list,$*); start=$$(date +%s); \
 	if $(call elab_run,$*,$(LISTS)/$*.f,$(BUILD)/elab); then echo pass >$(BUILD)/elab/$*.result; \
-	else echo fail >$(BUILD)/elab/$*.result; fi
+	else echo fail >$(BUILD)/elab/$*.result; fi; \
+	echo "        took $$(( $$(date +%s) - start )) s"
 
 # unit builds and seeds, the model tests, the engine vectors and the top-level tests side by side
 test:
@@ -348,9 +359,10 @@ test-%:
 FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
 
 formal:
-	@rm -rf $(BUILD)/formal; mkdir -p $(BUILD)/formal; \
+	@rm -rf $(BUILD)/formal; mkdir -p $(BUILD)/formal; start=$$(date +%s); \
 	if [ -z "$(FORMAL_PROOFS)" ]; then echo "formal: dv/formal holds no .sby file"; echo fail >$(BUILD)/formal/proofs.result; fi; \
 	$(PARALLEL) $(addprefix formal-one.,$(FORMAL_PROOFS)) || true; \
+	echo "formal: $$(( $$(date +%s) - start )) s"; \
 	$(call tally,formal,$(if $(FORMAL_PROOFS),,$(BUILD)/formal/proofs.result) \
 	  $(foreach proof,$(FORMAL_PROOFS),$(BUILD)/formal/$(proof).result))
 
@@ -390,7 +402,10 @@ formal-one.%:
 MUTANT_JOBS := $(if $(shell grep -s -e '"--jobs"' scripts/mutants.py),--jobs $(JOBS))
 
 mutants:
-	@$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --joined $(MUTANT_JOINED) --build $(BUILD)/mutants $(MUTANT_JOBS)
+	@start=$$(date +%s); status=0; \
+	$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --joined $(MUTANT_JOINED) --build $(BUILD)/mutants $(MUTANT_JOBS) || status=$$?; \
+	echo "mutants: $$(( $$(date +%s) - start )) s"; \
+	exit $$status
 
 mutants-all:
 	@$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --build $(BUILD)/mutants $(MUTANT_JOBS)

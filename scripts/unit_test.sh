@@ -96,7 +96,8 @@ build() {
     cache_flags=(-MAKEFLAGS OBJCACHE=ccache)
   fi
 
-  local build_log=$out/build.log
+  local build_log=$out/build.log start
+  start=$(date +%s)
   if ! "$verilator" --binary --timing --assert -Wall \
     --x-assign unique --x-initial unique --timescale 1ns/1ps \
     -j "${UNIT_BUILD_JOBS:-2}" --build-jobs "${UNIT_BUILD_JOBS:-2}" \
@@ -104,10 +105,11 @@ build() {
     -Irtl -I"$test_dir" \
     --top-module "$top" -Mdir "$out/obj" \
     "${waivers[@]}" -f "$test_dir/sources.f" >"$build_log" 2>&1; then
-    record - fail "(build failed, see $build_log)"
+    record - fail "(build failed after $(($(date +%s) - start)) s, see $build_log)"
     grep -m 10 -E '^%(Error|Warning)' "$build_log" | sed 's/^/        /'
     return 1
   fi
+  echo "  DONE  build $name ($(($(date +%s) - start)) s)"
 }
 
 # one seed
