@@ -55,9 +55,10 @@ ENGINE_LINKED := $(if $(wildcard dv/unit/engine/sources.f),$(filter $(ENGINE_UNI
 ENGINE_STEPS = env ENGINE_VECTORS=$(ENGINE_VECTORS) ENGINE_UNIT_WIDTH=$(ENGINE_UNIT_WIDTH) WAIVERS='$(WAIVERS)' \
   PYTHON=$(PYTHON) scripts/engine_vectors.sh
 
-# Work off the longest chain (the engine vectors and the model tests, and lint and elab in CI) runs
-# at a lower priority, so that it takes only the cores that the top-level tests, the unit builds
-# and the proofs leave idle.
+# Work off the longest chain (the model tests, and lint, elab and the proofs in CI) runs at a lower
+# priority, so that it takes only the cores that the top-level tests and the unit builds leave idle.
+# The engine vectors run at the normal priority. A width takes a few CPU minutes to build and run,
+# and at the lower priority its build waited behind the top-level builds for most of the test step.
 FILL_NICE ?= 10
 FILL := nice -n $(FILL_NICE)
 TEST_TIMEOUT ?= 300
@@ -97,7 +98,7 @@ CCACHE_DELTA := awk -F '\t' 'NR == FNR { before[$$1] = $$2; next } { after[$$1] 
 # ci steps in order, with the test runs instrumented for the coverage step
 CI_STEPS ?= lint test elab coverage formal mutants
 CI_BESIDE ?= lint elab formal
-CI_BESIDE_FILL ?= lint elab
+CI_BESIDE_FILL ?= lint elab formal
 CI_AFTER_UNITS ?= mutants
 CI_ARGS_test := COVERAGE=1
 CI_ARGS_coverage := COVERAGE_REUSE=1
@@ -288,7 +289,7 @@ test-parallel-model:
 test-parallel-vectors: $(addprefix engine-build.,$(filter-out $(ENGINE_LINKED),$(ENGINE_MSG_WIDTHS))) \
   $(if $(ENGINE_LINKED),engine-link) $(addprefix engine-gen.,$(ENGINE_MSG_WIDTHS))
 	@start=$$(date +%s); status=0; \
-	$(FILL) $(MAKE) --no-print-directory engine-runs || status=1; \
+	$(MAKE) --no-print-directory engine-runs || status=1; \
 	echo "  engine vectors took $$(( $$(date +%s) - start )) s after their builds"; \
 	exit $$status
 
@@ -334,13 +335,13 @@ test-engine-vectors:
 engine-prepare-all: $(addprefix engine-build.,$(ENGINE_MSG_WIDTHS)) $(addprefix engine-gen.,$(ENGINE_MSG_WIDTHS))
 
 engine-build.%:
-	@$(FILL) $(ENGINE_STEPS) build $*
+	@$(ENGINE_STEPS) build $*
 
 engine-link: unit-build.engine
-	@$(FILL) env ENGINE_UNIT_BUILD=$(BUILD)/test/engine/obj $(ENGINE_STEPS) build $(ENGINE_UNIT_WIDTH)
+	@env ENGINE_UNIT_BUILD=$(BUILD)/test/engine/obj $(ENGINE_STEPS) build $(ENGINE_UNIT_WIDTH)
 
 engine-gen.%:
-	@$(FILL) $(ENGINE_STEPS) vectors $* || true
+	@$(ENGINE_STEPS) vectors $* || true
 
 # every case of every width side by side
 engine-runs:
