@@ -37,11 +37,6 @@ else
 endif
 WAIVERS := $(wildcard rtl/lint/*.vlt)
 
-# The one- and three-patch builds index per-patch arrays of no power-of-two size in some 80 places.
-# The synthesis lint shows 20 such warnings of a code and holds the rest back, so every one of
-# them cannot be matched to a waiver, and these builds are left out of the elaboration check.
-ELAB_SKIP ?= fbp_top_p1_e1_w2_m5 fbp_top_p3_e2_w5_m8
-ELAB_BUILDS := $(filter-out $(ELAB_SKIP),$(BUILDS))
 LISTS := $(BUILD)/lists
 
 # a wrapper build adds its own file to the shipped list
@@ -60,9 +55,10 @@ ENGINE_LINKED := $(if $(wildcard dv/unit/engine/sources.f),$(filter $(ENGINE_UNI
 ENGINE_STEPS = env ENGINE_VECTORS=$(ENGINE_VECTORS) ENGINE_UNIT_WIDTH=$(ENGINE_UNIT_WIDTH) WAIVERS='$(WAIVERS)' \
   PYTHON=$(PYTHON) scripts/engine_vectors.sh
 
-# Work off the longest chain (the engine vectors and the model tests, and lint and elab in CI) runs
-# at a lower priority, so that it takes only the cores that the top-level tests, the unit builds
-# and the proofs leave idle.
+# Work off the longest chain (the model tests, and lint, elab and the proofs in CI) runs at a lower
+# priority, so that it takes only the cores that the top-level tests and the unit builds leave idle.
+# The engine vectors run at the normal priority. A width takes a few CPU minutes to build and run,
+# and at the lower priority its build waited behind the top-level builds for most of the test step.
 FILL_NICE ?= 10
 FILL := nice -n $(FILL_NICE)
 TEST_TIMEOUT ?= 300
@@ -93,10 +89,16 @@ COVERAGE_EXCLUSIONS := dv/coverage_exclusions.txt
 TOPTB_COVERAGE_BUILD ?= $(BUILD)/toptb-coverage
 export COVERAGE
 
+# hits and misses of the compiler cache during a run, from its counters before and after
+CCACHE_DELTA := awk -F '\t' 'NR == FNR { before[$$1] = $$2; next } { after[$$1] = $$2 } \
+  END { hits = after["direct_cache_hit"] + after["preprocessed_cache_hit"] - \
+  before["direct_cache_hit"] - before["preprocessed_cache_hit"]; \
+  printf "ci: compiler cache %d hits, %d misses\n", hits, after["cache_miss"] - before["cache_miss"] }'
+
 # ci steps in order, with the test runs instrumented for the coverage step
 CI_STEPS ?= lint test elab coverage formal mutants
 CI_BESIDE ?= lint elab formal
-CI_BESIDE_FILL ?= lint elab
+CI_BESIDE_FILL ?= lint elab formal
 CI_AFTER_UNITS ?= mutants
 CI_ARGS_test := COVERAGE=1
 CI_ARGS_coverage := COVERAGE_REUSE=1
@@ -109,7 +111,7 @@ UNITS_DONE := $(BUILD)/test/units.done
 PARALLEL := $(MAKE) --no-print-directory -k -O -j$(JOBS)
 
 .PHONY: help check-tools ci lint elab test test-model formal formal-extra mutants mutants-all \
-  mutants-draw mutants-prune synth synth-report pnr pnr-check eqcheck coverage clean tool-versions test-engine-vectors accuracy \
+  mutants-draw mutants-prune synth synth-report pnr pnr-check equiv coverage clean tool-versions test-engine-vectors accuracy \
   test-parallel test-parallel-top test-parallel-vectors test-parallel-model test-units-done \
   engine-prepare-all engine-link engine-runs
 
@@ -130,7 +132,7 @@ help:
 	@echo "make gate-top    one top-level test (GATE_TEST=$(GATE_TEST)) on the netlist"
 	@echo "make pnr         layout of the synthesized netlist with $(PNR_CONFIG)"
 	@echo "make pnr-check   per-corner slack, unrouted nets and reports of the last layout"
-	@echo "make eqcheck     routed netlist against the RTL (EQ_NETLIST=... for another)"
+	@echo "make equiv       equivalence of the routed netlist and the RTL (EQ_NETLIST=... for another)"
 	@echo "make coverage    line and branch coverage of rtl/ and the cover points, from unit and top-level runs"
 	@echo "make accuracy    fixed-point against floating-point failure rate of the model"
 	@echo "JOBS=$(JOBS) builds and runs at once"
@@ -155,6 +157,7 @@ CI_ALONGSIDE = $(filter $(CI_BESIDE) $(CI_AFTER_UNITS),$(CI_STEPS))
 
 ci:
 	@ci_start=$$(date +%s); rm -rf $(BUILD)/ci; mkdir -p $(BUILD)/ci; rm -f $(UNITS_DONE); \
+	$(if $(OBJCACHE),ccache --print-stats >$(BUILD)/ci/ccache.before 2>/dev/null || true;) \
 	run_step() { \
 	  local start=$$(date +%s) status=0 args=; \
 	  case $$1 in test) args="$(CI_ARGS_test)" ;; coverage) args="$(CI_ARGS_coverage)" ;; \
@@ -188,6 +191,7 @@ ci:
 	done; \
 	took=$$(( $$(date +%s) - ci_start )); \
 	printf 'ci: %dm%02ds in all with JOBS=%s\n' $$((took / 60)) $$((took % 60)) $(JOBS); \
+	$(if $(OBJCACHE),ccache --print-stats 2>/dev/null | $(CCACHE_DELTA) $(BUILD)/ci/ccache.before - || true;) \
 	echo "ci: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
@@ -203,47 +207,49 @@ echo "$(1): $$passed passed, $$failed failed"; \
 endef
 
 lint:
-	@rm -rf $(BUILD)/lint; mkdir -p $(BUILD)/lint; \
+	@rm -rf $(BUILD)/lint; mkdir -p $(BUILD)/lint; start=$$(date +%s); \
 	if scripts/rtl_tops.sh $(RTL_LIST) >/dev/null; then echo pass >$(BUILD)/lint/rtl_tops.result; \
 	else echo "  FAIL  $(RTL_LIST) and its modules"; echo fail >$(BUILD)/lint/rtl_tops.result; fi; \
 	if [ -z "$(strip $(BUILDS))" ]; then \
 	  echo "lint: $(RTL_LIST) lists no fbp_* module"; echo fail >$(BUILD)/lint/builds.result; \
 	fi; \
 	$(PARALLEL) $(addprefix lint-one.,$(BUILDS)) || true; \
+	echo "lint: $$(( $$(date +%s) - start )) s"; \
 	$(call tally,lint,$(BUILD)/lint/rtl_tops.result $(if $(strip $(BUILDS)),,$(BUILD)/lint/builds.result) \
 	  $(foreach top,$(BUILDS),$(BUILD)/lint/$(top).verilator.result $(BUILD)/lint/$(top).slang.result))
 
 lint-one.%:
 	@$(call write_list,$*); \
-	log=$(BUILD)/lint/$*.verilator.log; \
+	log=$(BUILD)/lint/$*.verilator.log; start=$$(date +%s); \
 	if $(VERILATOR) --lint-only -Wall --top-module $* $(WAIVERS) -f $(LISTS)/$*.f -f $(MACRO_MODELS) >$$log 2>&1; then \
-	  echo "  PASS  verilator $*"; echo pass >$(BUILD)/lint/$*.verilator.result; \
+	  echo "  PASS  verilator $* ($$(( $$(date +%s) - start )) s)"; echo pass >$(BUILD)/lint/$*.verilator.result; \
 	else \
-	  echo "  FAIL  verilator $* (see $$log)"; echo fail >$(BUILD)/lint/$*.verilator.result; \
+	  echo "  FAIL  verilator $* ($$(( $$(date +%s) - start )) s, see $$log)"; echo fail >$(BUILD)/lint/$*.verilator.result; \
 	  grep -m 10 '^%' $$log | sed 's/^/        /' || true; \
 	fi; \
-	log=$(BUILD)/lint/$*.slang.log; \
+	log=$(BUILD)/lint/$*.slang.log; start=$$(date +%s); \
 	if $(SLANG) --top $* -Werror -f $(LISTS)/$*.f -f $(MACRO_MODELS) >$$log 2>&1; then \
-	  echo "  PASS  slang $*"; echo pass >$(BUILD)/lint/$*.slang.result; \
+	  echo "  PASS  slang $* ($$(( $$(date +%s) - start )) s)"; echo pass >$(BUILD)/lint/$*.slang.result; \
 	else \
-	  echo "  FAIL  slang $* (see $$log)"; echo fail >$(BUILD)/lint/$*.slang.result; \
+	  echo "  FAIL  slang $* ($$(( $$(date +%s) - start )) s, see $$log)"; echo fail >$(BUILD)/lint/$*.slang.result; \
 	  grep -m 10 -E 'error|warning' $$log | sed 's/^/        /' || true; \
 	fi
 
 elab:
-	@rm -rf $(BUILD)/elab; mkdir -p $(BUILD)/elab; \
-	if [ -z "$(strip $(ELAB_BUILDS))" ]; then \
+	@rm -rf $(BUILD)/elab; mkdir -p $(BUILD)/elab; start=$$(date +%s); \
+	if [ -z "$(strip $(BUILDS))" ]; then \
 	  echo "elab: $(RTL_LIST) lists no fbp_* module"; echo fail >$(BUILD)/elab/builds.result; \
 	fi; \
-	$(if $(filter $(ELAB_SKIP),$(BUILDS)),echo "elab: left out $(filter $(ELAB_SKIP),$(BUILDS)) (ELAB_SKIP, see the Makefile)";) \
-	$(PARALLEL) $(addprefix elab-one.,$(ELAB_BUILDS)) || true; \
-	$(call tally,elab,$(if $(strip $(ELAB_BUILDS)),,$(BUILD)/elab/builds.result) \
-	  $(foreach top,$(ELAB_BUILDS),$(BUILD)/elab/$(top).result))
+	$(PARALLEL) $(addprefix elab-one.,$(BUILDS)) || true; \
+	echo "elab: $$(( $$(date +%s) - start )) s"; \
+	$(call tally,elab,$(if $(strip $(BUILDS)),,$(BUILD)/elab/builds.result) \
+	  $(foreach top,$(BUILDS),$(BUILD)/elab/$(top).result))
 
 elab-one.%:
-	@$(call write_list,$*); \
+	@$(call write_list,$*); start=$$(date +%s); \
 	if $(call elab_run,$*,$(LISTS)/$*.f,$(BUILD)/elab); then echo pass >$(BUILD)/elab/$*.result; \
-	else echo fail >$(BUILD)/elab/$*.result; fi
+	else echo fail >$(BUILD)/elab/$*.result; fi; \
+	echo "        took $$(( $$(date +%s) - start )) s"
 
 # unit builds and seeds, the model tests, the engine vectors and the top-level tests side by side
 test:
@@ -283,7 +289,7 @@ test-parallel-model:
 test-parallel-vectors: $(addprefix engine-build.,$(filter-out $(ENGINE_LINKED),$(ENGINE_MSG_WIDTHS))) \
   $(if $(ENGINE_LINKED),engine-link) $(addprefix engine-gen.,$(ENGINE_MSG_WIDTHS))
 	@start=$$(date +%s); status=0; \
-	$(FILL) $(MAKE) --no-print-directory engine-runs || status=1; \
+	$(MAKE) --no-print-directory engine-runs || status=1; \
 	echo "  engine vectors took $$(( $$(date +%s) - start )) s after their builds"; \
 	exit $$status
 
@@ -329,13 +335,13 @@ test-engine-vectors:
 engine-prepare-all: $(addprefix engine-build.,$(ENGINE_MSG_WIDTHS)) $(addprefix engine-gen.,$(ENGINE_MSG_WIDTHS))
 
 engine-build.%:
-	@$(FILL) $(ENGINE_STEPS) build $*
+	@$(ENGINE_STEPS) build $*
 
 engine-link: unit-build.engine
-	@$(FILL) env ENGINE_UNIT_BUILD=$(BUILD)/test/engine/obj $(ENGINE_STEPS) build $(ENGINE_UNIT_WIDTH)
+	@env ENGINE_UNIT_BUILD=$(BUILD)/test/engine/obj $(ENGINE_STEPS) build $(ENGINE_UNIT_WIDTH)
 
 engine-gen.%:
-	@$(FILL) $(ENGINE_STEPS) vectors $* || true
+	@$(ENGINE_STEPS) vectors $* || true
 
 # every case of every width side by side
 engine-runs:
@@ -354,9 +360,10 @@ test-%:
 FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
 
 formal:
-	@rm -rf $(BUILD)/formal; mkdir -p $(BUILD)/formal; \
+	@rm -rf $(BUILD)/formal; mkdir -p $(BUILD)/formal; start=$$(date +%s); \
 	if [ -z "$(FORMAL_PROOFS)" ]; then echo "formal: dv/formal holds no .sby file"; echo fail >$(BUILD)/formal/proofs.result; fi; \
 	$(PARALLEL) $(addprefix formal-one.,$(FORMAL_PROOFS)) || true; \
+	echo "formal: $$(( $$(date +%s) - start )) s"; \
 	$(call tally,formal,$(if $(FORMAL_PROOFS),,$(BUILD)/formal/proofs.result) \
 	  $(foreach proof,$(FORMAL_PROOFS),$(BUILD)/formal/$(proof).result))
 
@@ -396,7 +403,10 @@ formal-one.%:
 MUTANT_JOBS := $(if $(shell grep -s -e '"--jobs"' scripts/mutants.py),--jobs $(JOBS))
 
 mutants:
-	@$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --joined $(MUTANT_JOINED) --build $(BUILD)/mutants $(MUTANT_JOBS)
+	@start=$$(date +%s); status=0; \
+	$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --joined $(MUTANT_JOINED) --build $(BUILD)/mutants $(MUTANT_JOBS) || status=$$?; \
+	echo "mutants: $$(( $$(date +%s) - start )) s"; \
+	exit $$status
 
 mutants-all:
 	@$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --build $(BUILD)/mutants $(MUTANT_JOBS)
@@ -439,9 +449,9 @@ pnr-check:
 	  echo "pnr: the corner report failed, see $(BUILD)/pnr/$(SYNTH_TOP)/corners.log"; exit 1; }
 	@$(PYTHON) scripts/pnr_check.py $(BUILD)/pnr/$(SYNTH_TOP) $(SYNTH_TOP) "$(PNR_CORNERS)"
 
-eqcheck:
+equiv:
 	@$(call write_list,$(SYNTH_TOP))
-	@$(call eqcheck_run,$(SYNTH_TOP),$(LISTS)/$(SYNTH_TOP).f,$(EQ_NETLIST),$(SYNTH_DIR)/stages,$(BUILD)/eqcheck/$(SYNTH_TOP))
+	@$(call equiv_run,$(SYNTH_TOP),$(LISTS)/$(SYNTH_TOP).f,$(EQ_NETLIST),$(SYNTH_DIR)/stages,$(BUILD)/equiv/$(SYNTH_TOP))
 
 coverage:
 	@if [ "$(COVERAGE_REUSE)" != 1 ]; then \
@@ -465,4 +475,4 @@ coverage:
 	exit $$status
 
 clean:
-	rm -rf $(addprefix $(BUILD)/,lists lint elab test toptb toptb-coverage formal mutants synth pnr eqcheck coverage)
+	rm -rf $(addprefix $(BUILD)/,lists lint elab test toptb toptb-coverage formal mutants synth pnr equiv coverage)
