@@ -42,12 +42,37 @@ vary. The shipped configuration is ``FBP_DEFAULT_CFG``.
      - 1 to 8
      - elastic buffer stages in each channel of the three subnetworks
 
-The fixed limits are 288 checks, 96 detectors, 288 error mechanisms and 864
-edges per round, at most 8 beats of 128 edges per round, detectors of up to 12
-terms reaching at most 6 rounds back, and 4 profile slots of up to 6 phases.
+The other limits are fixed in every build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - limit
+     - value
+   * - checks measured per round
+     - 288
+   * - detectors per round
+     - 96
+   * - error mechanisms per round
+     - 288
+   * - edges per round
+     - 864, in at most 8 beats of 128 lanes
+   * - terms per detector
+     - 12
+   * - rounds a detector term or an edge reaches back
+     - 6
+   * - profile slots
+     - 4
+   * - phases per profile
+     - 6
 
 Ports
 -----
+
+Every port is synchronous to ``clk_i``. The profile port carries only the
+AXI4 write channels, and the AXI4 signals not listed (``awlock``,
+``awcache``, ``awprot``, ``awqos``, ``awregion`` and the user signals) are not
+present.
 
 .. list-table::
    :header-rows: 1
@@ -63,42 +88,194 @@ Ports
    * - ``rst_ni``
      - in
      - 1
-     - asynchronous reset, active low, released synchronously inside
-   * - ``s_axis_syn_*``
+     - reset, active low, asserted asynchronously and released through a two-stage synchroniser
+   * - ``s_axis_syn_tvalid``
      - in
-     - 64 data, 24 user
-     - round packets, AXI4-Stream slave (``tvalid``, ``tready``, ``tdata``, ``tuser``, ``tlast``)
-   * - ``m_axis_frm_*``
+     - 1
+     - round packets, AXI4-Stream slave
+   * - ``s_axis_syn_tready``
      - out
-     - 64 data
-     - frame-update records, AXI4-Stream master (``tvalid``, ``tready``, ``tdata``, ``tlast``)
-   * - ``s_axi_prof_*``
+     - 1
+     -
+   * - ``s_axis_syn_tdata``
      - in
-     - 32 address, 64 data, 4 id
-     - profile images, AXI4 write channels AW, W and B only
-   * - ``s_apb_*``
+     - 64
+     - check outcomes
+   * - ``s_axis_syn_tuser``
      - in
-     - 16 address, 32 data
-     - registers, APB4 slave (``psel``, ``penable``, ``pwrite``, ``paddr``, ``pwdata``, ``pstrb``, ``pprot``, ``pready``, ``prdata``, ``pslverr``)
+     - 24
+     - patch, round and flags (see Round packets)
+   * - ``s_axis_syn_tlast``
+     - in
+     - 1
+     - set on the fifth beat of a packet
+   * - ``m_axis_frm_tvalid``
+     - out
+     - 1
+     - frame-update records, AXI4-Stream master
+   * - ``m_axis_frm_tready``
+     - in
+     - 1
+     -
+   * - ``m_axis_frm_tdata``
+     - out
+     - 64
+     - one record (see Frame-update records)
+   * - ``m_axis_frm_tlast``
+     - out
+     - 1
+     - set on every beat
+   * - ``s_axi_prof_awvalid``
+     - in
+     - 1
+     - profile write address
+   * - ``s_axi_prof_awready``
+     - out
+     - 1
+     -
+   * - ``s_axi_prof_awid``
+     - in
+     - 4
+     -
+   * - ``s_axi_prof_awaddr``
+     - in
+     - 32
+     - see Profile port
+   * - ``s_axi_prof_awlen``
+     - in
+     - 8
+     - beats in the burst minus one
+   * - ``s_axi_prof_awsize``
+     - in
+     - 3
+     - must be 3 (8 bytes)
+   * - ``s_axi_prof_awburst``
+     - in
+     - 2
+     - must be 1 (INCR)
+   * - ``s_axi_prof_wvalid``
+     - in
+     - 1
+     - profile write data
+   * - ``s_axi_prof_wready``
+     - out
+     - 1
+     -
+   * - ``s_axi_prof_wdata``
+     - in
+     - 64
+     - one image word
+   * - ``s_axi_prof_wstrb``
+     - in
+     - 8
+     - must be all ones for the beat to be written
+   * - ``s_axi_prof_wlast``
+     - in
+     - 1
+     - not checked, the burst length is taken from ``awlen``
+   * - ``s_axi_prof_bvalid``
+     - out
+     - 1
+     - write response
+   * - ``s_axi_prof_bready``
+     - in
+     - 1
+     -
+   * - ``s_axi_prof_bid``
+     - out
+     - 4
+     - ``awid`` of the burst
+   * - ``s_axi_prof_bresp``
+     - out
+     - 2
+     - ``OKAY`` (0) or ``SLVERR`` (2)
+   * - ``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``
+     - in
+     - 1 each
+     - registers, APB4 slave
+   * - ``s_apb_paddr``
+     - in
+     - 16
+     - byte address (see Registers)
+   * - ``s_apb_pwdata``
+     - in
+     - 32
+     -
+   * - ``s_apb_pstrb``
+     - in
+     - 4
+     - must be all ones for a write
+   * - ``s_apb_pprot``
+     - in
+     - 3
+     - ignored
+   * - ``s_apb_pready``
+     - out
+     - 1
+     - high in every cycle out of reset, so there are no wait states
+   * - ``s_apb_prdata``
+     - out
+     - 32
+     - read data, zero for a write or an access that gets ``PSLVERR``
+   * - ``s_apb_pslverr``
+     - out
+     - 1
+     -
    * - ``irq_o``
      - out
      - 1
-     - level interrupt, high one cycle after an enabled cause is pending in ``IRQ_STATUS``
+     - level interrupt, the OR of the enabled bits of ``IRQ_STATUS``, one cycle later
 
 Reset
 -----
 
-``rst_ni`` is asserted asynchronously and released through a two-stage
-synchroniser. While it is low and for two cycles after it rises, ``tready``,
-``awready``, ``wready``, ``bvalid``, ``m_axis_frm_tvalid``, ``pready`` and
-``irq_o`` are low, so no port accepts or offers a transfer. Reset returns every
-register to its default, empties every buffer and engine, marks every profile
-slot empty and clears the stamp counter. A transfer offered in the first cycle
-in which ``tready`` (or ``awready``, ``wready``, ``pready``) is high is accepted
-normally.
+The block has one clock domain and one reset, so no part of it is reset
+alone. The per-patch flush (``P_CTRL.flush``) is the only partial reset and is
+described under Faults and flush.
 
-The per-patch flush (``P_CTRL.flush``) is the only partial reset. It is
-described with the patch states below.
+While ``rst_ni`` is low, and until the internal reset is released at the
+second rising edge of ``clk_i`` after ``rst_ni`` rises, every ready and valid
+output is low and ``irq_o`` is low, so no port accepts or offers a transfer
+while the logic behind it is in reset. The outputs then come up as follows,
+counting rising edges after ``rst_ni`` rises. A testbench should release
+``rst_ni`` away from a rising edge, because a release close to one can be
+taken one edge later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - after reset
+   * - ``s_axis_syn_tready``
+     - high from edge 2
+   * - ``s_axi_prof_awready``, ``s_apb_pready``
+     - high from edge 3
+   * - ``s_axi_prof_wready``
+     - low until a burst has started
+   * - ``s_axi_prof_bvalid``, ``m_axis_frm_tvalid``
+     - low until a response or a record is ready
+   * - ``irq_o``
+     - low until an enabled cause is raised
+
+A transfer offered in the first cycle in which its ready is high is accepted
+normally. Reset has these effects on the state of the block.
+
+* Every register takes its reset value (see Registers), and ``TIME`` counts
+  from 0 in the first cycle after the internal reset is released.
+* Every patch is ``DISABLED`` with expected round 0, and its pending and
+  active profile selections are cleared.
+* The ingress shares, detector memories, committed histories, engines,
+  channels and the commit unit are emptied, so no record of a job from before
+  the reset appears after it.
+* Every profile slot is ``EMPTY``. The table contents are not cleared, and a
+  slot must be loaded again before it is activated.
+* A packet, burst, response or record in progress is abandoned. A packet
+  whose remaining beats arrive after reset is judged from its first beat after
+  reset, and is therefore malformed.
+
+The masters of the profile and register ports must be reset with the block.
+An APB transfer left open across the reset waits for ``pready`` and then
+completes.
 
 Round packets
 -------------
@@ -167,12 +344,12 @@ Patch states
      - a flush is in progress
 
 Setting ``P_CTRL.enable`` moves a ``DISABLED`` patch to ``ARMED``. Clearing it
-moves an ``ARMED``, ``RUNNING`` or ``ENDING`` patch to ``DISABLED`` after an
-implicit flush. In ``ARMED``, a packet with ``start`` is accepted, its round
-becomes the patch's start boundary, and the expected round becomes its round
-plus one. The packet may carry ``end`` as well. In ``RUNNING``, a packet
-without ``start`` whose round equals the expected round is accepted and the
-expected round advances. A packet with ``end`` moves the patch to ``ENDING``.
+starts an implicit flush, after which the patch is ``DISABLED``. In ``ARMED``,
+a packet with ``start`` is accepted, its round becomes the patch's start
+boundary, and the expected round becomes its round plus one. The packet may
+carry ``end`` as well. In ``RUNNING``, a packet without ``start`` whose round
+equals the expected round is accepted and the expected round advances. A
+packet with ``end`` moves the patch to ``ENDING``.
 
 In ``ENDING`` a packet with ``start`` is accepted as the first round of the
 next experiment, at any round number, even while the old experiment's final
@@ -184,34 +361,48 @@ returns to ``RUNNING`` with the new experiment at once.
 Ingress events
 ~~~~~~~~~~~~~~
 
+A packet is judged on its first beat, against the patch state that results
+from every earlier packet and against the register settings of that cycle.
+The checks below are made in order and the first that applies decides. The
+packet's counters and fault take effect when its ``tlast`` is accepted.
+
 .. list-table::
    :header-rows: 1
 
-   * - event
+   * - check on the first beat
      - action
-   * - round behind the expected round (``expected - round`` modulo 2^16 in 1 to 32,767)
-     - packet dropped, ``REPEATS`` and ``DROPS`` counted, nothing else changes
-   * - round ahead of the expected round (``round - expected`` modulo 2^16 in 1 to 32,768)
-     - packet dropped, patch faulted with cause ``MISSING``
-   * - packet with ``start`` in ``RUNNING``, or without ``start`` in ``ARMED`` or ``ENDING``
-     - packet dropped, ``DROPS`` counted
-   * - packet for a ``DISABLED``, ``FAULTED`` or ``FLUSHING`` patch
-     - packet dropped, ``DROPS`` counted
-   * - ``tlast`` before the fifth beat, a sixth beat without ``tlast``, or ``tuser`` changing inside a packet
-     - beats dropped up to and including ``tlast``, ``DROPS`` of the first beat's patch counted
    * - ``patch`` not below ``CFG.patches``
      - beats dropped up to and including ``tlast``, global ``MALFORMED`` counted
-   * - the patch's ingress share already holds two rounds when the first beat arrives
-     - packet dropped, patch faulted with cause ``SHARE``
+   * - ``CTRL.enable`` or ``P_CTRL.enable`` clear, or the patch ``FAULTED`` or ``FLUSHING``
+     - packet dropped, ``DROPS`` counted
+   * - ``RUNNING``, packet with ``start``
+     - packet dropped, ``DROPS`` counted
+   * - ``RUNNING``, round equal to the expected round
+     - packet accepted, ``ROUNDS`` counted
+   * - ``RUNNING``, round ahead of the expected round (``round - expected`` modulo 2^16 in 1 to 32,768)
+     - packet dropped, patch faulted with cause ``MISSING``
+   * - ``RUNNING``, round behind the expected round (``expected - round`` modulo 2^16 in 1 to 32,767)
+     - packet dropped, ``REPEATS`` and ``DROPS`` counted, nothing else changes
+   * - ``ARMED`` or ``ENDING``, packet with ``start``
+     - packet accepted, ``ROUNDS`` counted
+   * - ``ARMED`` or ``ENDING``, packet without ``start``
+     - packet dropped, ``DROPS`` counted
 
-A round holds its place in the patch's share until the detector former has
-taken its last beat, at least seven cycles after its own last beat, so one
-patch's packets must start at least ten cycles apart. Closer packets of one
-patch can fault it with ``SHARE``.
+A packet that would be accepted is instead dropped, and the patch faulted
+with cause ``SHARE``, when the patch's ingress share already holds two rounds
+at its first beat. A round holds its place in the patch's share until the
+detector former has taken its last beat, at least seven cycles after its own
+last beat, so one patch's packets must start at least ten cycles apart.
+Closer packets of one patch can fault it with ``SHARE``.
 
-The checks of a round are made on its first beat, against the patch state that
-results from every earlier packet. A malformed packet changes no state but its
-counter, so a well-formed packet after it is judged as if it had not come.
+A malformed packet (``tlast`` before the fifth beat, a sixth beat without
+``tlast``, or ``tuser`` bits 21:0 changing inside the packet) is dropped up to
+and including ``tlast``. Only ``DROPS`` of the first beat's patch is counted,
+whatever else its first beat decided, except that a patch index out of range
+still counts ``MALFORMED`` alone. A malformed packet changes no state but its
+counter, so a well-formed packet after it is judged as if it had not come. A
+packet whose patch's flush ends in any cycle from its first beat to its last
+is dropped and counted nowhere.
 
 Frame-update records
 --------------------
@@ -252,7 +443,7 @@ make later records late.
      - the experiment's final record
    * - 27
      - ``late``
-     - ``latency`` above 2,400 cycles
+     - the record is late (see Deadline)
    * - 26
      - ``failed``
      - the decision did not converge
@@ -268,6 +459,9 @@ make later records late.
    * - 3:0
      - ``patch``
      - patch index
+
+In a decision record ``fault_cause`` is zero. In a fault record every field
+other than ``patch``, ``first_round``, ``fault`` and ``fault_cause`` is zero.
 
 A job whose reserved extra iterations are revoked (see the scheduling chapter)
 gives a record with ``failed`` set and the iterations it ran, never fewer than
@@ -302,19 +496,21 @@ Deadline
 A record is late when its ``latency`` exceeds 2,400 cycles. A late record is
 delivered with ``late`` set, counted in ``LATE`` and raises the ``late``
 interrupt cause. The block is sized so that no record is late at full load
-(eight patches, one round per microsecond each, 12 iterations guaranteed per
-job) with the frame consumer always ready.
+(every patch of the shipped configuration receiving one round per
+microsecond, ``ITER`` at its reset value, any syndrome density) with the frame
+consumer always ready.
 
 Profile port
 ------------
 
 Profiles are written through the AXI4 write channels into four slots. Only
 INCR bursts of 64-bit beats (``awsize`` 3, ``awaddr`` aligned to 8 bytes) are
-taken. A burst is checked as a whole when its address is accepted. If any check
-fails, no beat of the burst is written and the response is ``SLVERR``.
-Otherwise every beat is written, except a beat whose ``wstrb`` is not all ones,
-which is ignored and turns the response into ``SLVERR``. One B response is
-returned per burst, in order, with ``bid`` equal to ``awid``.
+taken. The address is checked when it is accepted. The burst starts after
+every earlier burst has taken its last beat, and the slot is checked for use
+in that cycle. A burst that fails a check takes its beats and writes none of
+them. Otherwise every beat is written, except a beat whose ``wstrb`` is not
+all ones, which is ignored. One B response is returned per burst, in burst
+order, with ``bid`` equal to ``awid``.
 
 .. list-table::
    :header-rows: 1
@@ -359,7 +555,7 @@ returned per burst, in order, with ``bid`` equal to ``awid``.
    * - 2 detectors
      - 0 to 5
      - 288
-     - word ``3 d + w`` holds terms ``4 w`` to ``4 w + 3`` of detector ``d``
+     - word ``3 d + w`` holds term ``4 w + j`` of detector ``d`` in bits ``16 j + 15 : 16 j``, for j = 0 to 3
    * - 3 beats
      - 0 to 5
      - 512
@@ -384,6 +580,16 @@ selects it (the active or the pending selection) or any stored round, job or
 result was formed from it. A successful write to any table of a slot returns
 the slot to ``LOADING`` and makes it unselectable until it is activated again.
 
+.. list-table::
+   :header-rows: 1
+
+   * - ``bresp``
+     - outcome
+   * - ``OKAY``
+     - every beat was written, and for an activate word of 1 the load-time checks passed
+   * - ``SLVERR``
+     - the burst failed a check and wrote nothing, a beat with partial ``wstrb`` was ignored, or the load-time checks failed
+
 Image words
 ~~~~~~~~~~~
 
@@ -406,8 +612,17 @@ Image words
      - ``16 k + 11 : 16 k + 8`` for k = 1 to 3
      - memory strength ``gamma`` of leg k, in sixteenths
    * - phase header
-     - 15:0, 31:16, 47:32, 55:48
-     - checks (up to 288), detectors (up to 96), mechanisms (up to 288), beats (1 to 8)
+     - 15:0
+     - ``checks`` measured in the phase
+   * - phase header
+     - 31:16
+     - ``detectors`` of the phase
+   * - phase header
+     - 47:32
+     - ``mechanisms`` of the phase
+   * - phase header
+     - 55:48
+     - ``beats`` of the phase, 1 to 8
    * - detector term (16 bits)
      - 8:0, 11:9, 12, 14:13, 15
      - ``check``, ``offset`` (rounds back, 0 to 6), ``start_rule`` (0 drop, 1 disable), ``swap_rule`` (0 keep, 1 drop, 2 disable), ``valid``
@@ -415,15 +630,17 @@ Image words
      - 8:0, 11:9, 12, 13, 14, 22:16
      - ``mech``, ``back`` (rounds back, 0 to 6), ``first`` (the lane starts a check), ``keep`` (the edge survives a swap boundary), ``valid``, ``det`` (the check's detector index)
 
-Unused and reserved bits must be written as zero. A detector term of round
-``r`` with offset ``k`` reads check ``check`` of round ``r - k``. A beat lane of
-a check of round ``r`` is an edge to mechanism ``mech`` of round ``r - back``.
-The valid lanes of a beat are lanes 0 to n - 1, and each check occupies
-contiguous lanes from a lane with ``first`` set, so a check lies in one beat.
-A detector must occupy at most one such segment in its phase. Every beat,
-detector and prior word that the phase headers bring into use must be written
-before activation, because the checks read them and unwritten words hold no
-defined value.
+Unused and reserved bits must be written as zero. The check, detector and
+mechanism counts of a phase header must not exceed the limits of
+Configuration. The load-time checks do not compare them with those limits. A
+detector term of round ``r`` with offset ``k`` reads check ``check`` of round
+``r - k``. A beat lane of a check of round ``r`` is an edge to mechanism
+``mech`` of round ``r - back``. The valid lanes of a beat are lanes 0 to
+n - 1, and each check occupies contiguous lanes from a lane with ``first``
+set, so a check lies in one beat. A detector must occupy at most one such
+segment in its phase. Every beat, detector and prior word that the phase
+headers bring into use must be written before activation, because the checks
+read them and unwritten words hold no defined value.
 
 Activation and load-time checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -434,7 +651,9 @@ every replica and the checks below have run over the slot's tables as they
 stand. The B response of the activate write is returned only then, ``OKAY``
 when the slot became ``ACTIVE`` and ``SLVERR`` when a check failed, in which
 case the slot is left in ``LOADING`` and ``STORE_STATUS`` holds the error code.
-Writing 0 returns an unused slot to ``EMPTY``.
+Writing 0 returns an unused slot to ``EMPTY``. While a slot's activation runs,
+a burst to that slot and any other activate write wait to start until it has
+ended.
 
 .. list-table::
    :header-rows: 1
@@ -459,29 +678,35 @@ Profile selection
 ~~~~~~~~~~~~~~~~~
 
 ``P_PROFILE`` holds a pending selection of slot, starting phase and effective
-round for each patch. A write naming a slot that is not ``ACTIVE`` gets
-``PSLVERR`` and changes nothing. For an ``ARMED``, ``ENDING`` or ``DISABLED`` patch the
-pending selection takes effect at the next start round, whose phase is the
-starting phase. A start round with no pending selection keeps the active slot
-and starts at the starting phase of the selection that made it active. For a ``RUNNING`` patch it takes effect at the first round at
-or after the effective round (``round - effective`` modulo 2^16 below 2^15)
-that the detector former processes after the write. That round becomes the
-patch's swap boundary and gets the starting phase. Software should write the
-selection at least one round period ahead of the effective round. Later, the
-swap can land on a later round, and which one is free. Without a swap, the
-phase advances by one per round, modulo the profile's phase count.
+round for each patch. A write gets ``PSLVERR`` and changes nothing when its
+slot is not ``ACTIVE``, or when its starting phase is at or beyond the slot's
+phase count. An accepted write replaces a pending selection that has not yet
+taken effect.
 
-An AXI write to a slot and a ``P_PROFILE`` write selecting that slot can meet.
-Exactly one of them succeeds and which one is free.
+The pending selection takes effect at the first round of the patch that the
+detector former processes after the write and that either carries ``start``
+or lies at or after the effective round (``round - effective`` modulo 2^16
+below 2^15). That round gets the starting phase and becomes the patch's
+boundary. For an ``ARMED`` or ``DISABLED`` patch this is the next start round,
+whatever the effective round. Software should write the selection at least one
+round period ahead of the effective round. Later, the swap can land on a later
+round, and which one is free. A start round with no pending selection keeps
+the active slot and starts at the starting phase of the selection that made it
+active. Without a swap, the phase advances by one per round, modulo the
+profile's phase count.
 
 Registers
 ---------
 
-Registers are 32 bits wide on the APB4 port. ``pready`` is high in every access
-out of reset, so there are no wait states. A read or write of an unmapped
-address, or a write to a read-only register, gets ``PSLVERR`` and has no
-effect. ``pstrb`` must be all ones for a write, otherwise ``PSLVERR``. Counters
-are 32 bits, saturate, and are cleared by reset and by the patch's flush.
+Registers are 32 bits wide at byte offsets on the APB4 port. The global
+registers are followed by one block of 0x40 bytes per patch, at
+``0x100 + 0x40 p`` for patch ``p``. A read or write of an unmapped address (a
+reserved offset, a patch block at or beyond ``CFG.patches``, or an offset that
+is not a multiple of 4), a write to a read-only register, or a write whose
+``pstrb`` is not all ones gets ``PSLVERR``. A write that gets ``PSLVERR``
+changes nothing. A write takes effect at the end of its access phase, and a
+read returns the value before any update made in its access cycle. Bits
+outside the fields below read as zero and are ignored on write.
 
 .. list-table::
    :header-rows: 1
@@ -489,7 +714,7 @@ are 32 bits, saturate, and are cleared by reset and by the patch's flush.
    * - offset
      - name
      - access
-     - fields
+     - reset
    * - 0x000
      - ``ID``
      - RO
@@ -497,111 +722,335 @@ are 32 bits, saturate, and are cleared by reset and by the patch's flush.
    * - 0x004
      - ``CONFIG``
      - RO
-     - ``patches`` 3:0, ``window_rounds`` 7:4, ``engines`` 11:8, ``msg_width`` 15:12
+     - the build's sizes, 0x0000_6488 shipped
    * - 0x008
      - ``CTRL``
      - RW
-     - ``enable`` 0 (default 1): when clear every round packet is dropped as for a disabled patch
+     - 0x0000_0001
    * - 0x00C
      - ``ITER``
      - RW
-     - ``guaranteed`` 5:0 (default 12), ``maximum`` 13:8 (default 32), ``guaranteed`` at least 1 and at most ``maximum``
+     - 0x0000_200C
    * - 0x010
      - ``TIME``
      - RO
-     - free-running stamp counter 15:0
+     - 0
    * - 0x014
      - ``STORE_STATUS``
      - RO
-     - state of slot k in bits ``2 k + 1 : 2 k`` (0 empty, 1 loading, 2 checking, 3 active), error code of the last activation 11:8 (0 when it passed), its slot 13:12
+     - 0
    * - 0x018
      - ``MALFORMED``
      - RO
-     - packets dropped with a patch index out of range
+     - 0
    * - 0x01C
      - ``STALE``
      - RO
-     - results discarded by the commit unit
+     - 0
    * - 0x020
      - ``IRQ_STATUS``
-     - W1C
-     - ``fault`` 0 (a patch faulted), ``late`` 1 (a late record), ``store`` 2 (an activation failed)
+     - RW1C
+     - 0
    * - 0x024
      - ``IRQ_ENABLE``
      - RW
-     - enables of the three causes, default 0
+     - 0
    * - 0x028 to 0x0FC
      - reserved
-     - 
-     - statistics
+     -
+     -
    * - ``0x100 + 0x40 p``
      - ``P_CTRL``
      - RW
-     - ``enable`` 0, ``W`` 7:4 (default ``CFG.window_rounds``), ``C`` 11:8 (default ``CFG.window_rounds / 2``, rounded down), ``flush`` 16 (write 1, reads 1 while a flush runs)
+     - 0x0000_0480 shipped
    * - ``+0x04``
      - ``P_PROFILE``
      - RW
-     - pending ``slot`` 1:0, ``phase`` 6:4, ``effective round`` 31:16
+     - 0
    * - ``+0x08``
      - ``P_ACTIVE``
      - RO
-     - active ``slot`` 1:0, ``phase`` of the last formed round 6:4, ``pending`` 8, swap boundary round 31:16
+     - 0
    * - ``+0x0C``
      - ``P_PERIOD``
      - RW
-     - round period in cycles 15:0 (default 600)
+     - 0x0000_0258
    * - ``+0x10``
      - ``P_STATUS``
      - RO
-     - ``state`` 2:0, ``fault_cause`` 6:4, expected round 31:16
+     - 0
    * - ``+0x14``
      - ``ROUNDS``
      - RO
-     - rounds accepted
+     - 0
    * - ``+0x18``
      - ``JOBS``
      - RO
-     - jobs issued
+     - 0
    * - ``+0x1C``
      - ``COMMITS``
      - RO
-     - decision records emitted
+     - 0
    * - ``+0x20``
      - ``DROPS``
      - RO
-     - packets dropped for the patch
+     - 0
    * - ``+0x24``
      - ``REPEATS``
      - RO
-     - repeated rounds
+     - 0
    * - ``+0x28``
      - ``FAILURES``
      - RO
-     - records with ``failed``
+     - 0
    * - ``+0x2C``
      - ``LATE``
      - RO
-     - records with ``late``
+     - 0
    * - ``+0x30``
      - ``MAX_LATENCY``
      - RO
-     - largest ``latency`` of a decision record 15:0
+     - 0
    * - ``+0x34``
      - ``FAULTS``
      - RO
-     - faults of the patch
+     - 0
    * - ``+0x38``
      - ``P_WEIGHT``
      - RW
-     - extra-iteration credit added per job 5:0 (default 0)
+     - 0
+   * - ``+0x3C``
+     - reserved
+     -
+     -
 
-``W`` and ``C`` may be written only while the patch is ``DISABLED`` or
-``ARMED``. A write that sets ``C`` at or above ``W``, ``W`` below 2 or above
-``CFG.window_rounds``, or changes them in another state gets ``PSLVERR`` and
-changes nothing. The reset values keep these rules in every supported
-configuration: ``W`` = 8 and ``C`` = 4 when shipped, and ``W`` = 2 and
-``C`` = 1 in a build whose largest window is 2. Setting ``enable`` needs an
-active pending or active profile selection, otherwise ``PSLVERR``.
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - bits
+     - field
+     - reset
+     - meaning
+   * - ``ID``
+     - 31:0
+     -
+     - 0x4642_5044
+     - block identifier
+   * - ``CONFIG``
+     - 3:0, 7:4, 11:8, 15:12
+     - ``patches``, ``window_rounds``, ``engines``, ``msg_width``
+     - build
+     - the configuration of the build
+   * - ``CTRL``
+     - 0
+     - ``enable``
+     - 1
+     - when clear, every round packet is dropped as for a disabled patch, and the patch states are kept
+   * - ``ITER``
+     - 5:0
+     - ``guaranteed``
+     - 12
+     - iterations every job may run, 1 to ``maximum``
+   * - ``ITER``
+     - 13:8
+     - ``maximum``
+     - 32
+     - iterations a job may run with extras
+   * - ``TIME``
+     - 15:0
+     -
+     - 0
+     - free-running stamp counter, one count per cycle
+   * - ``STORE_STATUS``
+     - ``2 k + 1 : 2 k``
+     - slot ``k`` state
+     - 0
+     - 0 ``EMPTY``, 1 ``LOADING``, 2 ``CHECKING``, 3 ``ACTIVE``
+   * - ``STORE_STATUS``
+     - 11:8
+     - error code
+     - 0
+     - code of the last activation, 0 when it passed
+   * - ``STORE_STATUS``
+     - 13:12
+     - error slot
+     - 0
+     - slot of the last activation
+   * - ``MALFORMED``
+     - 31:0
+     -
+     - 0
+     - packets dropped with a patch index out of range
+   * - ``STALE``
+     - 31:0
+     -
+     - 0
+     - results discarded by the commit unit
+   * - ``IRQ_STATUS``
+     - 0, 1, 2
+     - ``fault``, ``late``, ``store``
+     - 0
+     - set when a patch faults, a late record is emitted, or an activation fails; a write of 1 clears the bit
+   * - ``IRQ_ENABLE``
+     - 0, 1, 2
+     - ``fault``, ``late``, ``store``
+     - 0
+     - enables of the three causes
+   * - ``P_CTRL``
+     - 0
+     - ``enable``
+     - 0
+     - patch enable (see Patch states)
+   * - ``P_CTRL``
+     - 7:4
+     - ``W``
+     - ``CFG.window_rounds``
+     - window length
+   * - ``P_CTRL``
+     - 11:8
+     - ``C``
+     - ``CFG.window_rounds / 2``, rounded down
+     - commit depth
+   * - ``P_CTRL``
+     - 16
+     - ``flush``
+     - 0
+     - a write of 1 starts a flush, and the bit reads 1 until the flush ends
+   * - ``P_PROFILE``
+     - 1:0, 6:4, 31:16
+     - ``slot``, ``phase``, ``effective round``
+     - 0
+     - the last accepted selection (see Profile selection)
+   * - ``P_ACTIVE``
+     - 1:0
+     - ``slot``
+     - 0
+     - active slot
+   * - ``P_ACTIVE``
+     - 6:4
+     - ``phase``
+     - 0
+     - phase of the last formed round
+   * - ``P_ACTIVE``
+     - 8
+     - ``pending``
+     - 0
+     - a selection is pending
+   * - ``P_ACTIVE``
+     - 31:16
+     - ``boundary``
+     - 0
+     - the patch's boundary round, its last start or swap round
+   * - ``P_PERIOD``
+     - 15:0
+     -
+     - 600
+     - round period in cycles, 0 when unknown (see the scheduling chapter)
+   * - ``P_STATUS``
+     - 2:0
+     - ``state``
+     - 0
+     - patch state code (see Patch states)
+   * - ``P_STATUS``
+     - 6:4
+     - ``fault_cause``
+     - 0
+     - cause of the current fault, as in the record
+   * - ``P_STATUS``
+     - 31:16
+     - ``expected``
+     - 0
+     - expected round
+   * - ``ROUNDS``
+     - 31:0
+     -
+     - 0
+     - rounds accepted
+   * - ``JOBS``
+     - 31:0
+     -
+     - 0
+     - jobs issued
+   * - ``COMMITS``
+     - 31:0
+     -
+     - 0
+     - decision records emitted
+   * - ``DROPS``
+     - 31:0
+     -
+     - 0
+     - packets dropped for the patch
+   * - ``REPEATS``
+     - 31:0
+     -
+     - 0
+     - repeated rounds
+   * - ``FAILURES``
+     - 31:0
+     -
+     - 0
+     - records with ``failed``
+   * - ``LATE``
+     - 31:0
+     -
+     - 0
+     - records with ``late``
+   * - ``MAX_LATENCY``
+     - 15:0
+     -
+     - 0
+     - largest ``latency`` of a decision record
+   * - ``FAULTS``
+     - 31:0
+     -
+     - 0
+     - faults of the patch
+   * - ``P_WEIGHT``
+     - 5:0
+     -
+     - 0
+     - extra-iteration credit added per job
+
+The counters are 32 bits and stop at 0xFFFF_FFFF. The per-patch counters and
+``MAX_LATENCY`` are cleared by reset and at the end of the patch's flush, and
+``MALFORMED`` and ``STALE`` by reset only.
+
+A write to ``ITER`` with ``guaranteed`` 0 or above ``maximum`` gets
+``PSLVERR``. ``W`` and ``C`` may be changed only while the patch is
+``DISABLED`` or ``ARMED``. A write that changes them in another state, or
+that breaks the limits given under Jobs and windows, gets ``PSLVERR``. The
+reset values keep those limits in every supported configuration. Setting
+``enable`` needs a pending or an active profile selection, otherwise
+``PSLVERR``. A write of ``flush`` while a flush runs is ignored.
+
+Requests that meet
+------------------
+
+The table gives the outcome wherever two requests can meet on one address or
+resource. The meetings of a flush with the patch's jobs and results are
+described under Faults and flush.
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - a profile burst and a ``P_PROFILE`` write that selects the burst's slot
+     - exactly one succeeds, and which one is free. The other gets ``SLVERR`` or ``PSLVERR`` and changes nothing
+   * - two ``P_PROFILE`` writes of one patch
+     - the second replaces the first if it has not yet taken effect. If the first takes effect in the cycle of the second write, the second stays pending
+   * - a ``P_CTRL`` write that changes ``W`` or ``C`` and the arrival of the patch's start round in the same cycle
+     - the write succeeds and the new values apply to the experiment that the round starts
+   * - a write to ``ITER``, or to a patch's ``P_WEIGHT`` or ``P_PERIOD``, and the jobs it applies to
+     - a job whose window's last round arrives after the write uses the new value. An earlier job may use either value, which is free
+   * - register writes to a patch while it is ``FLUSHING``
+     - ``W`` and ``C`` changes get ``PSLVERR``, and ``P_PROFILE``, ``P_PERIOD`` and ``P_WEIGHT`` writes take effect and are kept. The value of ``enable`` when the flush ends decides between ``ARMED`` and ``DISABLED``
+   * - a counter increment or a new ``MAX_LATENCY`` and the end of the patch's flush
+     - the register is cleared and the update is lost
+   * - a write of 1 to an ``IRQ_STATUS`` bit and a new event of that cause in the same cycle
+     - the bit stays set
 
 Faults and flush
 ----------------
