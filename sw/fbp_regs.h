@@ -73,7 +73,10 @@
 #define FBP_P_PROFILE_SLOT(s)       ((uint32_t)(s) & 0x3u)
 #define FBP_P_PROFILE_PHASE(p)      (((uint32_t)(p) & 0x7u) << 4)
 #define FBP_P_PROFILE_ROUND(r)      (((uint32_t)(r) & 0xFFFFu) << 16)
+#define FBP_P_ACTIVE_SLOT(v)        ((v) & 0x3u)
+#define FBP_P_ACTIVE_PHASE(v)       (((v) >> 4) & 0x7u)
 #define FBP_P_ACTIVE_PENDING        (1u << 8)
+#define FBP_P_ACTIVE_BOUNDARY(v)    (((v) >> 16) & 0xFFFFu)
 
 /* P_STATUS fields */
 #define FBP_P_STATUS_STATE(v)       ((v) & 0x7u)
