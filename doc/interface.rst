@@ -56,7 +56,9 @@ The other limits are fixed in every build.
    * - error mechanisms per round
      - 288
    * - edges per round
-     - 864, in at most 8 beats of 128 lanes
+     - 864
+   * - beats per round, of 128 lanes each
+     - 8
    * - terms per detector
      - 12
    * - rounds a detector term or an edge reaches back
@@ -601,7 +603,7 @@ Image words
      - field
    * - slot header
      - 3:0
-     - ``phases``, 1 to 6
+     - ``phases``, the phase count
    * - slot header
      - 11:8
      - ``alpha``, the normalisation factor in sixteenths
@@ -622,17 +624,18 @@ Image words
      - ``mechanisms`` of the phase
    * - phase header
      - 55:48
-     - ``beats`` of the phase, 1 to 8
+     - ``beats`` of the phase
    * - detector term (16 bits)
      - 8:0, 11:9, 12, 14:13, 15
-     - ``check``, ``offset`` (rounds back, 0 to 6), ``start_rule`` (0 drop, 1 disable), ``swap_rule`` (0 keep, 1 drop, 2 disable), ``valid``
+     - ``check``, ``offset`` (rounds back), ``start_rule`` (0 drop, 1 disable), ``swap_rule`` (0 keep, 1 drop, 2 disable), ``valid``
    * - beat lane (32 bits)
      - 8:0, 11:9, 12, 13, 14, 22:16
-     - ``mech``, ``back`` (rounds back, 0 to 6), ``first`` (the lane starts a check), ``keep`` (the edge survives a swap boundary), ``valid``, ``det`` (the check's detector index)
+     - ``mech``, ``back`` (rounds back), ``first`` (the lane starts a check), ``keep`` (the edge survives a swap boundary), ``valid``, ``det`` (the check's detector index)
 
-Unused and reserved bits must be written as zero. The check, detector and
-mechanism counts of a phase header must not exceed the limits of
-Configuration. The load-time checks do not compare them with those limits. A
+Unused and reserved bits must be written as zero. The counts and reaches of
+an image must keep to the limits given under Configuration. The load-time
+checks below do not compare the check, detector and mechanism counts of a
+phase header with those limits. A
 detector term of round ``r`` with offset ``k`` reads check ``check`` of round
 ``r - k``. A beat lane of a check of round ``r`` is an edge to mechanism
 ``mech`` of round ``r - back``. The valid lanes of a beat are lanes 0 to
@@ -665,9 +668,9 @@ ended.
    * - 2
      - an index out of range: ``mech`` at or beyond the phase's mechanisms, ``det`` at or beyond its detectors, or a term's ``check`` at or beyond the checks of the phase it reads
    * - 3
-     - a beat count of 0 or above 8, or a phase count of 0 or above 6
+     - a beat count or a phase count of 0 or above its limit
    * - 4
-     - a term offset or lane ``back`` above 6
+     - a term offset or lane ``back`` above the limit on reaching back
    * - 5
      - a lane layout fault: a valid lane after an invalid one, lane 0 of a valid beat without ``first``, a check of more than 12 lanes, or one detector split over two check segments
 
@@ -680,8 +683,7 @@ Profile selection
 ``P_PROFILE`` holds a pending selection of slot, starting phase and effective
 round for each patch. A write gets ``PSLVERR`` and changes nothing when its
 slot is not ``ACTIVE``, or when its starting phase is at or beyond the slot's
-phase count. An accepted write replaces a pending selection that has not yet
-taken effect.
+phase count.
 
 The pending selection takes effect at the first round of the patch that the
 detector former processes after the write and that either carries ``start``
