@@ -17,6 +17,16 @@ task automatic use_full_profiles();
   $display("full-size vectors in %s, %0d beats a round", vector_dir, FullHoneycombBeats);
 endtask
 
+// every record as it is taken, with +record_trace
+initial begin
+  if ($test$plusargs("record_trace"))
+    forever begin
+      @(negedge clk_i);
+      #1;
+      if (rst_ni && frm_tvalid && frm_tready) $display("[%0d] record %s", cycle, record_text(frm_tdata));
+    end
+end
+
 task automatic test_full_worst_case_aligned();
   use_full_profiles();
   test_worst_case_aligned();
