@@ -11,8 +11,14 @@ task automatic use_full_profiles();
   for (int phase = 0; phase < int'(ProfilePhases); phase++) begin
     logic [63:0] header = image_word(0, phase, TablePhaseHeader, 0);
     if (header[55:48] != 8'(FullHoneycombBeats))
-      $fatal(1, "%s/profile0.txt: phase %0d has %0d beats, not the full %0d", vector_dir, phase,
-             header[55:48], FullHoneycombBeats);
+      $fatal(
+          1,
+          "%s/profile0.txt: phase %0d has %0d beats, not the full %0d",
+          vector_dir,
+          phase,
+          header[55:48],
+          FullHoneycombBeats
+      );
   end
   $display("full-size vectors in %s, %0d beats a round", vector_dir, FullHoneycombBeats);
 endtask
@@ -23,7 +29,8 @@ initial begin
     forever begin
       @(negedge clk_i);
       #1;
-      if (rst_ni && frm_tvalid && frm_tready) $display("[%0d] record %s", cycle, record_text(frm_tdata));
+      if (rst_ni && frm_tvalid && frm_tready)
+        $display("[%0d] record %s", cycle, record_text(frm_tdata));
     end
 end
 
