@@ -103,6 +103,7 @@ module fbp_tb_scoreboard
   int unsigned latency_records = 0;
   int unsigned late_records = 0;
   int unsigned deadline = DEADLINE_CYCLES;
+  longint longest_wait = 0;
 
   // stamp counter alignment
   bit time_known = 0;
@@ -162,6 +163,7 @@ module fbp_tb_scoreboard
     latency_sum = 0;
     latency_records = 0;
     late_records = 0;
+    longest_wait = 0;
   endfunction
 
   initial begin
@@ -542,6 +544,7 @@ module fbp_tb_scoreboard
       end
       if (frm_tvalid_i && !frm_tlast_i) $fatal(1, "sb: record without tlast");
       if (frm_tvalid_i && frm_tready_i) begin
+        if (now - frm_offer_cycle > longest_wait) longest_wait = now - frm_offer_cycle;
         check_record(frm_tdata_i, frm_offer_cycle);
         frm_offered = 0;
       end
