@@ -1,5 +1,6 @@
 -f dv/macros/sources.f
 dv/tb/fbp_tb_pkg.sv
+dv/tb/sva/fbp_syndrome_pkg.sv
 dv/tb/fbp_tb_apb_master.sv
 dv/tb/fbp_tb_axi_master.sv
 dv/tb/fbp_tb_source.sv
@@ -10,7 +11,10 @@ dv/tb/tb_top.sv
 dv/formal/fbp_fair_sched_check.sv
 dv/formal/fbp_commit_check.sv
 dv/formal/fbp_commit_once_check.sv
+dv/tb/sva/fbp_profile_mirror.sv
+dv/tb/sva/fbp_syndrome_check.sv
 dv/tb/sva/fbp_sched_bind.sv
 dv/tb/sva/fbp_commit_bind.sv
 dv/tb/sva/fbp_window_bind.sv
 dv/tb/sva/fbp_top_bind.sv
+dv/tb/sva/fbp_syndrome_bind.sv
