@@ -225,6 +225,7 @@ def scenarios():
     s.update(revocation())
     s.update(patch_faults())
     s.update(fault_revocation())
+    s.update(held_results())
     return s
 
 
@@ -295,6 +296,17 @@ def fault_revocation():
         0: dict(window=8, commit=4, weight=WEIGHT_MAX, runs=[dict(start=0xD00, rounds=16, window=8, commit=4,
                                                                   fill="unconverged")]),
         1: dict(window=8, commit=4, weight=0, runs=[dict(start=0xD40, rounds=16, window=8, commit=4)])}}
+
+
+def held_results():
+    """Patches 0 to 3 never converging at the largest weight, patches 4 to 7 experiments of one final job each."""
+    scenario = {p: dict(window=8, commit=4, weight=WEIGHT_MAX, runs=[dict(start=0x1400 + 0x40 * p, rounds=16, window=8,
+                                                                          commit=4, fill="unconverged")])
+                for p in range(4)}
+    for p in range(4, 8):
+        scenario[p] = dict(window=8, commit=4, weight=0, runs=[
+            dict(start=0x1400 + 0x40 * p + 0x1000 * k, rounds=8, window=8, commit=4) for k in range(2)])
+    return {"held_results": scenario}
 
 
 def worst_case():

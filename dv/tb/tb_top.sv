@@ -753,6 +753,7 @@ module tb_top;
   `include "tb_top_tests.svh"
   `include "tb_top_param_tests.svh"
   `include "tb_top_cover_tests.svh"
+  `include "tb_top_release_tests.svh"
 
   `TB_TOP_TEST(param_registers)
   `TB_TOP_TEST(param_load)

@@ -1,0 +1,168 @@
+localparam int unsigned MaximumIterations = 32;
+localparam int unsigned RegularCharge = CHARGE_LOAD + Guaranteed * 64 + PIPE_DEPTH + CHARGE_UNLOAD;
+
+// cycles from a halting register write to the scheduler
+localparam int unsigned HaltReach = 16;
+
+task automatic report_syndrome_check(bit require_converged);
+  $display("syndrome check: %0d converged results, %0d enabled checks, %0d history rounds, %0d failed results",
+           fbp_syndrome_pkg::converged_results, fbp_syndrome_pkg::checks_compared,
+           fbp_syndrome_pkg::histories_compared, fbp_syndrome_pkg::failed_results);
+  if (require_converged && fbp_syndrome_pkg::converged_results == 0)
+    tb_error("syndrome check: no converged result was checked");
+endtask
+
+// Patches 0 to 3 never converge at the largest weight and reserve extras. Patches 4 to 7 run two
+// experiments of eight rounds, each a final job that no prediction announces, so they revoke
+// those extras. The frame port is held for 950 to 1,400 cycles at a time, longer than a job, so
+// engines end jobs whose results cannot leave while the next jobs are placed on them.
+task automatic test_held_results();
+  int unsigned extra = 0;
+  int unsigned cut = 0;
+  bring_up(1);
+  u_consumer.ready_percent = 100;
+  u_consumer.hold_min = 950;
+  u_consumer.hold_max = 1400;
+  u_consumer.open_min = 400;
+  u_consumer.open_max = 1000;
+  load_scenario("held_results");
+  enable_patches();
+  for (int p = 0; p < 8; p++) set_period(p, 600);
+  for (int p = 0; p < 4; p++) u_source.begin_stream(p, 50 + 20 * p);
+  for (int p = 4; p < 8; p++) u_source.begin_stream(p, 180 + 10 * (p - 4));
+  wait_streams(150000);
+  check_all_patches();
+  report_latency(0);
+
+  for (int p = 0; p < 4; p++) begin
+    foreach (u_sb.observed[p][k]) begin
+      logic [63:0] data = u_sb.observed[p][k].data;
+      if (data[35:30] > Guaranteed) extra++;
+      if (data[35:30] > Guaranteed && data[35:30] < MaximumIterations) cut++;
+      $display("held: patch %0d record %0d ran %0d iterations, latency %0d", p, k, data[35:30],
+               data[53:38]);
+    end
+  end
+  $display("held: %0d holds, longest %0d cycles, a record waited up to %0d cycles", u_consumer.holds,
+           u_consumer.longest_hold, u_sb.longest_wait);
+  $display("held: %0d records of patches 0 to 3 with extras, %0d of them ended before %0d", extra,
+           cut, MaximumIterations);
+  if (u_sb.longest_wait <= 900)
+    tb_error($sformatf("held: no record waited longer than a job (longest %0d cycles)",
+                       u_sb.longest_wait));
+  if (extra == 0) tb_error("held: patches 0 to 3 ran no extra iteration");
+  report_syndrome_check(1);
+  u_consumer.clear_holds();
+endtask
+
+// stamp of the last round of a patch's window, as the scoreboard measured it
+function automatic longint window_stamp(int p, int unsigned experiment, int unsigned last);
+  longint key = u_sb.round_key(experiment, last);
+  if (!u_sb.arrival[p].exists(key)) $fatal(1, "no arrival of round %04h of patch %0d", last, p);
+  return u_sb.arrival[p][key];
+endfunction
+
+// One engine, period 600, the scenario of fault_revocation. Software flushes patch 0 while its
+// first job holds extras and runs its guaranteed iterations, and patch 1's first job waits for
+// the engine. The halted patch's extras are revoked, but its guaranteed part still ends the
+// reservation, so patch 1 is placed once both have passed.
+task automatic test_flush_revocation();
+  int unsigned Period = 600;
+  int unsigned Lead0 = 50;
+  int unsigned Lead1 = 450;
+  int unsigned Start0 = 16'h0D00;
+  int unsigned Start1 = 16'h0D40;
+  observed_t plain[$];
+  longint stamp0;
+  longint stamp1;
+  longint flushed;
+  longint guaranteed_end;
+  longint free;
+  longint earliest;
+  longint offered;
+  int unsigned bound;
+  logic [31:0] stale;
+  logic [31:0] control;
+  int unsigned beats = 0;
+  if (CFG.engines != 1) $fatal(1, "flush_revocation needs the one-engine build (ENGINES=1)");
+
+  // without a flush
+  bring_up(1);
+  u_consumer.ready_percent = 100;
+  load_scenario("fault_revocation");
+  enable_patches();
+  for (int p = 0; p < 2; p++) set_period(p, Period);
+  u_source.begin_stream(0, Lead0);
+  u_source.begin_stream(1, Lead1);
+  wait_streams(60000);
+  check_all_patches();
+  report_latency(0);
+  plain = u_sb.observed[1];
+
+  // the flush is written once round 8 of patch 0 has arrived
+  bring_up(1);
+  u_consumer.ready_percent = 100;
+  load_scenario("fault_revocation");
+  enable_patches();
+  for (int p = 0; p < 2; p++) set_period(p, Period);
+  u_source.begin_stream(0, Lead0);
+  u_source.begin_stream(1, Lead1);
+  wait_sent(0, 9);
+  u_source.stop_stream(0);
+  reg_write(patch_reg(0, P_CTRL), p_ctrl_value(1, 8, 4, 1));
+  flushed = u_sb.now;
+  do reg_read(patch_reg(0, P_CTRL), control); while (control[16]);
+  forget_first_experiment(0);
+  wait_streams(60000);
+  check_all_patches();
+  report_latency(0);
+  reg_read(REG_STALE, stale);
+
+  if (u_sb.observed[0].size() != 0)
+    tb_error($sformatf("flush: patch 0 has %0d records after its flush", u_sb.observed[0].size()));
+  if (stale != 1) tb_error($sformatf("flush: STALE %0d, expected the one result of patch 0", stale));
+
+  // patch 1's records keep their contents
+  if (u_sb.observed[1].size() != plain.size() || plain.size() == 0) begin
+    tb_error($sformatf("flush: patch 1 has %0d records, %0d without the flush",
+                       u_sb.observed[1].size(), plain.size()));
+    return;
+  end
+  foreach (plain[k]) begin
+    if (record_key(plain[k].data) != record_key(u_sb.observed[1][k].data))
+      tb_error($sformatf("flush: patch 1 record %0d differs\n  plain   %s\n  flushed %s", k,
+                         record_text(plain[k].data), record_text(u_sb.observed[1][k].data)));
+  end
+
+  // Patch 0 is placed 7 to 16 cycles after its entry, so its guaranteed part ends between those
+  // bounds. The reservation is cut to REVOKE cycles after the halt, or to the guaranteed end and
+  // the unload when that is later. Patch 1 is placed within 9 cycles of the free engine and its
+  // record follows within its charge and the wind-down.
+  stamp0 = window_stamp(0, 0, (Start0 + 7) & 16'hFFFF);
+  stamp1 = window_stamp(1, 0, (Start1 + 7) & 16'hFFFF);
+  guaranteed_end = stamp0 + FORM_ALLOWANCE + 16 + CHARGE_LOAD + Guaranteed * 64 + PIPE_DEPTH;
+  free = flushed + HaltReach + REVOKE_CYCLES;
+  if (free < guaranteed_end + CHARGE_UNLOAD) free = guaranteed_end + CHARGE_UNLOAD;
+  bound = int'(free + 9 + RegularCharge + WIND_DOWN - stamp1);
+  offered = u_sb.observed[1][0].offered;
+
+  // Patch 1 cannot start before the earliest guaranteed end and the unload, and its own twelve
+  // iterations take at least twelve passes over its window's beats.
+  for (int s = 0; s < 8; s++) beats += image_word(0, s % ProfilePhases, 1, 0)[55:48];
+  if (beats < PIPE_DEPTH) beats = PIPE_DEPTH;
+  earliest = stamp0 + FORM_ALLOWANCE + 7 + CHARGE_LOAD + Guaranteed * 64 + PIPE_DEPTH + CHARGE_UNLOAD +
+      Guaranteed * beats;
+  $display("flush: written %0d cycles after patch 0's window, patch 1 first latency %0d without the flush, %0d with it, bound %0d",
+           flushed - stamp0, plain[0].latency, u_sb.observed[1][0].latency, bound);
+  if (plain[0].latency <= bound)
+    tb_error("flush: patch 1 did not wait behind patch 0's extras in the run without the flush");
+  if (u_sb.observed[1][0].latency > bound)
+    tb_error($sformatf("flush: patch 1's first record came %0d cycles after its last round, past %0d",
+                       u_sb.observed[1][0].latency, bound));
+  if (offered < earliest)
+    tb_error($sformatf("flush: patch 1's first record came %0d cycles before patch 0's guaranteed part could end",
+                       earliest - offered));
+endtask
+
+`TB_TOP_TEST(held_results)
+`TB_TOP_TEST(flush_revocation)
