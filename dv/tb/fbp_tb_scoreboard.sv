@@ -73,6 +73,10 @@ module fbp_tb_scoreboard
   int unsigned stored[MaxPatches];
 
   // faults and records
+  // first beat of the packet that faulted the patch, or the flush write
+  longint halt_time[MaxPatches];
+  longint judged_beat;
+
   bit fault_due[MaxPatches];
   int unsigned fault_cause[MaxPatches];
   int unsigned fault_round[MaxPatches];
@@ -214,6 +218,7 @@ module fbp_tb_scoreboard
     fault_due[p] = 1;
     fault_cause[p] = cause;
     fault_round[p] = expected_round[p];
+    halt_time[p] = judged_beat;
     faults_count[p]++;
     faulted_since_flush[p] = 1;
   endfunction
@@ -242,6 +247,7 @@ module fbp_tb_scoreboard
     bit start = user[20];
     bit last_round = user[21];
     int unsigned ahead;
+    judged_beat = first_beat;
     if (p >= int'(Patches)) begin
       malformed_count++;
       return;
@@ -312,6 +318,7 @@ module fbp_tb_scoreboard
         window[p] = data[7:4];
         commit[p] = data[11:8];
         if (data[16]) begin
+          if (!(state[p] inside {ST_FLUSHING, ST_FAULTED})) halt_time[p] = now;
           state[p]  = ST_FLUSHING;
           enable[p] = data[0];
           return;

@@ -226,6 +226,7 @@ def scenarios():
     s.update(patch_faults())
     s.update(fault_revocation())
     s.update(held_results())
+    s.update(halt_prediction())
     return s
 
 
@@ -307,6 +308,13 @@ def held_results():
         scenario[p] = dict(window=8, commit=4, weight=0, runs=[
             dict(start=0x1400 + 0x40 * p + 0x1000 * k, rounds=8, window=8, commit=4) for k in range(2)])
     return {"held_results": scenario}
+
+
+def halt_prediction():
+    """Patches 0 and 1 never converging at the largest weight, for the one-engine build."""
+    return {"halt_prediction": {
+        p: dict(window=8, commit=4, weight=WEIGHT_MAX, runs=[dict(start=0x1600 + 0x40 * p, rounds=16, window=8,
+                                                                  commit=4, fill="unconverged")]) for p in range(2)}}
 
 
 def worst_case():

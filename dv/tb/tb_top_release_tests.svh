@@ -1,8 +1,14 @@
 localparam int unsigned MaximumIterations = 32;
 localparam int unsigned RegularCharge = CHARGE_LOAD + Guaranteed * 64 + PIPE_DEPTH + CHARGE_UNLOAD;
 
-// cycles from a halting register write to the scheduler
-localparam int unsigned HaltReach = 16;
+// Cycles from the port event to the halt. The interface fixes none, so this is the testbench's
+// allowance for the register write or the ingress check to reach the patch state.
+localparam int unsigned HaltAllowance = 4;
+
+// a halted candidate is revoked 1 to 9 cycles after the halt rises
+localparam int unsigned HaltRevoke = 9;
+localparam int unsigned PredictionDrop = 8;
+localparam int unsigned SettleCycles = 9;
 
 task automatic report_syndrome_check(bit require_converged);
   $display("syndrome check: %0d converged results, %0d enabled checks, %0d history rounds, %0d failed results",
@@ -14,17 +20,17 @@ endtask
 
 // Patches 0 to 3 never converge at the largest weight and reserve extras. Patches 4 to 7 run two
 // experiments of eight rounds, each a final job that no prediction announces, so they revoke
-// those extras. The frame port is held for 950 to 1,400 cycles at a time, longer than a job, so
+// those extras. The frame port is held for 1,200 to 2,000 cycles at a time, longer than a job, so
 // engines end jobs whose results cannot leave while the next jobs are placed on them.
 task automatic test_held_results();
   int unsigned extra = 0;
   int unsigned cut = 0;
   bring_up(1);
   u_consumer.ready_percent = 100;
-  u_consumer.hold_min = 950;
-  u_consumer.hold_max = 1400;
-  u_consumer.open_min = 400;
-  u_consumer.open_max = 1000;
+  u_consumer.hold_min = 1200;
+  u_consumer.hold_max = 2000;
+  u_consumer.open_min = 100;
+  u_consumer.open_max = 500;
   load_scenario("held_results");
   enable_patches();
   for (int p = 0; p < 8; p++) set_period(p, 600);
@@ -110,7 +116,7 @@ task automatic test_flush_revocation();
   wait_sent(0, 9);
   u_source.stop_stream(0);
   reg_write(patch_reg(0, P_CTRL), p_ctrl_value(1, 8, 4, 1));
-  flushed = u_sb.now;
+  flushed = u_sb.halt_time[0];
   do reg_read(patch_reg(0, P_CTRL), control); while (control[16]);
   forget_first_experiment(0);
   wait_streams(60000);
@@ -135,15 +141,15 @@ task automatic test_flush_revocation();
   end
 
   // Patch 0 is placed 7 to 16 cycles after its entry, so its guaranteed part ends between those
-  // bounds. The reservation is cut to REVOKE cycles after the halt, or to the guaranteed end and
-  // the unload when that is later. Patch 1 is placed within 9 cycles of the free engine and its
-  // record follows within its charge and the wind-down.
+  // bounds. The reservation is cut to REVOKE cycles after the revocation, or to the guaranteed end
+  // and the unload when that is later. Patch 1 is placed within 9 cycles of the free engine and
+  // its record follows within its charge and the wind-down.
   stamp0 = window_stamp(0, 0, (Start0 + 7) & 16'hFFFF);
   stamp1 = window_stamp(1, 0, (Start1 + 7) & 16'hFFFF);
   guaranteed_end = stamp0 + FORM_ALLOWANCE + 16 + CHARGE_LOAD + Guaranteed * 64 + PIPE_DEPTH;
-  free = flushed + HaltReach + REVOKE_CYCLES;
+  free = flushed + HaltAllowance + HaltRevoke + REVOKE_CYCLES;
   if (free < guaranteed_end + CHARGE_UNLOAD) free = guaranteed_end + CHARGE_UNLOAD;
-  bound = int'(free + 9 + RegularCharge + WIND_DOWN - stamp1);
+  bound = int'(free + SettleCycles + RegularCharge + WIND_DOWN - stamp1);
   offered = u_sb.observed[1][0].offered;
 
   // Patch 1 cannot start before the earliest guaranteed end and the unload, and its own twelve
@@ -162,6 +168,92 @@ task automatic test_flush_revocation();
   if (offered < earliest)
     tb_error($sformatf("flush: patch 1's first record came %0d cycles before patch 0's guaranteed part could end",
                        earliest - offered));
+
+  halt_prediction(1);
+endtask
+
+// One engine, period 600. Patch 0's first job holds extras when the patch is halted by a missing
+// round or by a flush. Patch 1's first window ends 1,364 cycles after patch 0's, so its job is
+// placed on a free engine long after the halt, while patch 0's predicted next job lies less than
+// charge(8, 18) ahead of it. With that prediction dropped, rules 1 to 3 alone set patch 1's
+// extras, and patch 1 never converges, so its first record reports them.
+task automatic halt_prediction(bit flush);
+  int unsigned Period = 600;
+  int unsigned Lead0 = 50;
+  int unsigned Lead1 = 1414;
+  int unsigned Start0 = 16'h1600;
+  int unsigned Start1 = 16'h1640;
+  int unsigned Step = 64;
+  string what = flush ? "flush" : "fault";
+  longint stamp0;
+  longint stamp1;
+  longint halt;
+  longint entry1;
+  longint free;
+  longint predicted0;
+  int unsigned fewest;
+  int unsigned most;
+  int unsigned live_limit;
+  int unsigned extra;
+  logic [31:0] control;
+  logic [31:0] stale;
+  logic [63:0] data;
+
+  bring_up(1);
+  u_consumer.ready_percent = 100;
+  load_scenario("halt_prediction");
+  enable_patches();
+  for (int p = 0; p < 2; p++) set_period(p, Period);
+  u_source.begin_stream(0, Lead0);
+  u_source.begin_stream(1, Lead1);
+  if (flush) begin
+    wait_sent(0, 9);
+    u_source.stop_stream(0);
+    reg_write(patch_reg(0, P_CTRL), p_ctrl_value(1, 8, 4, 1));
+    do reg_read(patch_reg(0, P_CTRL), control); while (control[16]);
+    forget_first_experiment(0);
+  end else begin
+    while (u_source.sent[0] < 8) @(negedge clk_i);
+    u_source.skip_count[0] = 1;
+    wait_sent(0, 9);
+    if (u_sb.state[0] != ST_FAULTED) $fatal(1, "the skipped round did not fault the model");
+    u_source.stop_stream(0);
+  end
+  wait_streams(60000);
+  check_all_patches();
+  report_latency(0);
+  reg_read(REG_STALE, stale);
+  if (stale != 1) tb_error($sformatf("%s: STALE %0d, expected the one result of patch 0", what, stale));
+  if (u_sb.observed[1].size() == 0) $fatal(1, "%s: patch 1 has no record", what);
+
+  // the scenario's own timing: a free engine, and a placement long after the prediction is gone
+  stamp0 = window_stamp(0, 0, (Start0 + 7) & 16'hFFFF);
+  stamp1 = window_stamp(1, 0, (Start1 + 7) & 16'hFFFF);
+  halt = u_sb.halt_time[0];
+  entry1 = stamp1 + FORM_ALLOWANCE;
+  free = halt + HaltAllowance + HaltRevoke + REVOKE_CYCLES;
+  if (free < stamp0 + FORM_ALLOWANCE + 16 + RegularCharge) free = stamp0 + FORM_ALLOWANCE + 16 + RegularCharge;
+  if (free > entry1 + 7 || halt + HaltAllowance + PredictionDrop >= entry1 + 7)
+    $fatal(1, "%s: halt %0d and entry %0d do not give the timing the test is built on", what,
+           halt - stamp0, entry1 - stamp0);
+
+  // rule 2 at the earliest and the latest placement, and what the live prediction would allow
+  most = int'((stamp1 + DEADLINE_CYCLES - (entry1 + 7) - RegularCharge - WIND_DOWN - 8) / Step);
+  fewest = int'((stamp1 + DEADLINE_CYCLES - (entry1 + 16) - RegularCharge - WIND_DOWN - 8) / Step);
+  if (most > MaximumIterations - Guaranteed) most = MaximumIterations - Guaranteed;
+  if (fewest > most) fewest = most;
+  predicted0 = stamp0 + 4 * Period + FORM_ALLOWANCE;
+  live_limit = int'((predicted0 - (entry1 + 7) - RegularCharge - 8) / Step);
+  if (live_limit >= fewest)
+    $fatal(1, "%s: patch 0's prediction would allow %0d extras, not fewer than %0d", what, live_limit,
+           fewest);
+  data = u_sb.observed[1][0].data;
+  extra = data[35:30] - Guaranteed;
+  $display("%s: halt %0d cycles after patch 0's window, patch 1 placed from %0d, %0d extras (rules 1 to 3 give %0d to %0d, the dropped prediction %0d)",
+           what, halt - stamp0, entry1 + 7 - stamp0, extra, fewest, most, live_limit);
+  if (data[26] == 0 || extra < fewest || extra > most)
+    tb_error($sformatf("%s: patch 1's first record ran %0d extras, rules 1 to 3 give %0d to %0d: %s", what,
+                       extra, fewest, most, record_text(data)));
 endtask
 
 `TB_TOP_TEST(held_results)

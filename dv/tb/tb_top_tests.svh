@@ -827,6 +827,8 @@ task automatic test_fault_revocation();
       tb_error($sformatf("fault: patch 1's first record came %0d cycles after its last round, past %0d",
                          u_sb.observed[1][0].latency, bound));
   end
+
+  halt_prediction(0);
 endtask
 
 task automatic test_random_init();
