@@ -247,6 +247,10 @@ module fbp_syndrome_check
     end
   end
 
+  final
+    $display("syndrome check: %0d converged results, %0d enabled checks, %0d history rounds",
+             converged_results, checks_compared, histories_compared);
+
   converged_reproduces_syndrome :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !mismatch_q)
   else $fatal(1, "syndrome check: %s", mismatch_text);
