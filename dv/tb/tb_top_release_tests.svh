@@ -8,7 +8,7 @@ localparam int unsigned HaltAllowance = 4;
 // a halted candidate is revoked 1 to 9 cycles after the halt rises
 localparam int unsigned HaltRevoke = 9;
 localparam int unsigned PredictionDrop = 8;
-localparam int unsigned SettleCycles = 9;
+localparam int unsigned PlacementDelay = 9;
 
 task automatic report_syndrome_check(bit require_converged);
   $display("syndrome check: %0d converged results, %0d enabled checks, %0d history rounds, %0d failed results",
@@ -149,7 +149,7 @@ task automatic test_flush_revocation();
   guaranteed_end = stamp0 + FORM_ALLOWANCE + 16 + CHARGE_LOAD + Guaranteed * 64 + PIPE_DEPTH;
   free = flushed + HaltAllowance + HaltRevoke + REVOKE_CYCLES;
   if (free < guaranteed_end + CHARGE_UNLOAD) free = guaranteed_end + CHARGE_UNLOAD;
-  bound = int'(free + SettleCycles + RegularCharge + WIND_DOWN - stamp1);
+  bound = int'(free + PlacementDelay + RegularCharge + WIND_DOWN - stamp1);
   offered = u_sb.observed[1][0].offered;
 
   // Patch 1 cannot start before the earliest guaranteed end and the unload, and its own twelve
