@@ -73,6 +73,10 @@ module fbp_tb_scoreboard
   int unsigned stored[MaxPatches];
 
   // faults and records
+  // first beat of the packet that faulted the patch, or the flush write
+  longint halt_time[MaxPatches];
+  longint judged_beat;
+
   bit fault_due[MaxPatches];
   int unsigned fault_cause[MaxPatches];
   int unsigned fault_round[MaxPatches];
@@ -103,6 +107,7 @@ module fbp_tb_scoreboard
   int unsigned latency_records = 0;
   int unsigned late_records = 0;
   int unsigned deadline = DEADLINE_CYCLES;
+  longint longest_wait = 0;
 
   // stamp counter alignment
   bit time_known = 0;
@@ -162,6 +167,7 @@ module fbp_tb_scoreboard
     latency_sum = 0;
     latency_records = 0;
     late_records = 0;
+    longest_wait = 0;
   endfunction
 
   initial begin
@@ -212,6 +218,7 @@ module fbp_tb_scoreboard
     fault_due[p] = 1;
     fault_cause[p] = cause;
     fault_round[p] = expected_round[p];
+    halt_time[p] = judged_beat;
     faults_count[p]++;
     faulted_since_flush[p] = 1;
   endfunction
@@ -240,6 +247,7 @@ module fbp_tb_scoreboard
     bit start = user[20];
     bit last_round = user[21];
     int unsigned ahead;
+    judged_beat = first_beat;
     if (p >= int'(Patches)) begin
       malformed_count++;
       return;
@@ -310,6 +318,7 @@ module fbp_tb_scoreboard
         window[p] = data[7:4];
         commit[p] = data[11:8];
         if (data[16]) begin
+          if (!(state[p] inside {ST_FLUSHING, ST_FAULTED})) halt_time[p] = now;
           state[p]  = ST_FLUSHING;
           enable[p] = data[0];
           return;
@@ -542,6 +551,7 @@ module fbp_tb_scoreboard
       end
       if (frm_tvalid_i && !frm_tlast_i) $fatal(1, "sb: record without tlast");
       if (frm_tvalid_i && frm_tready_i) begin
+        if (now - frm_offer_cycle > longest_wait) longest_wait = now - frm_offer_cycle;
         check_record(frm_tdata_i, frm_offer_cycle);
         frm_offered = 0;
       end
