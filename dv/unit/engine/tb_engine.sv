@@ -797,9 +797,12 @@ module tb_engine #(
     if (header.patch != patch_t'(job.patch) || header.epoch != epoch_t'(job.epoch)
         || header.window_start != round_t'(job.window_start)
         || header.commit_rounds != window_t'(job.n) || header.final_job != job.final_job
-        || header.engine != engine_t'(EngineId) || header.deadline != stamp_t'(job.deadline)
-        || (!job.revoke_test && header.revoked != job.revoked_expected)) begin
+        || header.engine != engine_t'(EngineId) || header.deadline != stamp_t'(job.deadline)) begin
       $fatal(1, "result header fields differ: %h", packet[0]);
+    end
+    if (!job.revoke_test && header.revoked != job.revoked_expected) begin
+      $fatal(1, "revoked %0d after %0d iterations (converged %0d), expected %0d", header.revoked,
+             header.iterations, header.converged, job.revoked_expected);
     end
     for (int s = 0; s < MAX_WINDOW; s++) begin
       if (header.profile_phase[s] != {profile_t'(job.profile[s]), phase_t'(job.phase[s])}) begin
