@@ -48,3 +48,10 @@ export POST_GLOBAL_ROUTE_TCL = $(PROJECT_ROOT)/pnr/hold_repair.tcl
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
+
+# the engine's units have thousands of ports on a small core, so their pins take every
+# track of the pin layers rather than every second one
+PIN_DENSE_UNITS = fbp_conv_ctrl fbp_bp_bank fbp_bp_check_tree fbp_bp_engine_small fbp_graph_walker_small
+ifneq ($(filter $(DESIGN_NAME),$(PIN_DENSE_UNITS)),)
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
