@@ -28,5 +28,7 @@ set_output_delay -max $output_max -clock clk_port [all_outputs]
 set_output_delay -min $output_min -clock clk_port [all_outputs]
 
 # reset is asserted asynchronously and released through the reset synchronizer,
-# so its port carries no single-cycle path
-set_false_path -from [get_ports rst_ni]
+# so its port carries no single-cycle path; the check tree has no reset port
+if {[llength [get_ports -quiet rst_ni]] > 0} {
+  set_false_path -from [get_ports rst_ni]
+}
