@@ -2,16 +2,17 @@ module fbp_bp_bank #(
     parameter fbp_pkg::fbp_cfg_t CFG = fbp_pkg::FBP_DEFAULT_CFG,
     localparam int unsigned PostW = CFG.msg_width + 2,
     localparam int unsigned DeltaW = CFG.msg_width + 1,
-    localparam int unsigned Entries = fbp_pkg::BANK_ENTRIES,
+    localparam int unsigned Entries = fbp_pkg::bank_entries(CFG.window_rounds),
+    localparam int unsigned HistoryEntries = fbp_pkg::BANK_ENTRIES,
     localparam int unsigned EntryW = fbp_pkg::ENTRY_W
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic        [ EntryW-1:0] read_entry_i,
-    input  logic        [Entries-1:0] history_i,
-    output logic signed [  PostW-1:0] read_post_o,
-    output logic                      read_history_o,
+    input  logic        [        EntryW-1:0] read_entry_i,
+    input  logic        [HistoryEntries-1:0] history_i,
+    output logic signed [         PostW-1:0] read_post_o,
+    output logic                             read_history_o,
 
     // delta write, applied in the cycle after the request while write_valid_i holds
     input  logic                     write_i,
@@ -33,6 +34,7 @@ module fbp_bp_bank #(
 );
 
   localparam int unsigned SumW = PostW + 1;
+  localparam int unsigned PostIndexW = (Entries > 1) ? $clog2(Entries) : 1;
   localparam logic signed [SumW-1:0] PostMax = SumW'((1 << (PostW - 1)) - 1);
 
   logic signed [PostW-1:0] post_q[Entries];
@@ -45,12 +47,17 @@ module fbp_bp_bank #(
   logic signed [PostW-1:0] new_post;
 
   // read port
+  // the history bits keep the layout of the longest window, so they can reach past the
+  // posteriors of a shorter one
   always_ff @(posedge clk_i) begin
     if (32'(read_entry_i) < Entries) begin
-      read_post_o    <= post_q[read_entry_i];
+      read_post_o <= post_q[PostIndexW'(read_entry_i)];
+    end else begin
+      read_post_o <= '0;
+    end
+    if (32'(read_entry_i) < HistoryEntries) begin
       read_history_o <= history_i[read_entry_i];
     end else begin
-      read_post_o    <= '0;
       read_history_o <= 1'b0;
     end
   end

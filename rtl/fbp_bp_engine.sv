@@ -2,10 +2,8 @@ module fbp_bp_engine #(
     parameter fbp_pkg::fbp_cfg_t CFG = fbp_pkg::FBP_DEFAULT_CFG,
     localparam int unsigned Lanes = fbp_pkg::LANES,
     localparam int unsigned BankW = fbp_pkg::BANK_W,
-    localparam int unsigned Entries = fbp_pkg::BANK_ENTRIES,
     localparam int unsigned EntryW = fbp_pkg::ENTRY_W,
-    localparam int unsigned Rows = fbp_pkg::MAX_WINDOW_BEATS,
-    localparam int unsigned RowW = $clog2(Rows),
+    localparam int unsigned RowW = $clog2(fbp_pkg::MAX_WINDOW_BEATS),
     localparam int unsigned Mechs = fbp_pkg::MECHS_PER_ROUND,
     localparam int unsigned HistoryBits = fbp_pkg::HISTORY_ROUNDS * Mechs
 ) (
@@ -72,7 +70,14 @@ module fbp_bp_engine #(
   localparam int unsigned CrossStage = CheckStage + 1;
   // the bank holds the last delay register, as its decoded write select
   localparam int unsigned PadStages = WriteStage - CrossStage - 1;
-  localparam int unsigned HistoryBase = 2 * Mechs;
+  // memories sized from the longest window of the build; the history keeps the layout of
+  // the package's window, as slots 2 to 7 of a window eight slots earlier
+  localparam int unsigned Slots = CFG.window_rounds;
+  localparam int unsigned Rows = Slots * fbp_pkg::BEATS_PER_SLICE;
+  localparam int unsigned MessageRowW = $clog2(Rows);
+  localparam int unsigned Entries = fbp_pkg::bank_entries(Slots);
+  localparam int unsigned HistoryEntries = fbp_pkg::BANK_ENTRIES;
+  localparam int unsigned HistoryBase = (fbp_pkg::MAX_WINDOW - fbp_pkg::HISTORY_ROUNDS) * Mechs;
   localparam logic signed [PostW:0] MsgMax = (PostW + 1)'((1 << (MsgW - 1)) - 1);
 
   typedef struct packed {
@@ -210,8 +215,6 @@ module fbp_bp_engine #(
   // Initialisation: the slot and the mechanisms below its count are decoded from the
   // request, so the cycle of the priors selects with registered one-hots. The banks
   // write the slot a cycle later, at the blend units' registers.
-  localparam int unsigned Slots = fbp_pkg::MAX_WINDOW;
-
   logic [Slots-1:0] init_slot_q;
   logic [Slots-1:0] init_write_q;
   logic [Mechs-1:0] init_mech_q;
@@ -243,24 +246,34 @@ module fbp_bp_engine #(
   assign bank_write = write_pad_valid_q[PadStages-1] & {Lanes{flags_q[WriteStage-1].beat_valid}};
 
   for (genvar b = 0; b < Lanes; b++) begin : g_bank
-    logic [Entries-1:0] history;
+    logic [HistoryEntries-1:0] history;
     logic [Entries-1:0] init;
     logic [Entries-1:0] init_write;
     logic [Entries-1:0][PostW-1:0] init_post;
 
-    for (genvar e = 0; e < Entries; e++) begin : g_entry
+    for (genvar e = 0; e < HistoryEntries; e++) begin : g_history_entry
       localparam int unsigned Linear = e * Lanes + b;
-      localparam int unsigned Slot = Linear / Mechs;
-      localparam int unsigned Mech = Linear % Mechs;
 
       if (Linear >= HistoryBase && Linear < HistoryBase + HistoryBits) begin : g_history
         assign history[e] = history_i[Linear-HistoryBase];
       end else begin : g_no_history
         assign history[e] = 1'b0;
       end
+    end
 
-      assign init[e] = init_slot_q[Slot];
-      assign init_write[e] = init_write_q[Slot];
+    for (genvar e = 0; e < Entries; e++) begin : g_entry
+      localparam int unsigned Linear = e * Lanes + b;
+      localparam int unsigned Slot = Linear / Mechs;
+      localparam int unsigned Mech = Linear % Mechs;
+
+      // the last entry of a short window can run past its last slot
+      if (Slot < Slots) begin : g_slot
+        assign init[e] = init_slot_q[Slot];
+        assign init_write[e] = init_write_q[Slot];
+      end else begin : g_past_window
+        assign init[e] = 1'b0;
+        assign init_write[e] = 1'b0;
+      end
       assign init_post[e] = init_mech_q[Mech] ? PostW'(init_priors_i[Mech]) : '0;
     end
 
@@ -314,10 +327,10 @@ module fbp_bp_engine #(
   ) u_messages (
       .clk_i       (clk_i),
       .write_i     (flags_q[CrossStage].beat_valid),
-      .write_addr_i(flags_q[CrossStage].row),
+      .write_addr_i(flags_q[CrossStage].row[MessageRowW-1:0]),
       .write_data_i(message_write_q),
       .read_i      (flags_q[1].beat_valid),
-      .read_addr_i (flags_q[1].row),
+      .read_addr_i (flags_q[1].row[MessageRowW-1:0]),
       .read_data_o (message_read)
   );
 
@@ -502,6 +515,10 @@ module fbp_bp_engine #(
       beat_valid_i && slot_valid_i |-> (lane_active_i & ~lane_valid_i) == '0);
   squash_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) squash_i |=> !flags_q[0].slot_valid);
+  // the message memory holds the rows of the longest window of the build
+  message_row_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flags_q[1].beat_valid |-> 32'(flags_q[1].row) < Rows);
 `endif
 
 endmodule

@@ -2,12 +2,11 @@ module fbp_graph_walker #(
     parameter fbp_pkg::fbp_cfg_t CFG = fbp_pkg::FBP_DEFAULT_CFG,
     parameter type table_flit_t = fbp_pkg::fbp_table_flit_t,
     localparam int unsigned Lanes = fbp_pkg::LANES,
-    localparam int unsigned Slots = fbp_pkg::MAX_WINDOW,
-    localparam int unsigned SlotW = $clog2(Slots),
-    localparam int unsigned Rows = fbp_pkg::MAX_WINDOW_BEATS,
-    localparam int unsigned RowW = $clog2(Rows),
+    localparam int unsigned MaxSlots = fbp_pkg::MAX_WINDOW,
+    localparam int unsigned SlotW = $clog2(MaxSlots),
+    localparam int unsigned RowW = $clog2(fbp_pkg::MAX_WINDOW_BEATS),
     localparam int unsigned Mechs = fbp_pkg::MECHS_PER_ROUND,
-    localparam int unsigned WindowDets = Slots * fbp_pkg::DETS_PER_ROUND
+    localparam int unsigned WindowDets = MaxSlots * fbp_pkg::DETS_PER_ROUND
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -20,11 +19,11 @@ module fbp_graph_walker #(
 
     // window of the job
     input  logic                                          load_i,
-    input  fbp_pkg::fbp_slot_tag_t [     Slots-1:0]       tags_i,
+    input  fbp_pkg::fbp_slot_tag_t [  MaxSlots-1:0]       tags_i,
     input  fbp_pkg::window_t                              window_rounds_i,
     input  logic                   [WindowDets-1:0]       syndrome_i,
     input  logic                   [WindowDets-1:0]       enable_i,
-    output logic                   [     Slots-1:0][15:0] slot_mechs_o,
+    output logic                   [  MaxSlots-1:0][15:0] slot_mechs_o,
 
     // priors of one window slot, one cycle after the request
     input  logic                                   prior_read_i,
@@ -66,7 +65,12 @@ module fbp_graph_walker #(
   localparam int unsigned PriorAddrW = PROFILE_W + PHASE_W;
   localparam int unsigned PriorWordW = PRIORS_PER_WORD * PRIOR_W;
   localparam int unsigned LaneStoreW = LANE_STORE_W;
-  localparam int unsigned LinearW = $clog2(Slots * Mechs);
+  // the slot registers hold the longest window of the build, while slot numbers and
+  // lookbacks wrap at the package's window, which places the history bits
+  localparam int unsigned Slots = CFG.window_rounds;
+  localparam int unsigned SlotSpan = 1 << SlotW;
+  localparam int unsigned WindowBeats = Slots * BEATS_PER_SLICE;
+  localparam int unsigned LinearW = $clog2(MaxSlots * Mechs);
 
   typedef struct packed {
     logic [DET_W-1:0]      det;
@@ -225,6 +229,22 @@ module fbp_graph_walker #(
   logic [RowW:0] window_beats_q;
   logic [RowW:0] iteration_last_q;
 
+  // slot registers widened to every slot number, so that no read leaves them
+  logic [SlotSpan-1:0][RowW:0] slot_start;
+  logic [SlotSpan-1:0][15:0] slot_mechs;
+  logic [SlotSpan-1:0][ALPHA_W-1:0] slot_alpha;
+
+  always_comb begin
+    slot_start = '0;
+    slot_mechs = '0;
+    slot_alpha = '0;
+    for (int s = 0; s < Slots; s++) begin
+      slot_start[s] = slot_start_q[s];
+      slot_mechs[s] = slot_mechs_q[s];
+      slot_alpha[s] = slot_alpha_q[s];
+    end
+  end
+
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
       if (32'(s) < 32'(window_rounds_i)) begin
@@ -281,7 +301,7 @@ module fbp_graph_walker #(
     end
   end
 
-  assign slot_mechs_o = slot_mechs_q;
+  assign slot_mechs_o = slot_mechs[MaxSlots-1:0];
 
   // slot counter of the running iteration and the restart legs
   localparam int unsigned LegW = $clog2(RESTART_LEGS);
@@ -384,7 +404,7 @@ module fbp_graph_walker #(
         end
       end
       step_slot[c] = count[SlotW-1:0];
-      index = BEAT_W'(step_position[c] - slot_start_q[step_slot[c]]);
+      index = BEAT_W'(step_position[c] - slot_start[step_slot[c]]);
       step_addr[c] = {tags_i[step_slot[c]].profile, tags_i[step_slot[c]].phase, index};
       step_in_window[c] = step_position[c] < window_beats_q;
     end
@@ -465,7 +485,7 @@ module fbp_graph_walker #(
       back_before_q[k] <= 32'(k) > 32'(read_slot_q);
       back_start_q[k]  <= LOOKBACK_W'(k) > tags_i[read_slot_q].since_start;
       back_swap_q[k]   <= LOOKBACK_W'(k) > tags_i[read_slot_q].since_swap;
-      back_mechs_q[k]  <= slot_mechs_q[target];
+      back_mechs_q[k]  <= slot_mechs[target];
       back_base_q[k]   <= LinearW'(target) * LinearW'(Mechs);
     end
   end
@@ -528,7 +548,7 @@ module fbp_graph_walker #(
 
   always_ff @(posedge clk_i) begin
     beat_row_o <= issue_q.row;
-    beat_alpha_o <= slot_alpha_q[issue_q.slot];
+    beat_alpha_o <= slot_alpha[issue_q.slot];
     beat_iter_start_o <= issue_q.iter_start;
     beat_parity_o <= issue_q.parity;
     beat_leg_first_o <= issue_q.leg_first;
@@ -555,7 +575,7 @@ module fbp_graph_walker #(
       table_fire && table_kind == TABLE_BEATS |-> table_flit_i.index < 11'(BEATS_PER_SLICE * BeatWords));
   window_beats_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      running_q |-> window_beats_q <= (RowW + 1)'(Rows));
+      running_q |-> window_beats_q <= (RowW + 1)'(WindowBeats));
   // lane layout of the profile: a valid beat starts a check at lane 0
   lane_zero_first_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lane_valid_d[0] |-> lane_first_d[0]);
@@ -575,7 +595,7 @@ module fbp_graph_walker #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       running_q |-> read_slot_q == position_slots[SlotW-1:0]
       && read_in_window_q == (position_q < window_beats_q)
-      && read_addr_q[BEAT_W-1:0] == BEAT_W'(position_q - slot_start_q[read_slot_q]));
+      && read_addr_q[BEAT_W-1:0] == BEAT_W'(position_q - slot_start[read_slot_q]));
   start_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !running_q && !bubble_q);
   layout_before_start_a :
