@@ -213,30 +213,39 @@ module fbp_bp_engine #(
   logic signed [DeltaW-1:0] write_pad_delta_q[PadStages][Lanes];
 
   // Initialisation: the slot and the mechanisms below its count are decoded from the
-  // request, so the cycle of the priors selects with registered one-hots. The banks
-  // write the slot a cycle later, at the blend units' registers.
+  // request, and the priors are masked with the mechanisms as they enter. The priors come
+  // from the walker's prior RAMs across the engine, so they are registered here before
+  // they fan out to the banks. The banks select a cycle later with the registered slot
+  // one-hot, and write the slot a cycle after that, at the blend units' registers.
   logic [Slots-1:0] init_slot_q;
+  logic [Slots-1:0] init_select_q;
   logic [Slots-1:0] init_write_q;
   logic [Mechs-1:0] init_mech_q;
+  logic [Mechs-1:0][fbp_pkg::PRIOR_W-1:0] init_prior_q;
   logic blend_q;
+  logic blend_write_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      init_slot_q  <= '0;
-      init_write_q <= '0;
+      init_slot_q   <= '0;
+      init_select_q <= '0;
+      init_write_q  <= '0;
     end else begin
       for (int s = 0; s < Slots; s++) begin
         init_slot_q[s] <= init_request_i && 32'(init_request_slot_i) == s;
       end
-      init_write_q <= init_slot_q;
+      init_select_q <= init_slot_q;
+      init_write_q  <= init_select_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int m = 0; m < Mechs; m++) begin
-      init_mech_q[m] <= 32'(init_request_mechs_i) > m;
+      init_mech_q[m]  <= 32'(init_request_mechs_i) > m;
+      init_prior_q[m] <= init_mech_q[m] ? init_priors_i[m] : '0;
     end
     blend_q <= blend_i;
+    blend_write_q <= blend_q;
   end
 
   // the banks decode the write a cycle ahead, and the beat's valid, which a squash
@@ -268,13 +277,13 @@ module fbp_bp_engine #(
 
       // the last entry of a short window can run past its last slot
       if (Slot < Slots) begin : g_slot
-        assign init[e] = init_slot_q[Slot];
+        assign init[e] = init_select_q[Slot];
         assign init_write[e] = init_write_q[Slot];
       end else begin : g_past_window
         assign init[e] = 1'b0;
         assign init_write[e] = 1'b0;
       end
-      assign init_post[e] = init_mech_q[Mech] ? PostW'(init_priors_i[Mech]) : '0;
+      assign init_post[e] = PostW'(init_prior_q[Mech]);
     end
 
     fbp_bp_bank #(
@@ -294,7 +303,7 @@ module fbp_bp_engine #(
         .init_i        (init),
         .init_post_i   (init_post),
         .init_write_i  (init_write),
-        .blend_i       (blend_q),
+        .blend_i       (blend_write_q),
         .gamma_i       (gamma_i),
         .snapshot_i    (snapshot_i),
         .decision_o    (bank_decision[b])
