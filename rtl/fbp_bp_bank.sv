@@ -1,10 +1,11 @@
 module fbp_bp_bank #(
     parameter fbp_pkg::fbp_cfg_t CFG = fbp_pkg::FBP_DEFAULT_CFG,
+    parameter int unsigned LANE_COUNT = fbp_pkg::LANES,
     localparam int unsigned PostW = CFG.msg_width + 2,
     localparam int unsigned DeltaW = CFG.msg_width + 1,
-    localparam int unsigned Entries = fbp_pkg::bank_entries(CFG.window_rounds),
-    localparam int unsigned HistoryEntries = fbp_pkg::BANK_ENTRIES,
-    localparam int unsigned EntryW = fbp_pkg::ENTRY_W
+    localparam int unsigned Entries = fbp_pkg::bank_entries(CFG.window_rounds, LANE_COUNT),
+    localparam int unsigned HistoryEntries = fbp_pkg::bank_entries(fbp_pkg::MAX_WINDOW, LANE_COUNT),
+    localparam int unsigned EntryW = $clog2(HistoryEntries)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -97,9 +98,22 @@ module fbp_bp_bank #(
   assign flip_o = write_valid_i && (write_select_q != '0) && (old_post[PostW-1] != new_post[PostW-1]);
 
   // restart of a leg: prior + floor(gamma (P - prior) / 16)
-  // a window slot covers at most three consecutive entries of a bank, so entry e is
-  // blended by unit e mod 3, and the difference is registered before the product
-  localparam int unsigned Units = 3;
+  // a window slot covers at most Units consecutive entries of a bank (three at 128
+  // lanes), so entry e is blended by unit e mod Units, and the difference is registered
+  // before the product
+  function automatic int unsigned slot_span();
+    int unsigned span = 0;
+    for (int unsigned s = 0; s < CFG.window_rounds; s++) begin
+      int unsigned first = s * fbp_pkg::MECHS_PER_ROUND / LANE_COUNT;
+      int unsigned last = ((s + 1) * fbp_pkg::MECHS_PER_ROUND - 1) / LANE_COUNT;
+      if (last - first + 1 > span) begin
+        span = last - first + 1;
+      end
+    end
+    return span;
+  endfunction
+
+  localparam int unsigned Units = slot_span();
   localparam int unsigned BlendW = SumW + fbp_pkg::GAMMA_W + 1;
   localparam logic signed [BlendW-1:0] BlendMax = BlendW'((1 << (PostW - 1)) - 1);
 

@@ -1,7 +1,8 @@
 module fbp_bp_check_tree #(
     parameter fbp_pkg::fbp_cfg_t CFG = fbp_pkg::FBP_DEFAULT_CFG,
-    localparam int unsigned Lanes = fbp_pkg::LANES,
-    localparam int unsigned LaneW = fbp_pkg::BANK_W,
+    parameter int unsigned LANE_COUNT = fbp_pkg::LANES,
+    localparam int unsigned Lanes = LANE_COUNT,
+    localparam int unsigned LaneW = $clog2(Lanes),
     localparam int unsigned MagW = CFG.msg_width
 ) (
     input logic clk_i,

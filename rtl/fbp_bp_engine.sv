@@ -1,8 +1,10 @@
 module fbp_bp_engine #(
     parameter fbp_pkg::fbp_cfg_t CFG = fbp_pkg::FBP_DEFAULT_CFG,
-    localparam int unsigned Lanes = fbp_pkg::LANES,
-    localparam int unsigned BankW = fbp_pkg::BANK_W,
-    localparam int unsigned EntryW = fbp_pkg::ENTRY_W,
+    // fewer lanes serve the layout at a reduced size; the profiles assume the package's lanes
+    parameter int unsigned LANE_COUNT = fbp_pkg::LANES,
+    localparam int unsigned Lanes = LANE_COUNT,
+    localparam int unsigned BankW = $clog2(Lanes),
+    localparam int unsigned EntryW = $clog2(fbp_pkg::bank_entries(fbp_pkg::MAX_WINDOW, Lanes)),
     localparam int unsigned RowW = $clog2(fbp_pkg::MAX_WINDOW_BEATS),
     localparam int unsigned Mechs = fbp_pkg::MECHS_PER_ROUND,
     localparam int unsigned HistoryBits = fbp_pkg::HISTORY_ROUNDS * Mechs
@@ -75,8 +77,8 @@ module fbp_bp_engine #(
   localparam int unsigned Slots = CFG.window_rounds;
   localparam int unsigned Rows = Slots * fbp_pkg::BEATS_PER_SLICE;
   localparam int unsigned MessageRowW = $clog2(Rows);
-  localparam int unsigned Entries = fbp_pkg::bank_entries(Slots);
-  localparam int unsigned HistoryEntries = fbp_pkg::BANK_ENTRIES;
+  localparam int unsigned Entries = fbp_pkg::bank_entries(Slots, Lanes);
+  localparam int unsigned HistoryEntries = fbp_pkg::bank_entries(fbp_pkg::MAX_WINDOW, Lanes);
   localparam int unsigned HistoryBase = (fbp_pkg::MAX_WINDOW - fbp_pkg::HISTORY_ROUNDS) * Mechs;
   localparam logic signed [PostW:0] MsgMax = (PostW + 1)'((1 << (MsgW - 1)) - 1);
 
@@ -287,7 +289,8 @@ module fbp_bp_engine #(
     end
 
     fbp_bp_bank #(
-        .CFG(CFG)
+        .CFG       (CFG),
+        .LANE_COUNT(Lanes)
     ) u_bank (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
@@ -438,7 +441,8 @@ module fbp_bp_engine #(
   logic [Lanes-1:0] check_enable;
 
   fbp_bp_check_tree #(
-      .CFG(CFG)
+      .CFG       (CFG),
+      .LANE_COUNT(Lanes)
   ) u_check_tree (
       .clk_i            (clk_i),
       .valid_i          (tree_valid_q),

@@ -1,7 +1,11 @@
 module fbp_graph_walker #(
     parameter fbp_pkg::fbp_cfg_t CFG = fbp_pkg::FBP_DEFAULT_CFG,
     parameter type table_flit_t = fbp_pkg::fbp_table_flit_t,
-    localparam int unsigned Lanes = fbp_pkg::LANES,
+    // fewer lanes serve the layout at a reduced size; the profiles assume the package's lanes
+    parameter int unsigned LANE_COUNT = fbp_pkg::LANES,
+    localparam int unsigned Lanes = LANE_COUNT,
+    localparam int unsigned BankW = $clog2(Lanes),
+    localparam int unsigned EntryW = $clog2(fbp_pkg::bank_entries(fbp_pkg::MAX_WINDOW, Lanes)),
     localparam int unsigned MaxSlots = fbp_pkg::MAX_WINDOW,
     localparam int unsigned SlotW = $clog2(MaxSlots),
     localparam int unsigned RowW = $clog2(fbp_pkg::MAX_WINDOW_BEATS),
@@ -51,8 +55,8 @@ module fbp_graph_walker #(
     output logic [           Lanes-1:0]                       lane_history_o,
     output logic [           Lanes-1:0]                       lane_syndrome_o,
     output logic [           Lanes-1:0]                       lane_enable_o,
-    output logic [           Lanes-1:0][ fbp_pkg::BANK_W-1:0] lane_bank_o,
-    output logic [           Lanes-1:0][fbp_pkg::ENTRY_W-1:0] lane_entry_o
+    output logic [           Lanes-1:0][ BankW-1:0]           lane_bank_o,
+    output logic [           Lanes-1:0][EntryW-1:0]           lane_entry_o
 );
 
   import fbp_pkg::*;
@@ -60,7 +64,10 @@ module fbp_graph_walker #(
   localparam int unsigned Profiles = PROFILES;
   localparam int unsigned Phases = PHASES;
   localparam int unsigned PhaseSlots = 1 << PHASE_W;
-  localparam int unsigned BeatWords = LANES / LANES_PER_WORD;
+  // the table's beat words keep the package's layout, and the columns past the lanes of
+  // the build are not stored
+  localparam int unsigned TableBeatWords = LANES / LANES_PER_WORD;
+  localparam int unsigned BeatWords = Lanes / LANES_PER_WORD;
   localparam int unsigned BeatAddrW = PROFILE_W + PHASE_W + BEAT_W;
   localparam int unsigned PriorAddrW = PROFILE_W + PHASE_W;
   localparam int unsigned PriorWordW = PRIORS_PER_WORD * PRIOR_W;
@@ -164,9 +171,9 @@ module fbp_graph_walker #(
   for (genvar c = 0; c < BeatWords; c++) begin : g_beat_ram
     logic write;
     assign write = table_fire && table_kind == TABLE_BEATS && phase_ok
-        && table_flit_i.index < TABLE_INDEX_W'(BEATS_PER_SLICE * BeatWords)
+        && table_flit_i.index < TABLE_INDEX_W'(BEATS_PER_SLICE * TableBeatWords)
         && 32'(table_flit_i.index[$clog2(
-        BeatWords
+        TableBeatWords
     )-1:0]) == c;
 
     fbp_ram_1r1w #(
@@ -176,7 +183,7 @@ module fbp_graph_walker #(
         .clk_i(clk_i),
         .write_i(write),
         .write_addr_i({
-          table_flit_i.profile, table_flit_i.phase, table_flit_i.index[$clog2(BeatWords)+:BEAT_W]
+          table_flit_i.profile, table_flit_i.phase, table_flit_i.index[$clog2(TableBeatWords)+:BEAT_W]
         }),
         .write_data_i({
           pack_lane(table_flit_i.data[2*LANE_WORD_W-1:LANE_WORD_W]),
@@ -507,8 +514,8 @@ module fbp_graph_walker #(
   logic [Lanes-1:0] lane_history_d;
   logic [Lanes-1:0] lane_syndrome_d;
   logic [Lanes-1:0] lane_enable_d;
-  logic [Lanes-1:0][BANK_W-1:0] lane_bank_d;
-  logic [Lanes-1:0][ENTRY_W-1:0] lane_entry_d;
+  logic [Lanes-1:0][BankW-1:0] lane_bank_d;
+  logic [Lanes-1:0][EntryW-1:0] lane_entry_d;
 
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
@@ -531,8 +538,8 @@ module fbp_graph_walker #(
       lane_history_d[l] = lane_valid_d[l] && !masked && before_window;
       lane_enable_d[l] = det_ok && lane.first && slot_enable[lane.det];
       lane_syndrome_d[l] = lane_enable_d[l] && slot_syndrome[lane.det];
-      lane_bank_d[l] = linear[BANK_W-1:0];
-      lane_entry_d[l] = linear[BANK_W+:ENTRY_W];
+      lane_bank_d[l] = linear[BankW-1:0];
+      lane_entry_d[l] = EntryW'(linear >> BankW);
     end
   end
 
@@ -568,11 +575,14 @@ module fbp_graph_walker #(
     if (CFG.window_rounds > MAX_WINDOW || CFG.window_rounds < 2) begin
       $fatal(1, "fbp_graph_walker: window length out of range");
     end
+    if (Lanes > LANES || (1 << BankW) != Lanes || Lanes % LANES_PER_WORD != 0) begin
+      $fatal(1, "fbp_graph_walker: lane count out of range");
+    end
   end
 
   beat_index_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      table_fire && table_kind == TABLE_BEATS |-> table_flit_i.index < 11'(BEATS_PER_SLICE * BeatWords));
+      table_fire && table_kind == TABLE_BEATS |-> table_flit_i.index < 11'(BEATS_PER_SLICE * TableBeatWords));
   window_beats_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       running_q |-> window_beats_q <= (RowW + 1)'(WindowBeats));

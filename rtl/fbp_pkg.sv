@@ -42,9 +42,9 @@ package fbp_pkg;
   localparam int unsigned BANK_ENTRIES = MAX_WINDOW * MECHS_PER_ROUND / LANES;
   localparam int unsigned ENTRY_W = $clog2(BANK_ENTRIES);
 
-  // posterior entries of a bank in a build whose longest window is the given one
-  function automatic int unsigned bank_entries(int unsigned window);
-    return (window * MECHS_PER_ROUND + LANES - 1) / LANES;
+  // entries of a bank that hold the given window, for a build of the given lanes
+  function automatic int unsigned bank_entries(int unsigned window, int unsigned lanes);
+    return (window * MECHS_PER_ROUND + lanes - 1) / lanes;
   endfunction
   localparam int unsigned GAMMA_W = 4;
   localparam int unsigned ALPHA_W = 4;
