@@ -258,6 +258,32 @@ files because each 64-bit table word has a RAM of its own, and the prior
 tables are 46,080 bits of flops an engine for the same reason. Both follow
 from the wrappers having no write mask.
 
+The engine's memories are sized by the longest window of the build
+(``CFG.window_rounds``, written ``W`` here) rather than by the package's eight
+rounds. The message memory holds ``8 W`` rows, every posterior bank holds
+``ceil(288 W / 128)`` entries with their decision bits, and the walker keeps
+its slot registers for ``W`` slots. The ports keep the package's widths, and
+a build of a shorter window leaves the upper slots of its inputs unread. The
+history bits keep the layout of an eight-round window, so every bank still
+reads 18 entries of history, and the beat and prior tables hold whole
+profiles whatever the window.
+
+.. list-table:: Engine memories by the longest window
+   :header-rows: 1
+
+   * - ``W``
+     - message rows
+     - posterior entries a bank
+   * - 8 (shipped)
+     - 64
+     - 18
+   * - 5
+     - 40
+     - 12
+   * - 2
+     - 16
+     - 5
+
 The macros have a single timing view, which serves both corners of the
 layout. The platform's register-file abstracts draw their M4 power stripes
 within the corner and end-of-line spacing of the signal pins at the macro
@@ -268,3 +294,24 @@ these abstracts whose power stripes end 0.2 um from the edges
 file list. The unit tests, the top-level testbench and lint compile them
 from ``dv/macros/sources.f``, and the synthesis check treats them as given
 cells.
+
+Layout
+------
+
+The block is laid out unit by unit from ``pnr/config.mk`` and the
+constraints of ``syn/fbp_top.sdc``. The convergence control, the posterior
+bank and the check tree are laid out whole. The walker and the
+message-passing core are laid out at a quarter of the lanes and a two-round
+window, through the builds ``fbp_graph_walker_small`` and
+``fbp_bp_engine_small`` in ``dv/lint``, which set the modules' ``LANE_COUNT``
+parameter to 32 and ``CFG.window_rounds`` to 2. ``LANE_COUNT`` defaults to
+the package's 128 lanes. A build of fewer lanes keeps the table words of the
+package and stores only its own columns, and it cannot decode the shipped
+profiles, whose beats are packed for 128 banks, so it serves layout only.
+
+The engine's units have thousands of ports on small cores (3,962 on the
+convergence control), more than the pin layers hold at every second track,
+so these units place their pins on every track (``PLACE_PINS_ARGS``). The
+check tree has no reset port, so the constraints apply the reset false path
+only where the port exists.
+
