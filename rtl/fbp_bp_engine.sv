@@ -528,6 +528,11 @@ module fbp_bp_engine #(
       beat_valid_i && slot_valid_i |-> (lane_active_i & ~lane_valid_i) == '0);
   squash_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) squash_i |=> !flags_q[0].slot_valid);
+  // the registered priors make a slot's initialisation land a cycle later, which must
+  // still be before the first beat of the job or leg reads the banks
+  init_before_read_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      init_select_q != '0 || init_write_q != '0 |-> !flags_q[0].slot_valid);
   // the message memory holds the rows of the longest window of the build
   message_row_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
