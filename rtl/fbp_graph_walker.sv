@@ -66,8 +66,8 @@ module fbp_graph_walker #(
   localparam int unsigned PhaseSlots = 1 << PHASE_W;
   // the table's beat words keep the package's layout, and the columns past the lanes of
   // the build are not stored
-  localparam int unsigned TableBeatWords = LANES / LANES_PER_WORD;
-  localparam int unsigned BeatWords = Lanes / LANES_PER_WORD;
+  localparam int unsigned BeatWords = LANES / LANES_PER_WORD;
+  localparam int unsigned LaneWords = Lanes / LANES_PER_WORD;
   localparam int unsigned BeatAddrW = PROFILE_W + PHASE_W + BEAT_W;
   localparam int unsigned PriorAddrW = PROFILE_W + PHASE_W;
   localparam int unsigned PriorWordW = PRIORS_PER_WORD * PRIOR_W;
@@ -166,14 +166,14 @@ module fbp_graph_walker #(
   // beat tables, one RAM per word column because the RAMs have no write mask
   logic [BeatAddrW-1:0] beat_read_addr;
   logic beat_read;
-  logic [BeatWords-1:0][2*LaneStoreW-1:0] beat_words;
+  logic [LaneWords-1:0][2*LaneStoreW-1:0] beat_words;
 
-  for (genvar c = 0; c < BeatWords; c++) begin : g_beat_ram
+  for (genvar c = 0; c < LaneWords; c++) begin : g_beat_ram
     logic write;
     assign write = table_fire && table_kind == TABLE_BEATS && phase_ok
-        && table_flit_i.index < TABLE_INDEX_W'(BEATS_PER_SLICE * TableBeatWords)
+        && table_flit_i.index < TABLE_INDEX_W'(BEATS_PER_SLICE * BeatWords)
         && 32'(table_flit_i.index[$clog2(
-        TableBeatWords
+        BeatWords
     )-1:0]) == c;
 
     fbp_ram_1r1w #(
@@ -183,7 +183,7 @@ module fbp_graph_walker #(
         .clk_i(clk_i),
         .write_i(write),
         .write_addr_i({
-          table_flit_i.profile, table_flit_i.phase, table_flit_i.index[$clog2(TableBeatWords)+:BEAT_W]
+          table_flit_i.profile, table_flit_i.phase, table_flit_i.index[$clog2(BeatWords)+:BEAT_W]
         }),
         .write_data_i({
           pack_lane(table_flit_i.data[2*LANE_WORD_W-1:LANE_WORD_W]),
@@ -582,7 +582,7 @@ module fbp_graph_walker #(
 
   beat_index_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      table_fire && table_kind == TABLE_BEATS |-> table_flit_i.index < 11'(BEATS_PER_SLICE * TableBeatWords));
+      table_fire && table_kind == TABLE_BEATS |-> table_flit_i.index < 11'(BEATS_PER_SLICE * BeatWords));
   window_beats_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       running_q |-> window_beats_q <= (RowW + 1)'(WindowBeats));
