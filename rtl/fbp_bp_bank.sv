@@ -1,17 +1,19 @@
 module fbp_bp_bank #(
     parameter fbp_pkg::fbp_cfg_t CFG = fbp_pkg::FBP_DEFAULT_CFG,
+    parameter int unsigned LANE_COUNT = fbp_pkg::LANES,
     localparam int unsigned PostW = CFG.msg_width + 2,
     localparam int unsigned DeltaW = CFG.msg_width + 1,
-    localparam int unsigned Entries = fbp_pkg::BANK_ENTRIES,
-    localparam int unsigned EntryW = fbp_pkg::ENTRY_W
+    localparam int unsigned Entries = fbp_pkg::bank_entries(CFG.window_rounds, LANE_COUNT),
+    localparam int unsigned HistoryEntries = fbp_pkg::bank_entries(fbp_pkg::MAX_WINDOW, LANE_COUNT),
+    localparam int unsigned EntryW = $clog2(HistoryEntries)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic        [ EntryW-1:0] read_entry_i,
-    input  logic        [Entries-1:0] history_i,
-    output logic signed [  PostW-1:0] read_post_o,
-    output logic                      read_history_o,
+    input  logic        [        EntryW-1:0] read_entry_i,
+    input  logic        [HistoryEntries-1:0] history_i,
+    output logic signed [         PostW-1:0] read_post_o,
+    output logic                             read_history_o,
 
     // delta write, applied in the cycle after the request while write_valid_i holds
     input  logic                     write_i,
@@ -33,6 +35,7 @@ module fbp_bp_bank #(
 );
 
   localparam int unsigned SumW = PostW + 1;
+  localparam int unsigned PostIndexW = (Entries > 1) ? $clog2(Entries) : 1;
   localparam logic signed [SumW-1:0] PostMax = SumW'((1 << (PostW - 1)) - 1);
 
   logic signed [PostW-1:0] post_q[Entries];
@@ -45,12 +48,17 @@ module fbp_bp_bank #(
   logic signed [PostW-1:0] new_post;
 
   // read port
+  // the history bits keep the layout of the longest window, so they can reach past the
+  // posteriors of a shorter one
   always_ff @(posedge clk_i) begin
     if (32'(read_entry_i) < Entries) begin
-      read_post_o    <= post_q[read_entry_i];
+      read_post_o <= post_q[PostIndexW'(read_entry_i)];
+    end else begin
+      read_post_o <= '0;
+    end
+    if (32'(read_entry_i) < HistoryEntries) begin
       read_history_o <= history_i[read_entry_i];
     end else begin
-      read_post_o    <= '0;
       read_history_o <= 1'b0;
     end
   end
@@ -90,9 +98,22 @@ module fbp_bp_bank #(
   assign flip_o = write_valid_i && (write_select_q != '0) && (old_post[PostW-1] != new_post[PostW-1]);
 
   // restart of a leg: prior + floor(gamma (P - prior) / 16)
-  // a window slot covers at most three consecutive entries of a bank, so entry e is
-  // blended by unit e mod 3, and the difference is registered before the product
-  localparam int unsigned Units = 3;
+  // a window slot covers at most Units consecutive entries of a bank (three at 128
+  // lanes), so entry e is blended by unit e mod Units, and the difference is registered
+  // before the product
+  function automatic int unsigned slot_span();
+    int unsigned span = 0;
+    for (int unsigned s = 0; s < CFG.window_rounds; s++) begin
+      int unsigned first = s * fbp_pkg::MECHS_PER_ROUND / LANE_COUNT;
+      int unsigned last = ((s + 1) * fbp_pkg::MECHS_PER_ROUND - 1) / LANE_COUNT;
+      if (last - first + 1 > span) begin
+        span = last - first + 1;
+      end
+    end
+    return span;
+  endfunction
+
+  localparam int unsigned Units = slot_span();
   localparam int unsigned BlendW = SumW + fbp_pkg::GAMMA_W + 1;
   localparam logic signed [BlendW-1:0] BlendMax = BlendW'((1 << (PostW - 1)) - 1);
 

@@ -41,6 +41,11 @@ package fbp_pkg;
   localparam int unsigned BANK_W = $clog2(LANES);
   localparam int unsigned BANK_ENTRIES = MAX_WINDOW * MECHS_PER_ROUND / LANES;
   localparam int unsigned ENTRY_W = $clog2(BANK_ENTRIES);
+
+  // entries of a bank that hold the given window, for a build of the given lanes
+  function automatic int unsigned bank_entries(int unsigned window, int unsigned lanes);
+    return (window * MECHS_PER_ROUND + lanes - 1) / lanes;
+  endfunction
   localparam int unsigned GAMMA_W = 4;
   localparam int unsigned ALPHA_W = 4;
 
