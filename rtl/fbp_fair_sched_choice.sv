@@ -205,7 +205,9 @@ module fbp_fair_sched_choice
     end
   end
 
-  assign refilled = {1'b0, credit_i[c_job_q.patch]} + (CREDIT_W + 1)'(weight_i[c_job_q.patch]);
+  // the range test bounds the reads of builds whose patch count is no power of two
+  assign refilled = (32'(c_job_q.patch) < PATCHES) ?
+      {1'b0, credit_i[c_job_q.patch]} + (CREDIT_W + 1)'(weight_i[c_job_q.patch]) : '0;
 
   job_t d_job_q;
   logic [MAX_EXTRA:1] d_rule2_fits_q;
@@ -310,12 +312,25 @@ module fbp_fair_sched_choice
   logic   f_match;
 
   assign next_stamp = stamp_i + 1'b1;
-  assign f_match = request_i[f_job_q.patch].valid &&
+  assign f_match = (32'(f_job_q.patch) < PATCHES) ?
+      request_i[f_job_q.patch].valid &&
       (request_i[f_job_q.patch].deadline == f_job_q.deadline) &&
       (request_i[f_job_q.patch].window == f_job_q.window) &&
-      (request_i[f_job_q.patch].flits == f_job_q.flits);
+      (request_i[f_job_q.patch].flits == f_job_q.flits) : 1'b0;
 
   // stage 7: charges, job end and prediction of the chosen job
+  logic f_period_set;
+  logic [SPAN_W-1:0] f_span;
+
+  always_comb begin
+    f_period_set = 1'b0;
+    f_span = '0;
+    if (32'(f_job_q.patch) < PATCHES) begin
+      f_period_set = period_i[f_job_q.patch] != '0;
+      f_span = span_q[f_job_q.patch];
+    end
+  end
+
   logic g_valid_q;
   patch_index_t g_patch_q;
   stamp_t g_deadline_q;
@@ -383,9 +398,9 @@ module fbp_fair_sched_choice
           stamp_t'(f_job_q.guaranteed_time);
       g_available_q <= f_available_q;
       // a span past half the stamp range cannot be told from the past
-      g_predict_q <= !f_job_q.final_job && (period_i[f_job_q.patch] != '0) &&
-          (span_q[f_job_q.patch] < SPAN_W'(2 ** (STAMP_W - 1) - FORM_ALLOWANCE));
-      g_predicted_round_q <= f_job_q.deadline + stamp_t'(span_q[f_job_q.patch]) -
+      g_predict_q <= !f_job_q.final_job && f_period_set &&
+          (f_span < SPAN_W'(2 ** (STAMP_W - 1) - FORM_ALLOWANCE));
+      g_predicted_round_q <= f_job_q.deadline + stamp_t'(f_span) -
           stamp_t'(DEADLINE_CYCLES - FORM_ALLOWANCE);
       g_urgent_q <= f_urgent_q;
       g_candidate_q <= f_job_q.candidate;
