@@ -54,97 +54,63 @@ module fbp_commit_once_proof
   localparam int unsigned PATCH_INDEX_W = (PATCHES > 1) ? $clog2(PATCHES) : 1;
   localparam int unsigned ENGINE_INDEX_W = (ENGINES > 1) ? $clog2(ENGINES) : 1;
 
-  typedef logic [PATCH_INDEX_W-1:0] patch_index_t;
   typedef logic [ENGINE_INDEX_W-1:0] engine_index_t;
 
-  // window length and commit depth are taken in reset and held
-  window_t [PATCHES-1:0] window_q;
-  window_t [PATCHES-1:0] commit_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      window_q <= window_i;
-      commit_q <= commit_i;
-    end
-  end
-
-  for (genvar p = 0; p < PATCHES; p++) begin : g_setting
-    setting_m :
-    assume property (@(posedge clk_i)
-        window_q[p] >= window_t'(2) && window_q[p] <= window_t'(3) &&
-        commit_q[p] >= window_t'(1) && commit_q[p] < window_q[p]);
-  end
-
-  // register unit, with the window manager's overflow fault as one more halt
+  // settings, register unit, round source, grants and the window manager
+  logic [ENGINES-1:0] loaded_q;
   logic [PATCHES-1:0] halt;
   logic [PATCHES-1:0] flush;
-  logic [PATCHES-1:0] packet_busy;
   logic [PATCHES-1:0] holding;
-  logic [PATCHES-1:0] window_halt;
-  fbp_fault_event_t window_fault;
+  epoch_t [PATCHES-1:0] epoch;
   fbp_fault_event_t fault_event;
+  logic delivered;
+  engine_index_t delivered_engine;
+  fbp_job_header_t [ENGINES-1:0] load_header;
+  logic commit_valid;
+  logic commit_ready;
+  fbp_result_flit_t commit_flit;
+  fbp_frm_req_t frm_req;
+  fbp_frm_rsp_t frm_rsp;
 
-  always_comb begin
-    for (int p = 0; p < PATCHES; p++) begin
-      window_halt[p] = window_fault.valid && (32'(window_fault.patch) == p);
-    end
-  end
-
-  fbp_proof_control #(
-      .PATCHES(PATCHES),
-      .CAUSE  (FAULT_SOFTWARE)
-  ) u_control (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .fault_i        (fault_i),
-      .flush_request_i(flush_request_i),
-      .halt_request_i (window_halt),
-      .flush_go_i     (flush_go_i),
-      .flush_block_i  (packet_busy | holding),
-      .halt_o         (halt),
-      .flush_o        (flush),
-      .epoch_o        (),
-      .fault_o        (fault_event)
+  fbp_once_harness #(
+      .PATCHES      (PATCHES),
+      .ENGINES      (ENGINES),
+      .STALL_LIMIT  (STALL_LIMIT),
+      .CHECK_RECORDS(1'b1),
+      .LEMMAS       (LEMMAS),
+      .COVERS       (COVERS)
+  ) u_harness (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .det_valid_i       (det_valid_i),
+      .det_patch_i       (det_patch_i),
+      .det_last_i        (det_last_i),
+      .det_start_round_i (det_start_round_i),
+      .det_stamp_i       (det_stamp_i),
+      .window_i          (window_i),
+      .commit_i          (commit_i),
+      .flush_request_i   (flush_request_i),
+      .fault_i           (fault_i),
+      .flush_go_i        (flush_go_i),
+      .flush_block_i     (holding),
+      .halt_o            (halt),
+      .flush_o           (flush),
+      .epoch_o           (epoch),
+      .fault_o           (fault_event),
+      .grant_valid_i     (grant_valid_i),
+      .grant_patch_i     (grant_patch_i),
+      .grant_engine_i    (grant_engine_i),
+      .engine_busy_i     (loaded_q),
+      .job_ready_i       (job_ready_i),
+      .delivered_o       (delivered),
+      .delivered_engine_o(delivered_engine),
+      .load_header_o     (load_header),
+      .commit_valid_i    (commit_valid),
+      .commit_ready_o    (commit_ready),
+      .commit_flit_i     (commit_flit),
+      .frm_req_i         (frm_req),
+      .frm_rsp_i         (frm_rsp)
   );
-
-  // round source
-  fbp_det_round_t det_round;
-  logic det_ready;
-
-  fbp_proof_rounds #(
-      .PATCHES(PATCHES)
-  ) u_rounds (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .det_valid_i      (det_valid_i),
-      .det_patch_i      (det_patch_i),
-      .det_last_i       (det_last_i),
-      .det_start_round_i(det_start_round_i),
-      .det_stamp_i      (det_stamp_i),
-      .det_ready_i      (det_ready),
-      .halt_i           (halt),
-      .flush_i          (flush),
-      .held_i           (u_check.held_rounds),
-      .det_round_o      (det_round)
-  );
-
-  // scheduler: any waiting request on any engine that holds no job
-  fbp_job_request_t [PATCHES-1:0] request;
-  fbp_job_grant_t grant;
-  logic [ENGINES-1:0] engine_free;
-  patch_index_t grant_patch;
-  engine_index_t grant_engine;
-
-  assign grant_patch  = grant_patch_i[PATCH_INDEX_W-1:0];
-  assign grant_engine = grant_engine_i[ENGINE_INDEX_W-1:0];
-
-  always_comb begin
-    grant = '0;
-    grant.valid  = grant_valid_i && (32'(grant_patch_i) < PATCHES) &&
-        (32'(grant_engine_i) < ENGINES) && request[grant_patch].valid && engine_free[grant_engine];
-    grant.patch = grant_patch_i;
-    grant.engine = grant_engine_i;
-  end
 
   // result network and the engines' view of the epochs
   logic sending;
@@ -156,65 +122,34 @@ module fbp_commit_once_proof
   logic result_valid;
   logic result_ready;
   fbp_result_flit_t result_flit;
-  epoch_t [PATCHES-1:0] epoch;
 
-  // engines: a job slot that takes the packet and a result slot that returns it
-  logic job_valid;
-  fbp_job_flit_t job_flit;
-  logic job_fire;
-  logic job_in_packet_q;
-  fbp_job_header_t job_header;
-  engine_index_t job_dest;
-
-  logic [ENGINES-1:0] pending_q;
-  logic [ENGINES-1:0] loaded_q;
+  // engines: a loaded job runs after any delay and leaves a result to return
   logic [ENGINES-1:0] result_q;
-  fbp_job_header_t [ENGINES-1:0] load_header_q;
   fbp_job_header_t [ENGINES-1:0] result_header_q;
   logic [ENGINES-1:0] stale;
   logic [ENGINES-1:0] dropped;
 
-  assign job_fire   = job_valid && job_ready_i;
-  assign job_header = fbp_job_header_t'(job_flit.data);
-  assign job_dest   = job_flit.dest[ENGINE_INDEX_W-1:0];
-
   always_comb begin
     for (int e = 0; e < ENGINES; e++) begin
-      engine_free[e] = !pending_q[e] && !loaded_q[e];
-      stale[e] = result_header_q[e].epoch != epoch[result_header_q[e].patch[PATCH_INDEX_W-1:0]];
+      stale[e]   = result_header_q[e].epoch != epoch[result_header_q[e].patch[PATCH_INDEX_W-1:0]];
       dropped[e] = result_q[e] && drop_i[e] && stale[e] && !(sending && send_pick_q == e);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_in_packet_q <= 1'b0;
-      pending_q       <= '0;
       loaded_q        <= '0;
       result_q        <= '0;
-      load_header_q   <= '0;
       result_header_q <= '0;
     end else begin
-      if (job_fire) begin
-        job_in_packet_q <= !job_flit.last;
-      end
       for (int e = 0; e < ENGINES; e++) begin
-        if (grant.valid && (grant_engine == engine_index_t'(e))) begin
-          pending_q[e] <= 1'b1;
-        end
-        if (job_fire && (job_dest == engine_index_t'(e))) begin
-          if (!job_in_packet_q) begin
-            load_header_q[e] <= job_header;
-          end
-          if (job_flit.last) begin
-            pending_q[e] <= 1'b0;
-            loaded_q[e]  <= 1'b1;
-          end
+        if (delivered && (delivered_engine == engine_index_t'(e))) begin
+          loaded_q[e] <= 1'b1;
         end
         if (loaded_q[e] && !result_q[e] && run_i[e]) begin
           loaded_q[e]        <= 1'b0;
           result_q[e]        <= 1'b1;
-          result_header_q[e] <= load_header_q[e];
+          result_header_q[e] <= load_header[e];
         end
         if (dropped[e] || (send_done && (send_pick_q == engine_index_t'(e)))) begin
           result_q[e] <= 1'b0;
@@ -263,55 +198,21 @@ module fbp_commit_once_proof
       .done_o   (send_done)
   );
 
-  // the job network and the record consumer stall for fewer than STALL_LIMIT cycles in a row
+  // the record consumer stalls for fewer than STALL_LIMIT cycles in a row
   fbp_proof_stall #(
-      .PORTS(2),
+      .PORTS(1),
       .LIMIT(STALL_LIMIT)
   ) u_stall (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .ready_i({frm_ready_i, job_ready_i})
+      .ready_i(frm_ready_i)
   );
 
-  // the units under proof
-  logic commit_valid;
-  logic commit_ready;
-  fbp_result_flit_t commit_flit;
-  fbp_frm_req_t frm_req;
-  fbp_frm_rsp_t frm_rsp;
+  // the commit unit under proof
   fbp_table_flit_t table_flit;
 
   assign frm_rsp.tready = frm_ready_i;
   assign table_flit = '0;
-
-  fbp_window_mgr #(
-      .CFG(CFG)
-  ) u_window (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .det_valid_i   (det_valid_i),
-      .det_ready_o   (det_ready),
-      .det_round_i   (det_round),
-      .patch_window_i(window_q),
-      .patch_commit_i(commit_q),
-      .patch_halt_i  (halt),
-      .flush_i       (flush),
-      .request_o     (request),
-      .grant_i       (grant),
-      .job_valid_o   (job_valid),
-      .job_ready_i   (job_ready_i),
-      .job_flit_o    (job_flit),
-      .commit_valid_i(commit_valid),
-      .commit_ready_o(commit_ready),
-      .commit_flit_i (commit_flit),
-      .epoch_o       (epoch),
-      .packet_busy_o (packet_busy),
-      .final_done_o  (),
-      .outstanding_o (),
-      .slot_busy_o   (),
-      .fault_o       (window_fault),
-      .count_job_o   ()
-  );
 
   fbp_commit #(
       .CFG(CFG)
@@ -345,32 +246,5 @@ module fbp_commit_once_proof
       .latency_patch_o (),
       .latency_o       ()
   );
-
-  fbp_commit_once_check #(
-      .CFG           (CFG),
-      .CHECK_RECORDS (1'b1),
-      .CHECK_RESPONSE(1'b0)
-  ) u_check (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .det_valid_i   (det_valid_i),
-      .det_ready_i   (det_ready),
-      .det_round_i   (det_round),
-      .patch_window_i(window_q),
-      .patch_commit_i(commit_q),
-      .patch_halt_i  (halt),
-      .flush_i       (flush),
-      .epoch_i       (epoch),
-      .job_valid_i   (job_valid),
-      .job_ready_i   (job_ready_i),
-      .job_flit_i    (job_flit),
-      .commit_valid_i(commit_valid),
-      .commit_ready_i(commit_ready),
-      .commit_flit_i (commit_flit),
-      .frm_req_i     (frm_req),
-      .frm_rsp_i     (frm_rsp)
-  );
-
-  `include "fbp_commit_once_reach.svh"
 
 endmodule
