@@ -5,7 +5,8 @@ module fbp_commit_once_proof
     parameter int unsigned ENGINES = 2,
     parameter int unsigned STALL_LIMIT = 2,
     parameter bit LEMMAS = 1'b1,
-    parameter logic [8:0] COVERS = '1
+    parameter logic [8:0] COVERS = '1,
+    parameter bit FOCUS = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -78,7 +79,8 @@ module fbp_commit_once_proof
       .STALL_LIMIT  (STALL_LIMIT),
       .CHECK_RECORDS(1'b1),
       .LEMMAS       (LEMMAS),
-      .COVERS       (COVERS)
+      .COVERS       (COVERS),
+      .FOCUS        (FOCUS)
   ) u_harness (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),

@@ -7,6 +7,7 @@ module fbp_once_harness
     parameter bit CHECK_RECORDS = 1'b0,
     parameter bit LEMMAS = 1'b1,
     parameter logic [8:0] COVERS = '1,
+    parameter bit FOCUS = 1'b0,
     localparam int unsigned PATCH_INDEX_W = (PATCHES > 1) ? $clog2(PATCHES) : 1,
     localparam int unsigned ENGINE_INDEX_W = (ENGINES > 1) ? $clog2(ENGINES) : 1
 ) (
@@ -83,6 +84,15 @@ module fbp_once_harness
     assume property (@(posedge clk_i)
         window_q[p] >= window_t'(2) && window_q[p] <= window_t'(3) &&
         commit_q[p] >= window_t'(1) && commit_q[p] < window_q[p]);
+  end
+
+  // cover runs may keep every patch but patch 0 idle and use engine 0 alone, because a trace
+  // found under these extra assumptions is also a trace of the proof
+  if (FOCUS) begin : g_focus
+    focus_m :
+    assume property (@(posedge clk_i)
+        (!det_valid_i || det_patch_i == '0) && (fault_i >> 1) == '0 &&
+        (flush_request_i >> 1) == '0 && (!grant_valid_i || grant_engine_i == '0));
   end
 
   // register unit, with the window manager's overflow fault as one more halt

@@ -1,8 +1,9 @@
 [options]
 mode prove
+depth 3
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 ! python3 proof_pkg.py fbp_pkg.sv fbp_pkg_proof.sv DETS_PER_ROUND=32 MECHS_PER_ROUND=128 HISTORY_ROUNDS=2 DET_SLOTS=4 MAX_WINDOW=4 ROUND_W=4 EPOCH_W=5 STAMP_W=4
@@ -10,7 +11,6 @@ read_slang -D FORMAL -D SYNTHESIS fbp_pkg_proof.sv fbp_ram_1r1w_abstract.sv fbp_
 prep -top fbp_window_once_proof
 flatten
 cutpoint w:u_harness.u_window.u_sender.history_buf_q w:u_harness.u_window.u_sender.syndrome_buf_q w:u_harness.u_window.u_sender.enable_buf_q w:u_harness.u_window.tag_q w:u_harness.u_window.deadline_q
-chformal -assert -remove c:*job_window_p c:*transfer_rounds_p c:*end_l c:*round_l
 opt_clean
 opt -full
 techmap
