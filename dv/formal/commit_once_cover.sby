@@ -30,5 +30,6 @@ dv/formal/fbp_proof_stall.sv
 dv/formal/fbp_proof_result_source.sv
 dv/formal/fbp_proof_rounds.sv
 dv/formal/fbp_commit_once_reach.svh
+dv/formal/fbp_once_job_lemmas.svh
 dv/formal/fbp_once_harness.sv
 dv/formal/fbp_commit_once_proof.sv

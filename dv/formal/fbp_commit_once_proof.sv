@@ -249,4 +249,242 @@ module fbp_commit_once_proof
       .latency_o       ()
   );
 
+  // a job or result stays on an engine, in the result network or in the commit unit for fewer
+  // than 16 flushes of its patch, so that a stale epoch never comes round again
+  localparam int unsigned AGE_LIMIT = 16;
+  localparam int unsigned INDEX_W = SLOT_W + 1;
+
+  typedef logic [INDEX_W-1:0] index_t;
+
+  function automatic logic young(fbp_job_header_t header);
+    return 32'(epoch_t'(epoch[header.patch[PATCH_INDEX_W-1:0]] - header.epoch)) < AGE_LIMIT;
+  endfunction
+
+  function automatic logic live(fbp_job_header_t header, int unsigned p);
+    return header.patch == patch_t'(p) && header.epoch == epoch[p];
+  endfunction
+
+  function automatic fbp_job_header_t job_of(fbp_result_header_t header);
+    fbp_job_header_t job;
+    job               = '0;
+    job.patch         = header.patch;
+    job.epoch         = header.epoch;
+    job.window_start  = header.window_start;
+    job.commit_rounds = header.commit_rounds;
+    job.final_job     = header.final_job;
+    return job;
+  endfunction
+
+  function automatic logic same_job(fbp_job_header_t first, fbp_job_header_t second);
+    return first.patch == second.patch && first.epoch == second.epoch &&
+        first.window_start == second.window_start &&
+        first.commit_rounds == second.commit_rounds && first.final_job == second.final_job;
+  endfunction
+
+  // the commit unit's state encoding, as the unit declares it
+  localparam logic [2:0] IDLE_STATE = 3'd0;
+  localparam logic [2:0] RECEIVE_STATE = 3'd1;
+  localparam logic [2:0] DISCARD_STATE = 3'd2;
+  localparam logic [2:0] PROJECT_STATE = 3'd3;
+  localparam logic [2:0] EMIT_STATE = 3'd4;
+
+  logic [2:0] commit_state;
+  fbp_job_header_t source_job;
+  fbp_job_header_t commit_job;
+  logic commit_busy;
+  logic emitting;
+
+  assign commit_state = u_commit.state_q;
+  assign source_job = job_of(u_source.header_q);
+  assign commit_job = job_of(u_commit.header_q);
+  assign commit_busy = commit_state == RECEIVE_STATE || commit_state == PROJECT_STATE ||
+      (commit_state == EMIT_STATE && !u_commit.wm_sent_q);
+  assign emitting = commit_state == EMIT_STATE;
+
+  for (genvar e = 0; e < ENGINES; e++) begin : g_age
+    age_m :
+    assume property (@(posedge clk_i) disable iff (!rst_ni) (!loaded_q[e] || young(
+        load_header[e]
+    )) && (!result_q[e] || young(
+        result_header_q[e]
+    )));
+  end
+
+  age_source_m :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) !sending || young(source_job));
+
+  age_commit_m :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) commit_state == IDLE_STATE || young(
+      commit_job
+  ));
+
+  // where each live job is on the commit side
+  logic [PATCHES-1:0][2:0] stages;
+  logic [PATCHES-1:0] lost;
+
+  always_comb begin
+    for (int p = 0; p < PATCHES; p++) begin
+      stages[p] = '0;
+      for (int e = 0; e < ENGINES; e++) begin
+        if (loaded_q[e] && live(load_header[e], p)) begin
+          stages[p] = stages[p] + 1'b1;
+        end
+        if (result_q[e] && live(result_header_q[e], p) && !(sending && send_pick_q == e)) begin
+          stages[p] = stages[p] + 1'b1;
+        end
+      end
+      if (sending && u_source.flit_q == '0 && live(source_job, p)) begin
+        stages[p] = stages[p] + 1'b1;
+      end
+      if (commit_busy && live(commit_job, p)) begin
+        stages[p] = stages[p] + 1'b1;
+      end
+      lost[p] = u_harness.u_check.job_open_q[p] && !u_harness.window_open[p] && stages[p] == '0;
+    end
+  end
+
+  if (LEMMAS) begin : g_job_lemma
+    for (genvar p = 0; p < PATCHES; p++) begin : g_patch
+      logic [2:0] count;
+
+      assign count = u_harness.window_stages[p] + stages[p] + 3'(lost[p]);
+
+      stage_l :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          32'(count) <= 32'(u_harness.u_window.outstanding_q[p]) &&
+          (halt[p] || !lost[p] && 32'(count) == 32'(u_harness.u_window.outstanding_q[p])));
+
+      open_l :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !(u_harness.window_open[p] || stages[p] != '0) || u_harness.u_check.job_open_q[p]);
+
+      records_l :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          32'(u_harness.u_check.records_owed_q[p]) == 32'(u_harness.u_check.job_open_q[p]) -
+          32'(emitting && u_commit.header_q.patch == patch_t'(p) && u_commit.record_sent_q &&
+              !u_commit.wm_sent_q));
+
+      heads_l :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          u_harness.u_check.recorded_q[p] == u_harness.u_check.released_q[p] +
+          ((emitting && u_commit.header_q.patch == patch_t'(p) && u_commit.record_sent_q &&
+            !u_commit.wm_sent_q) ? index_t'(u_commit.header_q.commit_rounds) :
+           '0));
+
+      for (genvar e = 0; e < ENGINES; e++) begin : g_engine
+        loaded_job_l :
+        assert property (@(posedge clk_i) disable iff (!rst_ni) !(loaded_q[e] && live(
+            load_header[e], p
+        )) || (load_header[e].window_start == u_harness.expected_start[p] &&
+               load_header[e].commit_rounds == u_harness.expected_commit[p] &&
+               load_header[e].final_job == u_harness.expected_final[p]));
+
+        result_job_l :
+        assert property (@(posedge clk_i) disable iff (!rst_ni) !(result_q[e] && live(
+            result_header_q[e], p
+        )) || (result_header_q[e].window_start == u_harness.expected_start[p] &&
+               result_header_q[e].commit_rounds == u_harness.expected_commit[p] &&
+               result_header_q[e].final_job == u_harness.expected_final[p]));
+      end
+
+      commit_job_l :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) !(commit_busy && live(
+          commit_job, p
+      )) || (commit_job.window_start == u_harness.expected_start[p] && commit_job.commit_rounds ==
+             u_harness.expected_commit[p] && commit_job.final_job == u_harness.expected_final[p]));
+    end
+
+    for (genvar e = 0; e < ENGINES; e++) begin : g_engine
+      engine_slot_l :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !(loaded_q[e] && u_harness.pending_q[e]) &&
+          (!loaded_q[e] || (32'(load_header[e].patch) < PATCHES &&
+           load_header[e].commit_rounds != '0 && load_header[e].commit_rounds <= window_t'(3))) &&
+          (!result_q[e] || (32'(result_header_q[e].patch) < PATCHES &&
+           result_header_q[e].commit_rounds != '0 &&
+           result_header_q[e].commit_rounds <= window_t'(3))));
+    end
+
+    // result in the network
+    source_l :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (!u_source.held_q || sending) && (!sending || (result_q[send_pick_q] &&
+        same_job(
+        source_job, result_header_q[send_pick_q]
+    ) && u_source.source_q == engine_t'(send_pick_q) && 32'(u_source.length_q) == result_flits(
+        32'(u_source.header_q.commit_rounds)
+    ) && u_source.flit_q < u_source.length_q)));
+
+    source_job_l :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(sending && u_source.flit_q == '0) || (commit_state != RECEIVE_STATE &&
+        commit_state != DISCARD_STATE && (!live(
+        source_job, 32'(source_job.patch)
+    ) || (source_job.window_start == u_harness.expected_start[source_job.patch[PATCH_INDEX_W-1:0]]
+          && source_job.commit_rounds ==
+          u_harness.expected_commit[source_job.patch[PATCH_INDEX_W-1:0]] &&
+          source_job.final_job == u_harness.expected_final[source_job.patch[PATCH_INDEX_W-1:0]]))));
+
+    // result in the commit unit
+    receive_l :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        commit_state <= EMIT_STATE &&
+        (commit_state == RECEIVE_STATE || commit_state == DISCARD_STATE) ==
+        (sending && u_source.flit_q != '0) &&
+        (!(commit_state == RECEIVE_STATE || commit_state == DISCARD_STATE) || (
+        commit_job == source_job && u_commit.receive_count_q == u_source.flit_q &&
+        u_commit.decision_flits_q == u_source.length_q - 1'b1)));
+
+    kept_l :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !commit_busy || (32'(commit_job.patch) < PATCHES &&
+        live(
+        commit_job, 32'(commit_job.patch)
+    ) && 32'(u_commit.decision_flits_q) + 1 == result_flits(
+        32'(u_commit.header_q.commit_rounds)
+    )));
+
+    discard_l :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        commit_state != DISCARD_STATE || 32'(commit_job.patch) >= PATCHES ||
+        !live(
+        commit_job, 32'(commit_job.patch)
+    ) || halt[commit_job.patch[PATCH_INDEX_W-1:0]]);
+
+    emit_l :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !emitting || (32'(commit_job.patch) < PATCHES &&
+        32'(u_commit.decision_flits_q) + 1 == result_flits(
+        32'(u_commit.header_q.commit_rounds)
+    ) && (u_commit.wm_sent_q ? u_commit.wm_count_q == u_commit.decision_flits_q + 1'b1 :
+          u_commit.wm_count_q <= u_commit.decision_flits_q) &&
+        (u_commit.record_sent_q ||
+         (u_commit.record_valid_q && !u_commit.record_q.fault && !u_commit.wm_sent_q &&
+          32'(u_commit.wm_count_q) <= 32'(u_stall.stall_q[0])))));
+
+    record_l :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(u_commit.record_valid_q && !u_commit.record_q.fault) || (emitting &&
+        !u_commit.record_sent_q && u_commit.record_q.patch == u_commit.header_q.patch &&
+        u_commit.record_q.first_round == u_commit.header_q.window_start &&
+        u_commit.record_q.rounds == u_commit.header_q.commit_rounds &&
+        u_commit.record_q.final_job == u_commit.header_q.final_job));
+
+    // decision transfer to the window manager
+    transfer_packet_l :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        u_harness.u_check.commit_in_packet_q ==
+        (emitting && !u_commit.wm_sent_q && u_commit.wm_count_q != '0) &&
+        u_harness.u_window.commit_header_q == !u_harness.u_check.commit_in_packet_q);
+
+    transfer_fields_l :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !u_harness.u_check.commit_in_packet_q || (
+        u_harness.u_check.commit_patch_q == commit_job.patch[PATCH_INDEX_W-1:0] &&
+        u_harness.u_check.commit_rounds_q == commit_job.commit_rounds &&
+        u_harness.u_window.commit_patch_q == commit_job.patch &&
+        u_harness.u_window.commit_rounds_q == commit_job.commit_rounds &&
+        u_harness.u_window.commit_final_q == commit_job.final_job));
+  end
+
 endmodule

@@ -271,5 +271,6 @@ module fbp_once_harness
   );
 
   `include "fbp_commit_once_reach.svh"
+  `include "fbp_once_job_lemmas.svh"
 
 endmodule

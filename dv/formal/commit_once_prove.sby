@@ -1,8 +1,9 @@
 [options]
 mode prove
+depth 3
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 ! python3 proof_pkg.py fbp_pkg.sv fbp_pkg_proof.sv DETS_PER_ROUND=32 MECHS_PER_ROUND=128 HISTORY_ROUNDS=2 DET_SLOTS=4 MAX_WINDOW=4 ROUND_W=4 EPOCH_W=5 STAMP_W=4
@@ -29,5 +30,6 @@ dv/formal/fbp_proof_stall.sv
 dv/formal/fbp_proof_result_source.sv
 dv/formal/fbp_proof_rounds.sv
 dv/formal/fbp_commit_once_reach.svh
+dv/formal/fbp_once_job_lemmas.svh
 dv/formal/fbp_once_harness.sv
 dv/formal/fbp_commit_once_proof.sv
