@@ -18,8 +18,13 @@ The wrappers of the commit unit and the window manager share four models:
 the register unit's halt, flush and epoch rules (``fbp_proof_control``), a
 consumer that stalls for a bounded time (``fbp_proof_stall``), the result
 network's packet sender (``fbp_proof_result_source``) and the round source
-(``fbp_proof_rounds``). The two wrappers of the window manager also share
-their lemmas and cover properties (``fbp_commit_once_reach.svh``).
+(``fbp_proof_rounds``). The two wrappers of the window manager are built on
+one harness (``fbp_once_harness``), which holds the window length and commit
+depth with their assumption, the register unit, the round source, the grant
+rule, the engines' job slots, the window manager with its checker, its
+lemmas (``fbp_once_job_lemmas.svh``) and the pointer lemmas and cover
+properties (``fbp_commit_once_reach.svh``). Each wrapper adds its own commit
+side and the lemmas on it.
 
 Proofs
 ------
@@ -56,20 +61,25 @@ Proofs
        covers the oldest uncommitted rounds in arrival order, with the window,
        commit depth and final flag that the interface chapter gives, one job
        open per patch, one transfer per job, no record that no job owes
-   * - ``window_once``
+   * - ``commit_once_prove``
+     - as ``commit_once``
+     - k-induction (smtbmc with yices), unbounded, base case and step of 3
+       cycles
+     - as ``commit_once``
+   * - ``window_once_prove``
      - window manager and its sender, the engines and the commit unit
        replaced by a model, sizes as ``commit_once``
-     - bounded model check, depth 24
+     - k-induction (smtbmc with yices), unbounded, base case and step of 3
+       cycles
      - as ``commit_once``, without the records
-   * - ``window_once_prove``
-     - as ``window_once``
-     - property-directed reachability (abc pdr), unbounded
-     - one job open per patch, one transfer per job, and the lemmas on the
-       window memory's count and head, the outstanding flag and overflow
-   * - ``commit_once_cover``, ``window_once_cover``
-     - as ``commit_once`` and ``window_once``
-     - cover, to the depth of the bounded check
-     - the cases that the bounded check reaches (see below)
+   * - ``commit_once_cover``
+     - as ``commit_once``
+     - cover, depth 30
+     - the cases that ``commit_once`` reaches (see below)
+   * - ``window_once_cover``
+     - as ``window_once_prove``, patch 1 idle and engine 0 alone
+     - cover, depth 43
+     - every case of the table below
 
 Proofs with reduced sizes read a copy of the package that
 ``dv/formal/proof_pkg.py`` writes into the proof's own folder when the proof
@@ -84,7 +94,7 @@ as shipped.
    * - ``sched_wait``
      - ``CHARGE_LOAD = 3``, ``CHARGE_UNLOAD = 3``, ``PIPE_DEPTH = 4``,
        ``WIND_DOWN = 4``, ``MAX_EXTRA = 2``
-   * - ``commit_once``, ``window_once``
+   * - every proof of ``fbp_commit_once_proof`` and ``fbp_window_once_proof``
      - ``DETS_PER_ROUND = 32``, ``MECHS_PER_ROUND = 128``,
        ``HISTORY_ROUNDS = 2``, ``DET_SLOTS = 4``, ``MAX_WINDOW = 4``,
        ``ROUND_W = 4``, ``EPOCH_W = 5``, ``STAMP_W = 4``
@@ -95,7 +105,11 @@ a bounded check. The reduced payload makes a job packet 6 flits and a result
 packet 2 to 4 flits, and leaves the control of the window manager and the
 commit unit as shipped. A round number of 4 bits still tells apart the 4
 rounds that a patch can hold. An epoch of 5 bits repeats only after 32
-flushes, which take more than 64 cycles, far beyond the depths below. The
+flushes, which take more than 64 cycles, far beyond the depths of the bounded
+checks. In the unbounded proofs the epoch does wrap. In ``window_once_prove``
+no job packet or decision transfer of a patch outlives its flush, so no stale
+result can meet a repeated epoch, and ``commit_once_prove`` assumes that a
+stale job or result is gone within 16 flushes of its patch (see below). The
 stamp only feeds the deadlines, which the proof cuts.
 
 Scheduler
@@ -166,6 +180,18 @@ only if the request is still valid with the same deadline, window and flits.
 A request that drops and rises again with the same payload within that time
 is placed with the extras computed for the earlier one. The request gap keeps
 the proofs away from that case.
+
+Both scheduler proofs leave out arrival prediction and flush. The wrapper
+drives the scheduler's period, flush and halt inputs with zero, so
+``P_PERIOD`` is zero for every patch, no prediction is ever live, and no
+timetable entry is cleared or extra revoked for a halted patch. From the
+scheduling chapter a prediction only narrows the extras that a placement may
+reserve (its rule 4), and a flush or halt only clears a patch's entries and
+cuts reservations, so neither should lengthen a wait. This is reasoning, not
+a proof. A proof with them needs an environment that holds ``P_PERIOD`` per
+patch, withdraws a halted patch's request and flushes only a halted patch,
+with the checker's flush input driven by the same pulses, and it has not been
+written.
 
 Commit unit
 -----------
@@ -255,8 +281,9 @@ transfer and one record, unless a flush drops it first. A round that is never
 committed is a matter of progress, which the response property checks in
 simulation (below).
 
-The wrappers assert lemmas that tie the window manager's state to the
-checker's ring. They are checked with the properties in every proof.
+The harness asserts lemmas that tie the window manager's state to the
+checker's ring. They are checked with the properties in every proof except
+the cover runs, which turn them off (``LEMMAS`` of 0).
 
 .. list-table::
    :header-rows: 1
@@ -309,6 +336,12 @@ checker's ring. They are checked with the properties in every proof.
      - the result network's arbiter, and a revoked or flushed job
    * - the job network and the frame consumer stall for one cycle at a time
      - keeps traces short
+   * - ``commit_once_prove`` only: a job or result stays on an engine, in the
+       result network or in the commit unit for fewer than 16 flushes of its
+       patch
+     - an engine ends or drops a flushed patch's job within tens of cycles,
+       and without this rule a stale result could meet its epoch again after
+       32 flushes of the proof's 5-bit epoch
    * - the detector and history memories keep only the round field, every
        other bit reads as a free value, and the sender's syndrome, enable,
        history and tag buffers, the window manager's deadlines and the commit
@@ -316,21 +349,124 @@ checker's ring. They are checked with the properties in every proof.
      - the data does not steer the control, and these bits make the model
        several times larger
 
-``window_once`` keeps the window manager and its sender and replaces the
-engines, the result network and the commit unit by a model of what
+``window_once_prove`` keeps the window manager and its sender and replaces
+the engines, the result network and the commit unit by a model of what
 ``commit_order`` proves of the commit unit. An engine takes the packet
 addressed to it, and at its last flit the job's patch, epoch, first round,
 commit depth and final flag become owed to the patch. The model sends an owed
-transfer whole, with gaps, at any time while the patch is not halted, and a
-flush drops the owed transfer of its patch. The flush pulse waits while a
+transfer whole, with gaps, after any delay while the patch is not halted, and
+a flush drops the owed transfer of its patch. The flush pulse waits while a
 transfer of the patch is being sent. Every other assumption is that of
-``commit_once``, and the records are not checked. A job of a patch then takes
-about 6 cycles less than through the commit unit, so the same depth reaches
-further.
+``commit_once``, and the records are not checked.
 
-Each wrapper covers these cases on patch 0, and a bound that does not reach a
-case proves nothing about it. The table gives the first step at which the
-cover run reached each case.
+Unbounded proof
+~~~~~~~~~~~~~~~
+
+``commit_once_prove`` and ``window_once_prove`` prove every property and
+lemma of their wrapper for all reachable states, across any number of jobs,
+final jobs, experiments and flushes. The properties alone are not inductive,
+so the proofs add lemmas that follow a job from its request to its transfer
+and record, and compare each copy of its fields with the window that the
+checker derives from its ring (W rounds from the transfer head, or up to the
+first end round among them). With these lemmas every assertion is
+3-inductive. The lemmas on the window manager are in the harness
+(``fbp_once_job_lemmas.svh``) and those on the commit side in each wrapper.
+
+.. list-table::
+   :header-rows: 1
+
+   * - lemma
+     - rule
+   * - ``request_l``
+     - a registered request belongs to a patch with no job outstanding, whose
+       window is ready (W rounds held, or an end round among them), and has
+       the length, commit depth and final flag of the checker's window
+   * - ``job_l``
+     - the same for the job settings that the window manager keeps while a
+       job is outstanding
+   * - ``stage_l`` (``window_once_prove``)
+     - a patch with a job outstanding holds it in exactly one place (the
+       grant queue, the sender, the output register as last flit, or owed by
+       the commit side), and a patch without holds it nowhere
+   * - ``open_l`` (``window_once_prove``)
+     - the checker's open job of a patch is the one whose header has gone out
+   * - ``engine_l``
+     - an engine is pending exactly while one packet for it is queued, being
+       sent or waiting as last flit
+   * - ``queue_l``, ``sender_l``, ``stored_bound_l``
+     - grant queue entries packed and in range, the sender's section, index,
+       length and gather index in range, at most 4 rounds held
+   * - ``header_l``
+     - before its header leaves, the packet has the job's length, commit
+       depth, final flag, epoch and head, and the window's first round (in
+       the memory's read register or already captured) is the ring's
+   * - ``header_out_l``
+     - a header in the output register passes ``job_window_p``
+   * - ``out_l``, ``in_packet_l``
+     - the output register holds a last flit exactly when the sender is idle
+       or has not started its header, and the checker's packet flag follows
+       the sender
+   * - ``loaded_l``
+     - during a packet, the engine's copy of its header has the job's patch,
+       epoch, first round, commit depth and final flag
+   * - ``owed_l`` (``window_once_prove``)
+     - an owed transfer has the same fields
+   * - ``transfer_l``, ``transfer_packet_l``, ``transfer_fields_l``
+     - a transfer in flight carries the job's fields and length, and the
+       window manager's and the checker's view of it agree
+
+``commit_once_prove`` replaces ``stage_l``, ``open_l``, ``owed_l`` and
+``transfer_l`` by lemmas on the engines, the result network and the commit
+unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - lemma
+     - rule
+   * - ``stage_l``, ``open_l``
+     - a live job (its epoch is the patch's) is counted on a loaded engine,
+       as a result not yet sent, as a result whose header has not yet been
+       taken, or in the commit unit until its transfer, and a halted patch
+       may lose its job to a discarded result
+   * - ``loaded_job_l``, ``result_job_l``, ``source_job_l``,
+       ``commit_job_l``
+     - each live copy has the first round, commit depth and final flag of
+       the checker's window
+   * - ``engine_slot_l``, ``source_l``
+     - a loaded engine is not pending, its job's patch and commit depth are
+       in range, and the result in the network is the engine's
+   * - ``receive_l``, ``kept_l``, ``discard_l``
+     - the commit unit receives or discards exactly while the network is in
+       the middle of a packet, with its header and flit count, a kept result
+       is live, and a discarded one is stale or of a halted patch
+   * - ``emit_l``, ``record_l``
+     - while emitting, the record has gone out or waits in the output
+       register with the job's fields, and it leaves no later than the
+       transfer's last flit because the frame consumer stalls for one cycle
+       at a time
+   * - ``records_l``, ``heads_l``
+     - the records owed and the record head follow the open job and the
+       transfer head, ahead by the job's rounds while its record has gone
+       out and its transfer has not
+
+The lemmas read the sender's and the commit unit's state encodings as
+numbers, which must follow any change of their enums. Like the pointer lemmas
+they are in the proofs only and are not bound into simulation, while the
+properties they support are (see Simulation).
+
+Reach
+~~~~~
+
+Each wrapper covers these cases on patch 0. A bounded check that does not
+reach a case proves nothing about it. The unbounded proof holds in every
+reachable state, so its covers only show that the environment allows each
+case. The table gives the first step at which a cover run reached each case.
+``window_once_cover`` and ``commit_once_reach`` keep patch 1 idle and use
+engine 0 alone (``FOCUS`` of 1). A trace found under these added assumptions
+is also a trace of the full environment. Wherever the earlier runs without
+them reached a case, they reached it at the same step and took several times
+as long.
 
 .. list-table::
    :header-rows: 1
@@ -338,7 +474,7 @@ cover run reached each case.
    * - case on patch 0
      - cover
      - ``commit_once``
-     - ``window_once``
+     - ``window_once_prove``
    * - first decision transfer
      - ``first_transfer_c``
      - 21
@@ -353,42 +489,43 @@ cover run reached each case.
      - 22
    * - second transfer
      - ``second_transfer_c``
-     - not by 36
+     - 41
      - 29
    * - final job after a regular one
      - ``regular_then_final_c``
-     - not by 36
+     - 41
      - 29
    * - transfer of a new experiment after a final job
      - ``after_final_c``
-     - not by 36
+     - 41
      - 29
    * - transfer after a flush that dropped stored rounds
      - ``restart_c``
-     - not by 36
+     - 44
      - 31
    * - header of the third job
      - ``third_job_c``
-     - not by 36
+     - not by 48
      - 36
    * - third transfer
      - ``third_transfer_c``
-     - not by 36
+     - not by 48
      - 43
 
-``commit_once_cover`` and ``window_once_cover`` enable the cases that the
-bounded checks reach (``COVERS`` of 7, the first three rows) and run to the
-same depths, 30 and 24, so they fail if a change moves a case past the depth.
-The other entries come from the cover runs ``commit_once_reach`` and
-``window_once_reach`` of ``make formal-extra``.
+``commit_once_cover`` enables the cases that ``commit_once`` reaches
+(``COVERS`` of 7, the first three rows) and runs to the same depth, 30, so it
+fails if a change moves a case past the depth. ``window_once_cover`` enables
+every case and runs to depth 43. The other entries of ``commit_once`` come
+from ``commit_once_reach`` of ``make formal-extra``, which enables the first
+seven cases (``COVERS`` of 127) to depth 44. A run of it to depth 48 reached
+the same seven and not the third job, in 875 s.
 
 Results
 -------
 
 The figures come from one run of ``make formal`` with ``JOBS=2`` on a machine
-shared with other jobs, with a load of 12 to 19 on 8 cores, and the times are
-longer than on an idle machine. All 13 proofs passed, and the run took 1,050
-s, well above the ten minutes aimed at.
+shared with other jobs, with a load of 11 to 17 on 8 cores. All 13 proofs
+passed, and the run took 276 s.
 
 .. list-table::
    :header-rows: 1
@@ -398,32 +535,34 @@ s, well above the ten minutes aimed at.
      - time
    * - ``sched_safety``
      - passes to depth 30
-     - 107 s
+     - 79 s
    * - ``sched_wait``
      - passes to depth 32 with a bound of 24 cycles
-     - 139 s
+     - 89 s
    * - ``commit_order``
      - passes to depth 26
-     - 142 s
+     - 83 s
    * - ``commit_once``
      - passes to depth 30
-     - 325 s
-   * - ``window_once``
-     - passes to depth 24
-     - 100 s
+     - 95 s
+   * - ``commit_once_prove``
+     - passes, unbounded
+     - 16 s
    * - ``window_once_prove``
      - passes, unbounded
-     - 582 s
+     - 9 s
    * - ``commit_once_cover``
-     - reaches its cases
-     - 59 s
+     - reaches its three cases
+     - 36 s
    * - ``window_once_cover``
-     - reaches its cases
-     - 21 s
+     - reaches every case
+     - 76 s
+   * - ``eb_channel``, ``eb_arbiter``, ``eb_arbiter_four`` and their covers
+     - pass
+     - 26 s together
 
 The scheduler proofs were run against the scheduler that places jobs from
-their timetable entry, predicts arrivals and revokes extras. A separate run
-of ``window_once_prove`` took 333 s, so its time varies with the load.
+their timetable entry, predicts arrivals and revokes extras.
 
 ``make formal-extra`` runs the proofs in ``dv/formal/extra``, each for 15
 minutes at most, outside CI. Its property-directed runs (abc pdr) give up
@@ -445,29 +584,20 @@ properties that remained open.
    * - ``sched_wait_prove``
      - undecided after 15 minutes
      - ``granted_l``, ``pending_l``, ``drain_pipe_l``, neither ``wait_p``
-   * - ``commit_once_prove``
-     - undecided after 15 minutes
-     - ``head_l``, ``stored_l`` and ``overflow_l`` of both patches
-   * - ``window_once_prove_all``
-     - undecided after 15 minutes
-     - ``job_single_p``, ``transfer_single_p``, ``head_l``, ``stored_l``,
-       ``overflow_l`` and ``outstanding_l`` of both patches, ``end_l`` of
-       slots 0 and 1 of patch 0 and slot 0 of patch 1, not ``job_window_p``
-       or ``transfer_rounds_p``
-   * - ``window_once_reach``
-     - passes, every case reached by step 43, in 751 s
-     - (cover run, see the table of cases)
    * - ``commit_once_reach``
-     - undecided after 15 minutes, at step 37, with no case past the second job's header
+     - a run to depth 48 with patch 1 idle reached the first seven cases by
+       step 44 and not the third job, in 875 s, under a load of about 20
      - (cover run, see the table of cases)
 
-``window_once_prove`` keeps the properties that ``window_once_prove_all``
-proved and drops the rest, so that it ends within CI. The runs of
-``commit_once_prove`` and ``window_once_prove_all`` were made with the same
-logic as the committed wrappers, before the round source moved into its own
-module and the covers gained their enable mask, and were not repeated after. The unbounded forms of
-``sched_safety``, ``sched_wait``, ``commit_once`` and ``window_once`` as a
-whole remain undecided. The k-induction of the scheduler proofs was not run
+The run of ``commit_once_reach`` was made before the wrapper gained the rule
+that a stale result is gone within 16 flushes, and ends at depth 44 since.
+It was not repeated. The rule removes only traces with 16 or more flushes of
+one patch, which need more than 31 cycles.
+The unbounded forms of ``sched_safety`` and ``sched_wait`` remain
+undecided. The property-directed runs of the two exactly-once proofs, which
+proved only the pointer lemmas and the single-job properties in 15 minutes,
+were replaced by the k-induction of ``commit_once_prove`` and
+``window_once_prove``. The k-induction of the scheduler proofs was not run
 again, because the step failed before on states that the lemmas do not
 exclude (below) and the lemmas are unchanged.
 
@@ -496,35 +626,53 @@ every engine pending for 40,000 cycles to show it.
 in sequence when both commit one round and neither output stalls, so the
 round order is checked on few traces. Each step past 26 cost minutes.
 
-``commit_once`` passes to depth 30 and ``window_once`` to depth 24. Both
-reach the first job of a patch from its rounds to its transfer and record,
-a first job that is final, and the header of the second job, which
-``job_window_p`` checks against the rounds that the first transfer left. They
-do not reach the second transfer, a final job after a regular one, a new
-experiment after a final job, a restart after a flush or the third job. These
-cases lie at steps 29 to 43 of ``window_once`` and past step 36 of
-``commit_once``, and each step there costs several minutes, so a bounded
-proof of them does not fit in CI. A run of ``window_once`` to depth 32, which
-would have reached every case but the third job, was stopped after step 23,
-because each step took about a third longer than the one before, so the
-remaining eight would have taken most of an hour.
-For these cases the proofs give only the unbounded results of
-``window_once_prove`` (one job open per patch, one transfer per job, the
-window memory's count and head), and the round order across jobs is checked
-in simulation (below). The bounded checks falling short of these cases is a
-known issue.
+``commit_once_prove`` holds for every reachable state, so the window
+manager and the commit unit together commit every accepted round of a patch
+exactly once and in arrival order, by one decision transfer and one decision
+record, across any number of jobs, final jobs, new experiments and flushes,
+with engines that return or drop results after any delay. The rule that a
+stale result is gone within 16 flushes is the one assumption that the
+bounded ``commit_once`` does not make, and it cannot bind within 30 cycles.
+``window_once_prove`` gives the same for the window manager alone, against a
+commit side that returns each job's legal transfer after any delay. Neither
+proof covers progress, so a round that is never committed is checked only
+in simulation (below).
+
+``window_once_cover`` reaches every case of the table, up to the third
+transfer at step 43. ``commit_once`` passes to depth 30 and reaches the
+first three cases. A second attempt, the cover run ``commit_once_reach`` with
+patch 1 idle, reached the next four at steps 41 to 44, at about 25 s a step
+from step 40, and did not reach the header of the third job or the third
+transfer by step 48. These two cases are therefore shown reachable only
+through the window manager's own wrapper. A bounded check of the later
+cases with the commit unit does not fit in CI.
 
 The reduced package (see above) and the cut deadlines brought the check of
-``commit_once`` to depth 22 from 336 s to under a minute. In a run without
-the lemmas, ``window_once`` took three to five times as long to reach steps
-17 to 19.
+``commit_once`` to depth 22 from 336 s to under a minute.
 
 Each earlier proof was run against mutated copies of the RTL, and none
 passed. A grant without the grant mask and extras granted while another
 request waits gave counterexamples, a grant ignoring the pending flag and
 occupancy updated without the drain pipe failed induction, and the commit
-unit without its epoch check gave a counterexample at step 10. The proofs
-added since were not run against mutants.
+unit without its epoch check gave a counterexample at step 10.
+
+``window_once_prove`` was run against six mutated copies of the window
+manager and its sender, and failed its induction step on each. For five of
+them the bounded check of the same wrapper without lemmas (depth 24, or 34
+with patch 1 idle) then gave a counterexample on a property. A final job that commits
+one round too few, and the window's first round captured from the second
+slot, failed ``job_window_p`` at step 8. A request raised while a job is
+outstanding failed ``job_single_p`` at step 16. An end round searched from
+slot 0 instead of the head, and a head that skips one slot after a final job,
+failed ``job_window_p`` at step 22. A flush that leaves the head where it was
+failed ``head_l`` in the induction step, and its bounded check found no
+counterexample to step 31 before it was stopped. The window memory stays
+consistent from any head, so this copy is likely equivalent at the ports.
+``commit_once_prove`` was run against two mutated copies of the commit unit,
+one that takes a result without its epoch check and one whose record starts
+one round late, and failed its induction step on each (on ``kept_l`` and
+``record_l``). Their bounded checks were not run. The other
+proofs added since were not run against mutants.
 
 Simulation
 ----------
