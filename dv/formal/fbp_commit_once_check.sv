@@ -35,22 +35,26 @@ module fbp_commit_once_check
 
   localparam int unsigned P = CFG.patches;
   localparam int unsigned PATCH_INDEX_W = (P > 1) ? $clog2(P) : 1;
-  localparam int unsigned INDEX_W = SLOT_W + 1;
+  localparam int unsigned RING_W = SLOT_W + 1;
+  localparam int unsigned RING_SLOTS = 2 * DET_SLOTS;
+  localparam int unsigned INDEX_W = RING_W + 1;
   localparam int unsigned AGE_W = $clog2(RESPONSE_BOUND + 1) + 1;
 
   typedef logic [INDEX_W-1:0] index_t;
   typedef logic [PATCH_INDEX_W-1:0] patch_index_t;
 
   // rounds accepted by the window manager, in arrival order, per patch
-  round_t [P-1:0][DET_SLOTS-1:0] ring_round_q;
-  logic [P-1:0][DET_SLOTS-1:0] ring_end_q;
+  // the ring is twice the window memory, because a record may leave after its transfer has freed
+  // the rounds and new rounds have taken their slots in the memory
+  round_t [P-1:0][RING_SLOTS-1:0] ring_round_q;
+  logic [P-1:0][RING_SLOTS-1:0] ring_end_q;
   index_t [P-1:0] tail_q;
   index_t [P-1:0] released_q;
   index_t [P-1:0] recorded_q;
   logic [P-1:0] overflow_q;
 
-  function automatic logic [SLOT_W-1:0] slot_of(index_t index);
-    return index[SLOT_W-1:0];
+  function automatic logic [RING_W-1:0] slot_of(index_t index);
+    return index[RING_W-1:0];
   endfunction
 
   // a run of n rounds from index first is a legal commit of patch p

@@ -252,7 +252,7 @@ module fbp_commit_once_proof
   // a job or result stays on an engine, in the result network or in the commit unit for fewer
   // than 16 flushes of its patch, so that a stale epoch never comes round again
   localparam int unsigned AGE_LIMIT = 16;
-  localparam int unsigned INDEX_W = SLOT_W + 1;
+  localparam int unsigned INDEX_W = SLOT_W + 2;
 
   typedef logic [INDEX_W-1:0] index_t;
 
@@ -358,18 +358,27 @@ module fbp_commit_once_proof
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           !(u_harness.window_open[p] || stages[p] != '0) || u_harness.u_check.job_open_q[p]);
 
+      logic lead;
+      logic lag;
+
+      assign lead = emitting && u_commit.header_q.patch == patch_t'(p) &&
+          u_commit.record_sent_q && !u_commit.wm_sent_q;
+      assign lag = emitting && u_commit.header_q.patch == patch_t'(p) &&
+          !u_commit.record_sent_q && u_commit.wm_sent_q;
+
       records_l :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          32'(u_harness.u_check.records_owed_q[p]) == 32'(u_harness.u_check.job_open_q[p]) -
-          32'(emitting && u_commit.header_q.patch == patch_t'(p) && u_commit.record_sent_q &&
-              !u_commit.wm_sent_q));
+          32'(u_harness.u_check.records_owed_q[p]) ==
+          32'(u_harness.u_check.job_open_q[p]) - 32'(lead) + 32'(lag));
 
       heads_l :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          u_harness.u_check.recorded_q[p] == u_harness.u_check.released_q[p] +
-          ((emitting && u_commit.header_q.patch == patch_t'(p) && u_commit.record_sent_q &&
-            !u_commit.wm_sent_q) ? index_t'(u_commit.header_q.commit_rounds) :
-           '0));
+          u_harness.u_check.recorded_q[p] + (lag ? index_t'(u_commit.header_q.commit_rounds) : '0)
+          == u_harness.u_check.released_q[p] +
+          (lead ? index_t'(u_commit.header_q.commit_rounds) : '0));
+
+      lag_l :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) !lag || u_harness.u_check.record_match);
 
       for (genvar e = 0; e < ENGINES; e++) begin : g_engine
         loaded_job_l :
@@ -458,9 +467,7 @@ module fbp_commit_once_proof
         32'(u_commit.header_q.commit_rounds)
     ) && (u_commit.wm_sent_q ? u_commit.wm_count_q == u_commit.decision_flits_q + 1'b1 :
           u_commit.wm_count_q <= u_commit.decision_flits_q) &&
-        (u_commit.record_sent_q ||
-         (u_commit.record_valid_q && !u_commit.record_q.fault && !u_commit.wm_sent_q &&
-          32'(u_commit.wm_count_q) <= 32'(u_stall.stall_q[0])))));
+        (u_commit.record_sent_q || (u_commit.record_valid_q && !u_commit.record_q.fault))));
 
     record_l :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -17,16 +17,21 @@
 
     for (genvar s = 0; s < DET_SLOTS; s++) begin : g_slot
       logic held;
+      logic [SLOT_W-1:0] offset;
+      logic [SLOT_W:0] ring_slot;
 
-      assign held = 32'(SLOT_W'(s - 32'(u_window.head_q[p]))) < 32'(u_check.held_rounds[p]);
+      assign offset = SLOT_W'(s - 32'(u_window.head_q[p]));
+      assign held = 32'(offset) < 32'(u_check.held_rounds[p]);
+      assign ring_slot = (SLOT_W + 1)'(32'(u_check.released_q[p]) + 32'(offset));
 
       end_l :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          !held || u_window.end_q[p][s] == u_check.ring_end_q[p][s]);
+          !held || u_window.end_q[p][s] == u_check.ring_end_q[p][ring_slot]);
 
       round_l :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          !held || u_window.u_det_ram.g_keep.memory_q[p*DET_SLOTS+s] == u_check.ring_round_q[p][s]);
+          !held || u_window.u_det_ram.g_keep.memory_q[p*DET_SLOTS+s] ==
+          u_check.ring_round_q[p][ring_slot]);
     end
   end
 

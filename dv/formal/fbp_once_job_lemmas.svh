@@ -3,7 +3,7 @@
   localparam logic SENDING_FLITS = 1'b1;
   localparam logic [2:0] HEADER_SECTION = 3'd0;
   localparam logic [2:0] TAGS_SECTION = 3'd1;
-  localparam int unsigned INDEX_W = SLOT_W + 1;
+  localparam int unsigned INDEX_W = SLOT_W + 2;
 
   typedef logic [INDEX_W-1:0] index_t;
 
@@ -50,14 +50,14 @@
       expected_commit[p] = commit_q[p];
       for (int k = MAX_WINDOW - 1; k >= 0; k--) begin
         if (k < int'(window) && k < int'(held) &&
-            u_check.ring_end_q[p][SLOT_W'(first+index_t'(k))]) begin
+            u_check.ring_end_q[p][(SLOT_W+1)'(first+index_t'(k))]) begin
           expected_final[p]  = 1'b1;
           expected_window[p] = window_t'(k + 1);
           expected_commit[p] = window_t'(k + 1);
         end
       end
       ready[p] = expected_final[p] || 32'(held) >= 32'(window);
-      expected_start[p] = u_check.ring_round_q[p][SLOT_W'(first)];
+      expected_start[p] = u_check.ring_round_q[p][(SLOT_W+1)'(first)];
     end
   end
 
@@ -146,7 +146,12 @@
         u_window.u_sender.section_index_q < u_window.u_sender.section_size &&
         u_window.u_sender.send_len_q == u_window.job_len_q[sender_patch] &&
         u_window.u_sender.gather_index_q != '0 &&
-        u_window.u_sender.gather_index_q <= u_window.u_sender.gather_end));
+        u_window.u_sender.gather_index_q <= u_window.u_sender.gather_end &&
+        32'(u_window.u_sender.det_rows_q) + 32'(u_window.u_sender.det_capture_q) ==
+        ((32'(u_window.u_sender.gather_index_q) < 32'(u_window.u_sender.send_len_q)) ?
+         32'(u_window.u_sender.gather_index_q) : 32'(u_window.u_sender.send_len_q)) &&
+        (!u_window.u_sender.det_capture_q ||
+         u_window.u_sender.capture_index_q == u_window.u_sender.det_rows_q)));
 
     header_l :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

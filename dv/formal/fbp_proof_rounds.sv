@@ -15,7 +15,7 @@ module fbp_proof_rounds
 
     input logic [PATCHES-1:0]           halt_i,
     input logic [PATCHES-1:0]           flush_i,
-    input logic [PATCHES-1:0][SLOT_W:0] held_i,
+    input logic [PATCHES-1:0][SLOT_W+1:0] held_i,
 
     output fbp_det_round_t det_round_o
 );

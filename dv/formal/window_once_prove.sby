@@ -7,7 +7,7 @@ smtbmc yices
 
 [script]
 ! python3 proof_pkg.py fbp_pkg.sv fbp_pkg_proof.sv DETS_PER_ROUND=32 MECHS_PER_ROUND=128 HISTORY_ROUNDS=2 DET_SLOTS=4 MAX_WINDOW=4 ROUND_W=4 EPOCH_W=5 STAMP_W=4
-read_slang -D FORMAL -D SYNTHESIS fbp_pkg_proof.sv fbp_ram_1r1w_abstract.sv fbp_window_sender.sv fbp_window_mgr.sv fbp_commit_once_check.sv fbp_proof_control.sv fbp_proof_stall.sv fbp_proof_rounds.sv fbp_proof_result_source.sv fbp_once_harness.sv fbp_window_once_proof.sv --top fbp_window_once_proof
+read_slang -D FORMAL -D SYNTHESIS -G STALL_LIMIT=1000 fbp_pkg_proof.sv fbp_ram_1r1w_abstract.sv fbp_window_sender.sv fbp_window_mgr.sv fbp_commit_once_check.sv fbp_proof_control.sv fbp_proof_stall.sv fbp_proof_rounds.sv fbp_proof_result_source.sv fbp_once_harness.sv fbp_window_once_proof.sv --top fbp_window_once_proof
 prep -top fbp_window_once_proof
 flatten
 cutpoint w:u_harness.u_window.u_sender.history_buf_q w:u_harness.u_window.u_sender.syndrome_buf_q w:u_harness.u_window.u_sender.enable_buf_q w:u_harness.u_window.tag_q w:u_harness.u_window.deadline_q
