@@ -78,7 +78,7 @@ Proofs
      - the cases that ``commit_once`` reaches (see below)
    * - ``window_once_cover``
      - as ``window_once_prove``, patch 1 idle and engine 0 alone
-     - cover, depth 43
+     - cover, depth 44
      - every case of the table below
 
 Proofs with reduced sizes read a copy of the package that
@@ -241,8 +241,8 @@ Window manager and commit unit
 ``commit_once`` connects the real window manager, its sender and the commit
 unit, and replaces the scheduler, the engines and the networks by the
 environment below. The checker keeps the rounds that the window manager
-accepts, with their round numbers and end flags, in a ring per patch and three
-heads into it: the next round that a decision transfer must start with, the
+accepts, with their round numbers and end flags, in a ring per patch of twice
+as many slots as the window memory, and three heads into it: the next round that a decision transfer must start with, the
 next round that a decision record must start with, and the tail. A flush
 clears the tail and both heads, because the rounds stored before it are
 dropped. The checker also counts the jobs of each patch from the job header to
@@ -335,7 +335,8 @@ the cover runs, which turn them off (``LEMMAS`` of 0).
        epoch may also be dropped
      - the result network's arbiter, and a revoked or flushed job
    * - the job network and the frame consumer stall for one cycle at a time
-     - keeps traces short
+       (``commit_once_prove`` and ``window_once_prove``: up to 999 cycles)
+     - keeps traces short, and the unbounded proofs need no bound
    * - ``commit_once_prove`` only: a job or result stays on an engine, in the
        result network or in the commit unit for fewer than 16 flushes of its
        patch
@@ -442,13 +443,12 @@ unit.
        is live, and a discarded one is stale or of a halted patch
    * - ``emit_l``, ``record_l``
      - while emitting, the record has gone out or waits in the output
-       register with the job's fields, and it leaves no later than the
-       transfer's last flit because the frame consumer stalls for one cycle
-       at a time
-   * - ``records_l``, ``heads_l``
+       register with the job's fields
+   * - ``records_l``, ``heads_l``, ``lag_l``
      - the records owed and the record head follow the open job and the
        transfer head, ahead by the job's rounds while its record has gone
-       out and its transfer has not
+       out and its transfer has not, and behind by them in the opposite
+       case, in which the waiting record still matches the ring
 
 The lemmas read the sender's and the commit unit's state encodings as
 numbers, which must follow any change of their enums. Like the pointer lemmas
@@ -515,17 +515,18 @@ as long.
 ``commit_once_cover`` enables the cases that ``commit_once`` reaches
 (``COVERS`` of 7, the first three rows) and runs to the same depth, 30, so it
 fails if a change moves a case past the depth. ``window_once_cover`` enables
-every case and runs to depth 43. The other entries of ``commit_once`` come
-from ``commit_once_reach`` of ``make formal-extra``, which enables the first
-seven cases (``COVERS`` of 127) to depth 44. A run of it to depth 48 reached
-the same seven and not the third job, in 875 s.
+every case and runs to depth 44, which checks steps 0 to 43. The other
+entries of ``commit_once`` come from ``commit_once_reach`` of ``make
+formal-extra``, which enables the first seven cases (``COVERS`` of 127) to
+depth 45. A run of it to depth 48 reached the same seven and not the third
+job, in 875 s.
 
 Results
 -------
 
 The figures come from one run of ``make formal`` with ``JOBS=2`` on a machine
-shared with other jobs, with a load of 11 to 17 on 8 cores. All 13 proofs
-passed, and the run took 276 s.
+shared with other jobs, with a load of 15 to 22 on 8 cores. All 13 proofs
+passed, and the run took 334 s.
 
 .. list-table::
    :header-rows: 1
@@ -535,31 +536,31 @@ passed, and the run took 276 s.
      - time
    * - ``sched_safety``
      - passes to depth 30
-     - 79 s
+     - 91 s
    * - ``sched_wait``
      - passes to depth 32 with a bound of 24 cycles
-     - 89 s
+     - 110 s
    * - ``commit_order``
      - passes to depth 26
-     - 83 s
+     - 85 s
    * - ``commit_once``
      - passes to depth 30
-     - 95 s
+     - 110 s
    * - ``commit_once_prove``
      - passes, unbounded
-     - 16 s
+     - 23 s
    * - ``window_once_prove``
      - passes, unbounded
-     - 9 s
+     - 16 s
    * - ``commit_once_cover``
      - reaches its three cases
-     - 36 s
+     - 32 s
    * - ``window_once_cover``
      - reaches every case
-     - 76 s
+     - 100 s
    * - ``eb_channel``, ``eb_arbiter``, ``eb_arbiter_four`` and their covers
      - pass
-     - 26 s together
+     - 31 s together
 
 The scheduler proofs were run against the scheduler that places jobs from
 their timetable entry, predicts arrivals and revokes extras.
@@ -585,14 +586,13 @@ properties that remained open.
      - undecided after 15 minutes
      - ``granted_l``, ``pending_l``, ``drain_pipe_l``, neither ``wait_p``
    * - ``commit_once_reach``
-     - a run to depth 48 with patch 1 idle reached the first seven cases by
-       step 44 and not the third job, in 875 s, under a load of about 20
+     - passes, the first seven cases reached by step 44, in 397 s
      - (cover run, see the table of cases)
 
-The run of ``commit_once_reach`` was made before the wrapper gained the rule
-that a stale result is gone within 16 flushes, and ends at depth 44 since.
-It was not repeated. The rule removes only traces with 16 or more flushes of
-one patch, which need more than 31 cycles.
+An earlier run of ``commit_once_reach`` to depth 48, made before the wrapper
+gained the rule that a stale result is gone within 16 flushes and before the
+checker's ring was doubled, reached the same seven cases at the same steps
+and not the third job, in 875 s under a load of about 20.
 The unbounded forms of ``sched_safety`` and ``sched_wait`` remain
 undecided. The property-directed runs of the two exactly-once proofs, which
 proved only the pointer lemmas and the single-job properties in 15 minutes,
@@ -630,13 +630,23 @@ round order is checked on few traces. Each step past 26 cost minutes.
 manager and the commit unit together commit every accepted round of a patch
 exactly once and in arrival order, by one decision transfer and one decision
 record, across any number of jobs, final jobs, new experiments and flushes,
-with engines that return or drop results after any delay. The rule that a
-stale result is gone within 16 flushes is the one assumption that the
-bounded ``commit_once`` does not make, and it cannot bind within 30 cycles.
+with engines that return or drop results after any delay and outputs that
+stall for up to 999 cycles. The rule that a stale result is gone within 16
+flushes is the one assumption that the bounded ``commit_once`` does not make,
+and it cannot bind within 30 cycles.
 ``window_once_prove`` gives the same for the window manager alone, against a
 commit side that returns each job's legal transfer after any delay. Neither
 proof covers progress, so a round that is never committed is checked only
 in simulation (below).
+
+The longer stalls found a fault of the checker. A bounded check of
+``commit_once`` with stalls of up to 5 cycles and patch 1 idle failed
+``record_rounds_p`` at step 24, when the checker's ring had as many slots as
+the window memory. The record of a job left after its transfer, a new round
+had already taken the slot of the record's first round, and the checker
+compared the record with the new round. The record itself was right. With
+the ring of twice the slots the same check passed to step 26 before it was
+stopped, and both unbounded proofs pass with stalls of up to 999 cycles.
 
 ``window_once_cover`` reaches every case of the table, up to the third
 transfer at step 43. ``commit_once`` passes to depth 30 and reaches the
@@ -721,7 +731,13 @@ test-window_mgr`` passed again for its three seeds, and the top-level tests
 ``one_patch`` and ``final_flush`` passed with every checker bound in under the
 commercial simulator (its make target is given in ``tools/README.rst``). The unit tests of
 ``fair_sched`` and ``commit`` and the Verilator runs of the top-level tests
-were not repeated after that change.
+were not repeated after that change. After the checker's ring was doubled,
+``make test-window_mgr`` passed for its three seeds, and ``one_patch`` and
+``final_flush`` passed under Verilator (``make test-top`` with
+``TOPTB_ONLY`` set to the two tests and ``TOPTB_CONFIG=default``). Before
+that change, a bound checker could fail ``record_rounds_a`` falsely when the
+frame output held a record past its transfer while the patch's memory was
+nearly full. No run is known to have hit this case.
 
 The binds were shown to be active under the commercial simulator. With
 ``job_single_p`` inverted in a copy of the checker, ``one_patch`` failed on
