@@ -138,8 +138,7 @@ package fbp_pkg;
     FAULT_NONE      = 3'd0,
     FAULT_MISSING   = 3'd1,
     FAULT_SHARE     = 3'd2,
-    FAULT_DET_FULL  = 3'd3,
-    FAULT_SOFTWARE  = 3'd4
+    FAULT_DET_FULL  = 3'd3
   } fbp_fault_e;
 
   typedef struct packed {

@@ -110,7 +110,7 @@ module fbp_once_harness
 
   fbp_proof_control #(
       .PATCHES(PATCHES),
-      .CAUSE  (FAULT_SOFTWARE)
+      .CAUSE  (FAULT_MISSING)
   ) u_control (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

@@ -2,7 +2,7 @@ module fbp_proof_control
   import fbp_pkg::*;
 #(
     parameter int unsigned PATCHES = 2,
-    parameter fbp_fault_e  CAUSE   = FAULT_SOFTWARE
+    parameter fbp_fault_e  CAUSE   = FAULT_MISSING
 ) (
     input logic clk_i,
     input logic rst_ni,

@@ -64,7 +64,6 @@ module fbp_tb_coverage
       bins missing = {FAULT_MISSING};
       bins share = {FAULT_SHARE};
       bins det_full = {FAULT_DET_FULL};
-      bins software = {FAULT_SOFTWARE};
     }
   endgroup
 
