@@ -77,10 +77,10 @@ module tb_engine #(
     end
   end
 
-  // Every job's result must be complete within JobCycles after the job's last flit. Cycles in
-  // which the result port holds an offered flit are not counted, so that a deliberate hold
-  // cannot fire it. The longest job allowed (63 iterations of 64 beats, three leg switches, the
-  // drain and the unload of the job ahead) takes about 4,400 cycles.
+  // job watchdog, counted from the job's last flit without the cycles in which the result port
+  // holds an offered flit, so that a deliberate hold cannot fire it; the longest job allowed
+  // (63 iterations of 64 beats, three leg switches, the drain and the unload ahead) takes about
+  // 4,400 cycles
   localparam longint unsigned JobCycles = 6000;
   longint unsigned counted_cycles;
   longint unsigned job_last_flit[$];
@@ -699,9 +699,9 @@ module tb_engine #(
   int revokes_held;
   bit revoked_at_once;
 
-  // A converged result must reproduce the folded syndrome of every enabled check of a committed
-  // slot. Such a check reaches no uncommitted slot, so the result's own rows decide it, and the
-  // parity comes from the profile and the job alone, never from the behavioural decoder.
+  // a converged result must satisfy every enabled check of a committed slot; such a check reaches
+  // no uncommitted slot, so the result rows decide it, with parities from the profile and the job
+  // and not from the behavioural decoder
   int converged_results;
   int syndrome_checks;
 
@@ -1551,9 +1551,8 @@ module tb_engine #(
     sched_to_engine.tag = sched_tag;
   endtask
 
-  // A second job is started while the first decodes and then stays stored behind the first
-  // job's result, which the port holds for longer than a job. Grants and revokes carry the tag of
-  // the job they are meant for, and a stale one carries the tag of the job that has stopped.
+  // second job started while the first decodes and stored behind the first result, held for
+  // longer than a job
   task automatic test_stored_budget();
     int saved_ready;
     int revokes_in_decode;
