@@ -184,7 +184,7 @@ the decoding budget to the job that decodes or was the last to decode. A
 begins decoding, the stored budget is copied to the decoding budget together
 with any pulse of that cycle, and the stored budget is released.
 
-``sched_o.stored`` is set from the cycle after a ``start`` until the cycle
+``sched_o.stored`` rises in the cycle after a ``start`` and falls in the cycle
 after its job begins decoding. The scheduler must not send ``start`` while
 ``stored`` is set, and every ``start`` must carry the complement of the
 previous start's ``tag``, so the two jobs in an engine never share a tag. A
