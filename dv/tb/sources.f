@@ -1,6 +1,6 @@
 -f dv/macros/sources.f
 dv/tb/fbp_tb_pkg.sv
-dv/tb/sva/fbp_syndrome_pkg.sv
+dv/tb/fbp_syndrome_pkg.sv
 dv/tb/fbp_tb_apb_master.sv
 dv/tb/fbp_tb_axi_master.sv
 dv/tb/fbp_tb_source.sv

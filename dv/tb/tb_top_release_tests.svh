@@ -10,7 +10,12 @@ localparam int unsigned HaltRevoke = 9;
 localparam int unsigned PredictionDrop = 8;
 localparam int unsigned PlacementDelay = 9;
 
+// The netlist has no window manager ports, so a gate-level build binds no syndrome check.
 task automatic report_syndrome_check(bit require_converged);
+  if (!fbp_syndrome_pkg::bound) begin
+    $display("syndrome check: not bound in this build, so no converged result was checked");
+    return;
+  end
   $display("syndrome check: %0d converged results, %0d enabled checks, %0d history rounds, %0d failed results",
            fbp_syndrome_pkg::converged_results, fbp_syndrome_pkg::checks_compared,
            fbp_syndrome_pkg::histories_compared, fbp_syndrome_pkg::failed_results);

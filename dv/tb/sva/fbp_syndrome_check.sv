@@ -247,6 +247,8 @@ module fbp_syndrome_check
     end
   end
 
+  initial bound = 1;
+
   final
     $display("syndrome check: %0d converged results, %0d enabled checks, %0d history rounds",
              converged_results, checks_compared, histories_compared);

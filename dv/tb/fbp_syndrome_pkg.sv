@@ -8,7 +8,8 @@ package fbp_syndrome_pkg;
   logic [AXI_DATA_W-1:0] phase_header[PROFILES][PHASES];
   logic [AXI_DATA_W-1:0] beat_word[PROFILES][PHASES][BEAT_WORDS];
 
-  // what the syndrome check has seen since time zero
+  // what the syndrome check has seen since time zero, and whether a check is bound at all
+  bit bound = 0;
   int unsigned converged_results = 0;
   int unsigned failed_results = 0;
   int unsigned checks_compared = 0;
