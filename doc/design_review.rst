@@ -4,7 +4,11 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it,
 working concrete cases through it. A second set of cases was raised later
 against the plan and the requirements, and a third (T) came from reading the
-scheduler's RTL against the scheduling chapter. Each finding that held is listed with
+scheduler's RTL against the scheduling chapter. A fourth (U) came from reading
+the scheduler and the convergence control, a fifth (V) from a review of the
+one-budget-per-stored-job mechanism before it was built, by a reviewer who had
+no part in it, and a sixth (W) from the top-level tests on the full-size
+profiles. Each finding that held is listed with
 the failing case, its severity, the change made and the test or run that
 covers it.
 
@@ -122,3 +126,53 @@ covers it.
      - low
      - Both phases restored and checked at the ports.
      - ``fair_sched`` unit test
+   * - U1
+     - Under a held result path, job B sat stored behind job A's result past B's reservation end, the scheduler started job C on the same engine, and C's start replaced B's pending budget and cleared its pending revocation, so B ran with C's budget.
+     - high
+     - An engine keeps one budget per stored job with the tag of its start and reports ``stored``. No start goes to an engine that reports a stored job or has one pending, and every revoke or grant carries the tag of the engine's latest start.
+     - ``engine`` test ``stored_budget``, ``fair_sched`` unit test (a job held stored for 3,000 cycles), top-level test ``held_results`` (seeds 1 to 3)
+   * - U2
+     - Deadlines were ordered by the sign of a 16-bit difference, so a job that had waited more than 32,767 cycles sorted behind fresh jobs.
+     - medium
+     - Each request has a sticky overdue flag. Overdue jobs go ahead of every job that is not, and keep their order among themselves.
+     - ``fair_sched`` unit test (engines held for 40,000 cycles, overdue order)
+   * - U3
+     - A halted patch's revocation waited for a cycle with no placement, fired on a flush that the interface chapter did not mention, and its prediction stayed live, so a faulted patch still limited other patches' extras.
+     - medium
+     - A halted revocation goes ahead of any placement and reaches the engine 2 to 10 cycles after the halt, a flush counts as a halt, and the prediction is dropped when the patch halts. Both chapters state the cycles.
+     - ``fair_sched`` unit test (halt revocation, prediction drop), top-level tests ``fault_revocation`` and ``flush_revocation`` (one engine)
+   * - U4
+     - The scheduler's bound checker charged a job with ``ITER`` of its start cycle, while the scheduler charges the setting of six cycles before the placement, so a write near a placement could fire ``extra_headroom_p`` falsely.
+     - low
+     - The checker charges each job with ``ITER`` as it was six cycles before its placement and checks the sideband's counts against it.
+     - ``fair_sched`` unit test (``ITER`` written around a placement with extras)
+   * - U5
+     - Fault cause 4 (``SOFTWARE``) was defined and never raised.
+     - low
+     - The cause was taken out of the interface, the package and the register header.
+     - interface chapter, record cover point
+   * - V1
+     - Patch P faulted two cycles before its stored job B began decoding. The halted revoke for B reached the engine in the cycle that B's stored budget was copied to the decoding set, and was lost, so B ran all its extras while the scheduler had already cut its reservation.
+     - high
+     - The copy to the decoding set takes a pulse that arrives in the same cycle for the stored job's tag.
+     - ``engine`` test ``stored_budget`` (revokes around the start cycle)
+   * - V2
+     - After a long frame-port hold ended, the one packet sender could stall behind an engine still decoding its stored job, so other engines' packets started up to one job's decode late.
+     - medium
+     - None in the RTL. Deadlines and isolation are promised only while the frame port takes every record when offered, and the top-level assertion on job ends allows 4,800 cycles after a hold.
+     - top-level test ``held_results``
+   * - V3
+     - While an engine reported ``stored`` past its reservation end, stage 1 still counted it as ending soon and as covering predictions, so rule 4 could grant extras it would otherwise refuse during a hold.
+     - medium
+     - None in the RTL, for the reason of V2. The effect is limited to frame-port holds.
+     - top-level test ``held_results``
+   * - V4
+     - In an aligned wave the one packet sender sends four packets back to back, so the fourth job's first flit reached its engine 74 cycles after its grant, against the 35 cycles of ``LOAD``.
+     - medium
+     - None yet. The full-size top-level tests measure whether a job outlasts its reservation (see W1).
+     - top-level tests ``full_worst_case_aligned`` and ``full_aligned_final_flush``
+   * - V5
+     - The mechanism's text cleared the pending flag on a state it could not observe, named ``grant_extra`` in the tag rule although the scheduler never drives it, and left the walker's ``guaranteed`` input unnamed.
+     - low
+     - The pending flag clears on ``stored``, or on leaving idle when the engine was idle at the placement. ``guaranteed_o`` stays on the stored job's budget.
+     - scheduling and engine chapters
