@@ -220,8 +220,10 @@ module fbp_csr
   assign window_legal = (new_window >= window_t'(2)) &&
       (32'(new_window) <= CFG.window_rounds) && (new_commit >= window_t'(1)) &&
       (new_commit < new_window);
-  assign patch_settled = (state_view[patch_index] == 3'd0) || (state_view[patch_index] == 3'd1);
-  assign selection_known = pending_valid_i[patch_index] || active_valid_i[patch_index];
+  assign patch_settled = (32'(patch_index) < CFG.patches) &&
+      ((state_view[patch_index] == 3'd0) || (state_view[patch_index] == 3'd1));
+  assign selection_known = (32'(patch_index) < CFG.patches) &&
+      (pending_valid_i[patch_index] || active_valid_i[patch_index]);
 
   always_comb begin
     write_error = !strobes_full;
@@ -234,20 +236,22 @@ module fbp_csr
         write_error = 1'b1;
       end
     end else if (patch_space) begin
-      unique case (patch_offset)
-        P_CTRL: begin
-          if (((new_window != window_q[patch_index]) || (new_commit != commit_q[patch_index])) &&
-              (!patch_settled || !window_legal)) begin
-            write_error = 1'b1;
+      if (32'(patch_index) < CFG.patches) begin
+        unique case (patch_offset)
+          P_CTRL: begin
+            if (((new_window != window_q[patch_index]) || (new_commit != commit_q[patch_index])) &&
+                (!patch_settled || !window_legal)) begin
+              write_error = 1'b1;
+            end
+            if (wdata[0] && !enable_q[patch_index] && !selection_known) begin
+              write_error = 1'b1;
+            end
           end
-          if (wdata[0] && !enable_q[patch_index] && !selection_known) begin
-            write_error = 1'b1;
-          end
-        end
-        P_PROFILE: write_error = write_error || !sel_write_done_i || !sel_write_ok_i;
-        P_PERIOD, P_WEIGHT: ;
-        default: write_error = 1'b1;
-      endcase
+          P_PROFILE: write_error = write_error || !sel_write_done_i || !sel_write_ok_i;
+          P_PERIOD, P_WEIGHT: ;
+          default: write_error = 1'b1;
+        endcase
+      end
     end else begin
       write_error = 1'b1;
     end
@@ -324,49 +328,51 @@ module fbp_csr
         default: read_data = '0;
       endcase
     end else if (patch_space) begin
-      unique case (patch_offset)
-        P_CTRL:
-        read_data = {
-          15'd0,
-          flushing_q[patch_index],
-          4'd0,
-          commit_q[patch_index],
-          window_q[patch_index],
-          3'd0,
-          enable_q[patch_index]
-        };
-        P_PROFILE: read_data = profile_q[patch_index];
-        P_ACTIVE:
-        read_data = {
-          boundary_round_i[patch_index],
-          7'd0,
-          pending_valid_i[patch_index],
-          1'b0,
-          active_phase_i[patch_index],
-          2'b00,
-          active_profile_i[patch_index]
-        };
-        P_PERIOD: read_data = {16'd0, period_q[patch_index]};
-        P_STATUS:
-        read_data = {
-          expected_round_i[patch_index],
-          9'd0,
-          fault_cause_q[patch_index],
-          1'b0,
-          state_view[patch_index]
-        };
-        P_ROUNDS: read_data = counter_q[patch_index][COUNT_ROUNDS];
-        P_JOBS: read_data = counter_q[patch_index][COUNT_JOBS];
-        P_COMMITS: read_data = counter_q[patch_index][COUNT_COMMITS];
-        P_DROPS: read_data = counter_q[patch_index][COUNT_DROPS];
-        P_REPEATS: read_data = counter_q[patch_index][COUNT_REPEATS];
-        P_FAILURES: read_data = counter_q[patch_index][COUNT_FAILURES];
-        P_LATE: read_data = counter_q[patch_index][COUNT_LATE];
-        P_MAX_LATENCY: read_data = counter_q[patch_index][COUNT_LATENCY];
-        P_FAULTS: read_data = counter_q[patch_index][COUNT_FAULTS];
-        P_WEIGHT: read_data = 32'(weight_q[patch_index]);
-        default: read_data = '0;
-      endcase
+      if (32'(patch_index) < CFG.patches) begin
+        unique case (patch_offset)
+          P_CTRL:
+          read_data = {
+            15'd0,
+            flushing_q[patch_index],
+            4'd0,
+            commit_q[patch_index],
+            window_q[patch_index],
+            3'd0,
+            enable_q[patch_index]
+          };
+          P_PROFILE: read_data = profile_q[patch_index];
+          P_ACTIVE:
+          read_data = {
+            boundary_round_i[patch_index],
+            7'd0,
+            pending_valid_i[patch_index],
+            1'b0,
+            active_phase_i[patch_index],
+            2'b00,
+            active_profile_i[patch_index]
+          };
+          P_PERIOD: read_data = {16'd0, period_q[patch_index]};
+          P_STATUS:
+          read_data = {
+            expected_round_i[patch_index],
+            9'd0,
+            fault_cause_q[patch_index],
+            1'b0,
+            state_view[patch_index]
+          };
+          P_ROUNDS: read_data = counter_q[patch_index][COUNT_ROUNDS];
+          P_JOBS: read_data = counter_q[patch_index][COUNT_JOBS];
+          P_COMMITS: read_data = counter_q[patch_index][COUNT_COMMITS];
+          P_DROPS: read_data = counter_q[patch_index][COUNT_DROPS];
+          P_REPEATS: read_data = counter_q[patch_index][COUNT_REPEATS];
+          P_FAILURES: read_data = counter_q[patch_index][COUNT_FAILURES];
+          P_LATE: read_data = counter_q[patch_index][COUNT_LATE];
+          P_MAX_LATENCY: read_data = counter_q[patch_index][COUNT_LATENCY];
+          P_FAULTS: read_data = counter_q[patch_index][COUNT_FAULTS];
+          P_WEIGHT: read_data = 32'(weight_q[patch_index]);
+          default: read_data = '0;
+        endcase
+      end
     end
   end
 
@@ -451,7 +457,8 @@ module fbp_csr
     end else begin
       fault_record_o.valid <= record_any;
       fault_record_o.patch <= patch_t'(record_patch);
-      fault_record_o.cause <= fault_cause_q[record_patch];
+      fault_record_o.cause <= (32'(record_patch) < CFG.patches) ? fault_cause_q[record_patch] :
+          FAULT_NONE;
     end
   end
 

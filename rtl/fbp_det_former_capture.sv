@@ -30,6 +30,7 @@ module fbp_det_former_capture
 );
 
   localparam int unsigned PATCH_IDX_W = (PATCHES > 1) ? $clog2(PATCHES) : 1;
+  localparam int unsigned PATCH_INDEXES = 2 ** PATCH_IDX_W;
   localparam int unsigned HEADER_W = $clog2(HEADERS);
   localparam int unsigned BEAT_IDX_W = $clog2(fbp_pkg::ROUND_BEATS);
   localparam int unsigned LAST_BEAT = fbp_pkg::ROUND_BEATS - 1;
@@ -41,6 +42,11 @@ module fbp_det_former_capture
     return PATCH_IDX_W'(patch);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // flush flags cover every index value, so that no read passes their end
+  logic [PATCH_INDEXES-1:0] patch_flush;
+
+  assign patch_flush = PATCH_INDEXES'(flush_i);
 
   function automatic logic [HEADER_W-1:0] header_index(fbp_pkg::profile_t profile,
                                                        fbp_pkg::phase_t phase);
@@ -88,7 +94,7 @@ module fbp_det_former_capture
       if (beat_fire && beat_first) begin
         cap_active_q <= 1'b1;
         cap_done_q   <= 1'b0;
-        cap_killed_q <= flush_i[patch_index(round_beat_i.patch)];
+        cap_killed_q <= patch_flush[patch_index(round_beat_i.patch)];
         cap_beat_q   <= BEAT_IDX_W'(1);
       end else begin
         if (beat_fire && beat_next) begin

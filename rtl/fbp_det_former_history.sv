@@ -26,6 +26,7 @@ module fbp_det_former_history
 );
 
   localparam int unsigned PATCH_IDX_W = (PATCHES > 1) ? $clog2(PATCHES) : 1;
+  localparam int unsigned PATCH_INDEXES = 2 ** PATCH_IDX_W;
   localparam int unsigned HIST_SLOTS = 8;
   localparam int unsigned HIST_SLOT_W = $clog2(HIST_SLOTS);
   localparam int unsigned HIST_DEPTH = PATCHES * HIST_SLOTS;
@@ -38,6 +39,11 @@ module fbp_det_former_history
     return PATCH_IDX_W'(patch);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // flush flags cover every index value, so that no read passes their end
+  logic [PATCH_INDEXES-1:0] patch_flush;
+
+  assign patch_flush = PATCH_INDEXES'(flush_i);
 
   function automatic logic [HIST_ADDR_W-1:0] history_row(fbp_pkg::patch_t patch,
                                                          logic [HIST_SLOT_W-1:0] slot);
@@ -109,7 +115,7 @@ module fbp_det_former_history
         if (load_issue) begin
           load_step_q <= load_step_q + STEP_W'(1);
         end
-        if (flush_i[patch_index(next_meta_q.patch)]) begin
+        if (patch_flush[patch_index(next_meta_q.patch)]) begin
           next_killed_q <= 1'b1;
         end
       end

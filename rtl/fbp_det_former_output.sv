@@ -22,6 +22,7 @@ module fbp_det_former_output #(
 );
 
   localparam int unsigned PATCH_IDX_W = (PATCHES > 1) ? $clog2(PATCHES) : 1;
+  localparam int unsigned PATCH_INDEXES = 2 ** PATCH_IDX_W;
   localparam int unsigned OUT_SLOTS = 2;
   localparam int unsigned CREDIT_W = $clog2(OUT_SLOTS + 1);
 
@@ -31,6 +32,11 @@ module fbp_det_former_output #(
     return PATCH_IDX_W'(patch);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // flush flags cover every index value, so that no read passes their end
+  logic [PATCH_INDEXES-1:0] patch_flush;
+
+  assign patch_flush = PATCH_INDEXES'(flush_i);
 
   logic                      head_valid_q;
   logic                      head_selected_q;
@@ -49,8 +55,8 @@ module fbp_det_former_output #(
 
   // two output slots, a round starts only when a slot is reserved for it
   assign pop = head_valid_q && det_ready_i;
-  assign head_drop = head_valid_q && !pop && flush_i[patch_index(head_q.patch)];
-  assign spare_drop = spare_valid_q && flush_i[patch_index(spare_q.patch)];
+  assign head_drop = head_valid_q && !pop && patch_flush[patch_index(head_q.patch)];
+  assign spare_drop = spare_valid_q && patch_flush[patch_index(spare_q.patch)];
   assign head_keep = head_valid_q && !pop && !head_drop;
   assign spare_keep = spare_valid_q && !spare_drop;
   assign credits_released = CREDIT_W'(pop) + CREDIT_W'(head_drop) + CREDIT_W'(spare_drop) +
@@ -109,7 +115,7 @@ module fbp_det_former_output #(
 `ifndef SYNTHESIS
   det_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      det_valid_o && !det_ready_i && !flush_i[patch_index(
+      det_valid_o && !det_ready_i && !patch_flush[patch_index(
       det_round_o.patch
   )] |=> det_valid_o && $stable(
       det_round_o

@@ -32,6 +32,7 @@ module fbp_det_former_terms
 );
 
   localparam int unsigned PATCH_IDX_W = (PATCHES > 1) ? $clog2(PATCHES) : 1;
+  localparam int unsigned PATCH_INDEXES = 2 ** PATCH_IDX_W;
   localparam int unsigned GROUP_W = $clog2(GROUPS);
 
   // patch numbers are below CFG.patches, so the high bits never count
@@ -40,6 +41,11 @@ module fbp_det_former_terms
     return PATCH_IDX_W'(patch);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // flush flags cover every index value, so that no read passes their end
+  logic [PATCH_INDEXES-1:0] patch_flush;
+
+  assign patch_flush = PATCH_INDEXES'(flush_i);
 
   logic                                        start;
   logic                                        start_q;
@@ -107,12 +113,12 @@ module fbp_det_former_terms
       parity_valid_q <= term_valid_q;
       parity_group_q <= term_group_q;
       if (start) begin
-        cur_killed_q <= killed_i || flush_i[patch_index(meta_i.patch)];
-      end else if (flush_i[patch_index(cur_meta_q.patch)]) begin
+        cur_killed_q <= killed_i || patch_flush[patch_index(meta_i.patch)];
+      end else if (patch_flush[patch_index(cur_meta_q.patch)]) begin
         cur_killed_q <= 1'b1;
       end
       if (term_valid_q && term_group_q == '0) begin
-        asm_killed_q <= cur_killed_q || flush_i[patch_index(cur_meta_q.patch)];
+        asm_killed_q <= cur_killed_q || patch_flush[patch_index(cur_meta_q.patch)];
         asm_busy_q   <= 1'b1;
       end else begin
         if (asm_flushed) begin
@@ -200,7 +206,7 @@ module fbp_det_former_terms
   end
 
   assign asm_last = parity_valid_q && 32'(parity_group_q) == GROUPS - 1;
-  assign asm_flushed = flush_i[patch_index(asm_meta_q.patch)];
+  assign asm_flushed = patch_flush[patch_index(asm_meta_q.patch)];
   assign push_o = asm_last && !(asm_killed_q || asm_flushed);
   assign push_dropped_o = asm_last && (asm_killed_q || asm_flushed);
 
