@@ -63,6 +63,10 @@ Ports
      - out
      - ``fbp_slot_state_e``, 4 bits, ``profile_t``
      - slot states and the last check failure, for ``STORE_STATUS``
+   * - ``slot_phases_o``
+     - out
+     - 4 bits per slot
+     - phase count of each slot's header, zero when no header was written since reset or since the slot was emptied
 
 ``axi_req_t`` and ``axi_rsp_t`` default to ``fbp_axi_w_req_t`` and
 ``fbp_axi_w_rsp_t``. ``REPLICAS`` defaults to ``CFG.engines + 2`` (the
@@ -169,6 +173,13 @@ selection is refused. A selection taken one cycle earlier makes the slot in
 use, so the burst is refused. A taken selection replaces the patch's pending
 selection.
 
+The store does not compare the starting phase with the slot's phase count.
+The register unit makes that test against ``slot_phases_o`` in the setup phase
+and sends no selection write when the phase is at or past the count, so the
+``P_PROFILE`` write gets ``PSLVERR``. The count of an ``ACTIVE`` slot lies in
+1 to 6, because the slot header cannot change without the slot leaving
+``ACTIVE`` in the same cycle.
+
 ``select_taken_i`` clears the pending selection, except the cycle after a new
 selection was taken for that patch, because the pulse answers the selection
 that the former saw a cycle earlier. A selection written in the same cycle as
@@ -191,8 +202,8 @@ The unit test ``dv/unit/sched_store`` drives bursts of random length with
 random gaps on AW and W, random ``bready`` and ``table_ready_i``, and fence
 acknowledges after random delays. A model in the testbench applies every
 burst in order to its own image of the slots and predicts each response,
-table flit, slot state, error code and pending selection. Its load-time check
-is a direct loop over the image.
+table flit, slot state, error code, phase count and pending selection. Its
+load-time check is a direct loop over the image.
 
 .. list-table::
    :header-rows: 1

@@ -4,7 +4,8 @@ module fbp_csr
     parameter fbp_cfg_t CFG = FBP_DEFAULT_CFG,
     parameter type apb_req_t = fbp_apb_req_t,
     parameter type apb_rsp_t = fbp_apb_rsp_t,
-    parameter int unsigned FAULT_SOURCES = 2
+    parameter int unsigned FAULT_SOURCES = 2,
+    localparam int unsigned PHASE_COUNT_W = PHASE_W + 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -52,6 +53,8 @@ module fbp_csr
     input fbp_slot_state_e [PROFILES-1:0] slot_state_i,
     input logic            [         3:0] store_error_i,
     input profile_t                       store_error_slot_i,
+
+    input logic [PROFILES-1:0][PHASE_COUNT_W-1:0] slot_phases_i,
 
     input logic   [CFG.patches-1:0] count_round_i,
     input logic   [CFG.patches-1:0] count_drop_i,
@@ -212,6 +215,7 @@ module fbp_csr
   logic write_error;
   logic read_error;
   logic select_write;
+  logic phase_in_profile;
 
   assign wdata = apb_req_i.pwdata;
   assign strobes_full = &apb_req_i.pstrb;
@@ -274,8 +278,10 @@ module fbp_csr
   end
 
   // selection writes go to the store in the setup phase and are answered by the access phase
+  // a starting phase at or past the slot's phase count is not sent, so the write gets PSLVERR
+  assign phase_in_profile = PHASE_COUNT_W'(wdata[6:4]) < slot_phases_i[wdata[1:0]];
   assign select_write = setup && apb_req_i.pwrite && patch_space && (patch_offset == P_PROFILE) &&
-      strobes_full;
+      strobes_full && phase_in_profile;
   assign sel_write_valid_o = select_write;
   assign sel_write_patch_o = patch_t'(patch_index);
   assign sel_write_profile_o = profile_t'(wdata[1:0]);
@@ -608,6 +614,21 @@ module fbp_csr
 `ifndef SYNTHESIS
   select_answered_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sel_write_valid_o |=> sel_write_done_i);
+
+  // starting phase past the phase count
+  phase_past_count_refused_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      setup && apb_req_i.pwrite && patch_space && (patch_offset == P_PROFILE) &&
+      !phase_in_profile ##1 access |-> apb_rsp_o.pslverr);
+
+  for (genvar patch = 0; patch < CFG.patches; patch++) begin : g_selection_check
+    refused_selection_kept_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        write && patch_space && (32'(patch_index) == patch) && (patch_offset == P_PROFILE) &&
+        apb_rsp_o.pslverr |=> $stable(
+        profile_q[patch]
+    ));
+  end
 
   for (genvar patch = 0; patch < CFG.patches; patch++) begin : g_window_check
     commit_below_window_a :

@@ -4,7 +4,8 @@ module fbp_sched_store
     parameter fbp_cfg_t CFG = FBP_DEFAULT_CFG,
     parameter type axi_req_t = fbp_axi_w_req_t,
     parameter type axi_rsp_t = fbp_axi_w_rsp_t,
-    parameter int unsigned REPLICAS = CFG.engines + 2
+    parameter int unsigned REPLICAS = CFG.engines + 2,
+    localparam int unsigned PHASE_COUNT_W = PHASE_W + 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -37,7 +38,9 @@ module fbp_sched_store
 
     output fbp_slot_state_e [PROFILES-1:0] slot_state_o,
     output logic            [         3:0] error_code_o,
-    output profile_t                       error_slot_o
+    output profile_t                       error_slot_o,
+
+    output logic [PROFILES-1:0][PHASE_COUNT_W-1:0] slot_phases_o
 );
 
   localparam int unsigned PATCHES = CFG.patches;
@@ -336,7 +339,8 @@ module fbp_sched_store
       .start_slot_i (cur_slot_q),
       .busy_o       (check_busy),
       .done_o       (check_done),
-      .code_o       (check_code)
+      .code_o       (check_code),
+      .slot_phases_o(slot_phases_o)
   );
 
   // activation waits for the checks and for every replica's fence acknowledge
@@ -581,6 +585,14 @@ module fbp_sched_store
   selected_slot_active_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sel_accept |-> slot_state_q[sel_write_profile_i] == SLOT_ACTIVE);
+
+  // the register unit refuses a starting phase by these counts
+  for (genvar slot = 0; slot < PROFILES; slot++) begin : g_phase_count
+    active_phase_count_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        slot_state_q[slot] == SLOT_ACTIVE |->
+        slot_phases_o[slot] != '0 && slot_phases_o[slot] <= PHASE_COUNT_W'(PHASES));
+  end
 `endif
 
 endmodule

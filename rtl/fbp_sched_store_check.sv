@@ -6,6 +6,7 @@ module fbp_sched_store_check
     parameter fbp_cfg_t CFG = FBP_DEFAULT_CFG,
     // verilator lint_on UNUSEDPARAM
     localparam int unsigned CODE_W = 4,
+    localparam int unsigned PHASE_COUNT_W = PHASE_W + 1,
     localparam int unsigned WRITE_INDEX_W = $clog2(BEATS_PER_SLICE * LANES / LANES_PER_WORD)
 ) (
     input logic clk_i,
@@ -25,7 +26,9 @@ module fbp_sched_store_check
     input  profile_t              start_slot_i,
     output logic                  busy_o,
     output logic                  done_o,
-    output logic     [CODE_W-1:0] code_o
+    output logic     [CODE_W-1:0] code_o,
+
+    output logic [PROFILES-1:0][PHASE_COUNT_W-1:0] slot_phases_o
 );
 
   localparam int unsigned GROUPS = PROFILES * PHASES;
@@ -42,7 +45,6 @@ module fbp_sched_store_check
   localparam int unsigned TERM_RAM_ADDR_W = $clog2(TERM_RAM_DEPTH);
   localparam int unsigned COUNT_W = 16;
   localparam int unsigned BEAT_COUNT_W = 8;
-  localparam int unsigned PHASE_COUNT_W = 4;
   localparam int unsigned MAX_CHECK_LANES = 12;
   localparam int unsigned RUN_W = 4;
   localparam int unsigned PHASE_SLOTS = 1 << PHASE_W;
@@ -202,6 +204,13 @@ module fbp_sched_store_check
       dets_q[write_slot_i][write_phase_i]   <= write_phase_header.detectors;
       mechs_q[write_slot_i][write_phase_i]  <= write_phase_header.mechanisms;
       beats_q[write_slot_i][write_phase_i]  <= write_phase_header.beats;
+    end
+  end
+
+  // phase counts for the register unit, zero for a slot without a header
+  always_comb begin
+    for (int s = 0; s < PROFILES; s++) begin
+      slot_phases_o[s] = slot_written_q[s] ? slot_phases_q[s] : '0;
     end
   end
 

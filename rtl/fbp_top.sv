@@ -52,6 +52,7 @@ module fbp_top
   localparam int unsigned E = CFG.engines;
   localparam int unsigned REPLICAS = E + 2;
   localparam int unsigned FAULT_SOURCES = 2;
+  localparam int unsigned PHASE_COUNT_W = PHASE_W + 1;
 
   // reset
   logic rst_n;
@@ -162,6 +163,7 @@ module fbp_top
   fbp_slot_state_e [PROFILES-1:0] slot_state;
   logic [3:0] store_error;
   profile_t store_error_slot;
+  logic [PROFILES-1:0][PHASE_COUNT_W-1:0] slot_phases;
   logic [P-1:0] count_round;
   logic [P-1:0] count_drop;
   logic [P-1:0] count_repeat;
@@ -216,6 +218,7 @@ module fbp_top
       .slot_state_i       (slot_state),
       .store_error_i      (store_error),
       .store_error_slot_i (store_error_slot),
+      .slot_phases_i      (slot_phases),
       .count_round_i      (count_round),
       .count_drop_i       (count_drop),
       .count_repeat_i     (count_repeat),
@@ -332,7 +335,8 @@ module fbp_top
       .slot_busy_i        (window_slot_busy | former_slot_busy),
       .slot_state_o       (slot_state),
       .error_code_o       (store_error),
-      .error_slot_o       (store_error_slot)
+      .error_slot_o       (store_error_slot),
+      .slot_phases_o      (slot_phases)
   );
 
   // windows and dispatch

@@ -3,6 +3,8 @@ task automatic test_registers();
   logic [31:0] data;
   logic [15:0] read_only[$];
   logic [15:0] unmapped[$];
+  logic [31:0] selection;
+  int phases;
   bit error;
 
   fork
@@ -89,6 +91,21 @@ task automatic test_registers();
   reg_check(patch_reg(4, P_CTRL), p_ctrl_value(0, 8, 4, 0), "P_CTRL after a refused enable");
   reg_check(patch_reg(4, P_PROFILE), 32'h0, "P_PROFILE after a refused selection");
   reg_check(patch_reg(4, P_STATUS), 32'h0, "P_STATUS of a disabled patch");
+
+  // starting phase against the phase count of the image's slot header
+  write_image(0, 0, 1);
+  check_slot_state(0, SLOT_ACTIVE);
+  phases = int'(image_word(0, SLOT_PHASE, TABLE_SLOT_HEADER, 0) & 64'hF);
+  if (phases < 1 || phases > PHASES) $fatal(1, "image 0 has %0d phases", phases);
+  selection = p_profile_value(0, phases - 1, 16'hA5C3);
+  reg_write_error(patch_reg(5, P_PROFILE), selection, 0, "last phase");
+  reg_check(patch_reg(5, P_PROFILE), selection, "P_PROFILE");
+  reg_write_error(patch_reg(5, P_PROFILE), p_profile_value(0, phases, 16'h0101), 1,
+                  "phase equal to the phase count");
+  reg_check(patch_reg(5, P_PROFILE), selection, "P_PROFILE after a phase at the phase count");
+  reg_write_error(patch_reg(5, P_PROFILE), p_profile_value(0, 7, 16'h0202), 1, "phase 7");
+  reg_check(patch_reg(5, P_PROFILE), selection, "P_PROFILE after phase 7");
+  reg_check(patch_reg(5, P_ACTIVE), 32'h0000_0100, "P_ACTIVE with the first selection pending");
 
   // reset returns every register to its default
   reset_dut();

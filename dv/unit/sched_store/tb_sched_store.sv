@@ -74,6 +74,7 @@ module tb_sched_store;
   fbp_slot_state_e [PROFILES-1:0] slot_state;
   logic [3:0] error_code;
   profile_t error_slot;
+  logic [PROFILES-1:0][PHASE_W:0] slot_phases;
 
   always_comb begin
     axi_req.awvalid = awvalid;
@@ -117,7 +118,8 @@ module tb_sched_store;
       .slot_busy_i        (slot_busy),
       .slot_state_o       (slot_state),
       .error_code_o       (error_code),
-      .error_slot_o       (error_slot)
+      .error_slot_o       (error_slot),
+      .slot_phases_o      (slot_phases)
   );
 
   // stimulus knobs
@@ -513,9 +515,16 @@ module tb_sched_store;
 
   task automatic check_state(string where);
     for (int s = 0; s < PROFILES; s++) begin
+      logic [3:0] phases_m;
       if (slot_state[s] != slot_state_m[s]) begin
         $fatal(1, "%s: slot %0d state %s, expected %s", where, s, slot_state[s].name(),
                slot_state_m[s].name());
+      end
+
+      // phase count of the last slot header, zero once the slot is emptied
+      phases_m = slot_header_written[s] ? store[word_addr(s, 7, KIND_SLOT_HEADER, 0)][3:0] : '0;
+      if (slot_phases[s] != phases_m) begin
+        $fatal(1, "%s: slot %0d phase count %0d, expected %0d", where, s, slot_phases[s], phases_m);
       end
     end
     if (error_code != 4'(error_code_m) || error_slot != profile_t'(error_slot_m)) begin
