@@ -130,6 +130,12 @@ module fbp_csr
 
   localparam int unsigned IRQ_CAUSES = 3;
 
+  typedef struct packed {
+    round_t   round;
+    phase_t   phase;
+    profile_t slot;
+  } selection_t;
+
   // stamp counter
   stamp_t stamp_q;
 
@@ -182,7 +188,7 @@ module fbp_csr
   window_t [CFG.patches-1:0] commit_q;
   logic [CFG.patches-1:0][15:0] period_q;
   iter_t [CFG.patches-1:0] weight_q;
-  logic [CFG.patches-1:0][31:0] profile_q;
+  selection_t [CFG.patches-1:0] profile_q;
   logic [CFG.patches-1:0] faulted_q;
   fbp_fault_e [CFG.patches-1:0] fault_cause_q;
   logic [CFG.patches-1:0] flushing_q;
@@ -346,7 +352,14 @@ module fbp_csr
             3'd0,
             enable_q[patch_index]
           };
-          P_PROFILE: read_data = profile_q[patch_index];
+          P_PROFILE:
+          read_data = {
+            profile_q[patch_index].round,
+            9'd0,
+            profile_q[patch_index].phase,
+            2'b00,
+            profile_q[patch_index].slot
+          };
           P_ACTIVE:
           read_data = {
             boundary_round_i[patch_index],
@@ -507,10 +520,14 @@ module fbp_csr
               window_q[patch] <= new_window;
               commit_q[patch] <= new_commit;
             end
-            P_PROFILE: profile_q[patch] <= wdata;
-            P_PERIOD:  period_q[patch] <= wdata[15:0];
-            P_WEIGHT:  weight_q[patch] <= wdata[5:0];
-            default:   ;
+            P_PROFILE: begin
+              profile_q[patch].round <= sel_write_round_o;
+              profile_q[patch].phase <= sel_write_phase_o;
+              profile_q[patch].slot  <= sel_write_profile_o;
+            end
+            P_PERIOD: period_q[patch] <= wdata[15:0];
+            P_WEIGHT: weight_q[patch] <= wdata[5:0];
+            default:  ;
           endcase
         end
 

@@ -98,8 +98,9 @@ task automatic test_registers();
   phases = int'(image_word(0, SLOT_PHASE, TABLE_SLOT_HEADER, 0) & 64'hF);
   if (phases < 1 || phases > PHASES) $fatal(1, "image 0 has %0d phases", phases);
   selection = p_profile_value(0, phases - 1, 16'hA5C3);
-  reg_write_error(patch_reg(5, P_PROFILE), selection, 0, "last phase");
-  reg_check(patch_reg(5, P_PROFILE), selection, "P_PROFILE");
+  reg_write_error(patch_reg(5, P_PROFILE), selection | 32'h0000_FF8C, 0,
+                  "last phase, reserved bits set");
+  reg_check(patch_reg(5, P_PROFILE), selection, "P_PROFILE reads zero outside its fields");
   reg_write_error(patch_reg(5, P_PROFILE), p_profile_value(0, phases, 16'h0101), 1,
                   "phase equal to the phase count");
   reg_check(patch_reg(5, P_PROFILE), selection, "P_PROFILE after a phase at the phase count");
