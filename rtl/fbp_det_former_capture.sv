@@ -208,6 +208,12 @@ module fbp_det_former_capture
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       round_valid_i |-> 32'(round_beat_i.patch) < PATCHES);
 
+  // the register unit refuses a starting phase past the phase count, and activation a count
+  // above PHASES, so the header tables are read inside their range
+  lookup_phase_in_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cap_lookup_q && cap_meta_q.selected |-> 32'(cap_meta_q.phase) < fbp_pkg::PHASES);
+
   beat_order_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       beat_fire && !beat_first |-> beat_next && round_beat_i.patch == cap_meta_q.patch &&

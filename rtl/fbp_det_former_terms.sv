@@ -251,6 +251,19 @@ module fbp_det_former_terms
 
   start_when_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !issuing_q);
+
+  // images keep a term's check below the checks of a round, so the window is read in range
+  fbp_pkg::fbp_det_term_t [GROUP_TERMS-1:0] group_terms;
+
+  assign group_terms = definition_q;
+
+  for (genvar t = 0; t < GROUP_TERMS; t++) begin : g_term_range
+    term_check_in_round_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        term_valid_q && group_terms[t].valid &&
+        32'(term_group_q) * GROUP_DETS + t / fbp_pkg::DET_TERMS < 32'(cur_meta_q.detectors) |->
+        32'(group_terms[t].check) < fbp_pkg::CHECKS_PER_ROUND);
+  end
 `endif
 
 endmodule
