@@ -166,6 +166,14 @@ boundary. For every round, in the cycle after its first beat:
 
 ``select_taken_o`` pulses in the following cycle. A round for a patch without
 any selection is formed with every detector at value 0 and enable 0.
+
+The register unit refuses a starting phase at or past the slot's phase count,
+and activation refuses a count above 6, so the phase of a selected round is
+always below 6 and the header tables are read in range
+(``lookup_phase_in_range_a``). A phase of 6 or 7 would read zero counts. In
+the same way a term whose check is 288 or more reads outcome 0, and
+``term_check_in_round_a`` flags such a term in a detector that the phase uses,
+because an image must keep to the check limit.
 ``since_start`` and ``since_swap`` are ``min(round - boundary, 7)`` modulo
 2^16. A term with offset ``k`` lies before a boundary when ``k`` exceeds the
 tag, which is the rule of the decoding algorithm. A swap rule of 3 acts as
