@@ -4,7 +4,8 @@ module fbp_csr
     parameter fbp_cfg_t CFG = FBP_DEFAULT_CFG,
     parameter type apb_req_t = fbp_apb_req_t,
     parameter type apb_rsp_t = fbp_apb_rsp_t,
-    parameter int unsigned FAULT_SOURCES = 2
+    parameter int unsigned FAULT_SOURCES = 2,
+    localparam int unsigned PHASE_COUNT_W = PHASE_W + 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -52,6 +53,8 @@ module fbp_csr
     input fbp_slot_state_e [PROFILES-1:0] slot_state_i,
     input logic            [         3:0] store_error_i,
     input profile_t                       store_error_slot_i,
+
+    input logic [PROFILES-1:0][PHASE_COUNT_W-1:0] slot_phases_i,
 
     input logic   [CFG.patches-1:0] count_round_i,
     input logic   [CFG.patches-1:0] count_drop_i,
@@ -127,6 +130,12 @@ module fbp_csr
 
   localparam int unsigned IRQ_CAUSES = 3;
 
+  typedef struct packed {
+    round_t   round;
+    phase_t   phase;
+    profile_t slot;
+  } selection_t;
+
   // stamp counter
   stamp_t stamp_q;
 
@@ -179,7 +188,7 @@ module fbp_csr
   window_t [CFG.patches-1:0] commit_q;
   logic [CFG.patches-1:0][15:0] period_q;
   iter_t [CFG.patches-1:0] weight_q;
-  logic [CFG.patches-1:0][31:0] profile_q;
+  selection_t [CFG.patches-1:0] profile_q;
   logic [CFG.patches-1:0] faulted_q;
   fbp_fault_e [CFG.patches-1:0] fault_cause_q;
   logic [CFG.patches-1:0] flushing_q;
@@ -212,6 +221,7 @@ module fbp_csr
   logic write_error;
   logic read_error;
   logic select_write;
+  logic phase_in_profile;
 
   assign wdata = apb_req_i.pwdata;
   assign strobes_full = &apb_req_i.pstrb;
@@ -220,8 +230,10 @@ module fbp_csr
   assign window_legal = (new_window >= window_t'(2)) &&
       (32'(new_window) <= CFG.window_rounds) && (new_commit >= window_t'(1)) &&
       (new_commit < new_window);
-  assign patch_settled = (state_view[patch_index] == 3'd0) || (state_view[patch_index] == 3'd1);
-  assign selection_known = pending_valid_i[patch_index] || active_valid_i[patch_index];
+  assign patch_settled = (32'(patch_index) < CFG.patches) &&
+      ((state_view[patch_index] == 3'd0) || (state_view[patch_index] == 3'd1));
+  assign selection_known = (32'(patch_index) < CFG.patches) &&
+      (pending_valid_i[patch_index] || active_valid_i[patch_index]);
 
   always_comb begin
     write_error = !strobes_full;
@@ -234,20 +246,22 @@ module fbp_csr
         write_error = 1'b1;
       end
     end else if (patch_space) begin
-      unique case (patch_offset)
-        P_CTRL: begin
-          if (((new_window != window_q[patch_index]) || (new_commit != commit_q[patch_index])) &&
-              (!patch_settled || !window_legal)) begin
-            write_error = 1'b1;
+      if (32'(patch_index) < CFG.patches) begin
+        unique case (patch_offset)
+          P_CTRL: begin
+            if (((new_window != window_q[patch_index]) || (new_commit != commit_q[patch_index])) &&
+                (!patch_settled || !window_legal)) begin
+              write_error = 1'b1;
+            end
+            if (wdata[0] && !enable_q[patch_index] && !selection_known) begin
+              write_error = 1'b1;
+            end
           end
-          if (wdata[0] && !enable_q[patch_index] && !selection_known) begin
-            write_error = 1'b1;
-          end
-        end
-        P_PROFILE: write_error = write_error || !sel_write_done_i || !sel_write_ok_i;
-        P_PERIOD, P_WEIGHT: ;
-        default: write_error = 1'b1;
-      endcase
+          P_PROFILE: write_error = write_error || !sel_write_done_i || !sel_write_ok_i;
+          P_PERIOD, P_WEIGHT: ;
+          default: write_error = 1'b1;
+        endcase
+      end
     end else begin
       write_error = 1'b1;
     end
@@ -270,8 +284,10 @@ module fbp_csr
   end
 
   // selection writes go to the store in the setup phase and are answered by the access phase
+  // a starting phase at or past the slot's phase count is not sent, so the write gets PSLVERR
+  assign phase_in_profile = PHASE_COUNT_W'(wdata[6:4]) < slot_phases_i[wdata[1:0]];
   assign select_write = setup && apb_req_i.pwrite && patch_space && (patch_offset == P_PROFILE) &&
-      strobes_full;
+      strobes_full && phase_in_profile;
   assign sel_write_valid_o = select_write;
   assign sel_write_patch_o = patch_t'(patch_index);
   assign sel_write_profile_o = profile_t'(wdata[1:0]);
@@ -324,49 +340,58 @@ module fbp_csr
         default: read_data = '0;
       endcase
     end else if (patch_space) begin
-      unique case (patch_offset)
-        P_CTRL:
-        read_data = {
-          15'd0,
-          flushing_q[patch_index],
-          4'd0,
-          commit_q[patch_index],
-          window_q[patch_index],
-          3'd0,
-          enable_q[patch_index]
-        };
-        P_PROFILE: read_data = profile_q[patch_index];
-        P_ACTIVE:
-        read_data = {
-          boundary_round_i[patch_index],
-          7'd0,
-          pending_valid_i[patch_index],
-          1'b0,
-          active_phase_i[patch_index],
-          2'b00,
-          active_profile_i[patch_index]
-        };
-        P_PERIOD: read_data = {16'd0, period_q[patch_index]};
-        P_STATUS:
-        read_data = {
-          expected_round_i[patch_index],
-          9'd0,
-          fault_cause_q[patch_index],
-          1'b0,
-          state_view[patch_index]
-        };
-        P_ROUNDS: read_data = counter_q[patch_index][COUNT_ROUNDS];
-        P_JOBS: read_data = counter_q[patch_index][COUNT_JOBS];
-        P_COMMITS: read_data = counter_q[patch_index][COUNT_COMMITS];
-        P_DROPS: read_data = counter_q[patch_index][COUNT_DROPS];
-        P_REPEATS: read_data = counter_q[patch_index][COUNT_REPEATS];
-        P_FAILURES: read_data = counter_q[patch_index][COUNT_FAILURES];
-        P_LATE: read_data = counter_q[patch_index][COUNT_LATE];
-        P_MAX_LATENCY: read_data = counter_q[patch_index][COUNT_LATENCY];
-        P_FAULTS: read_data = counter_q[patch_index][COUNT_FAULTS];
-        P_WEIGHT: read_data = 32'(weight_q[patch_index]);
-        default: read_data = '0;
-      endcase
+      if (32'(patch_index) < CFG.patches) begin
+        unique case (patch_offset)
+          P_CTRL:
+          read_data = {
+            15'd0,
+            flushing_q[patch_index],
+            4'd0,
+            commit_q[patch_index],
+            window_q[patch_index],
+            3'd0,
+            enable_q[patch_index]
+          };
+          P_PROFILE:
+          read_data = {
+            profile_q[patch_index].round,
+            9'd0,
+            profile_q[patch_index].phase,
+            2'b00,
+            profile_q[patch_index].slot
+          };
+          P_ACTIVE:
+          read_data = {
+            boundary_round_i[patch_index],
+            7'd0,
+            pending_valid_i[patch_index],
+            1'b0,
+            active_phase_i[patch_index],
+            2'b00,
+            active_profile_i[patch_index]
+          };
+          P_PERIOD: read_data = {16'd0, period_q[patch_index]};
+          P_STATUS:
+          read_data = {
+            expected_round_i[patch_index],
+            9'd0,
+            fault_cause_q[patch_index],
+            1'b0,
+            state_view[patch_index]
+          };
+          P_ROUNDS: read_data = counter_q[patch_index][COUNT_ROUNDS];
+          P_JOBS: read_data = counter_q[patch_index][COUNT_JOBS];
+          P_COMMITS: read_data = counter_q[patch_index][COUNT_COMMITS];
+          P_DROPS: read_data = counter_q[patch_index][COUNT_DROPS];
+          P_REPEATS: read_data = counter_q[patch_index][COUNT_REPEATS];
+          P_FAILURES: read_data = counter_q[patch_index][COUNT_FAILURES];
+          P_LATE: read_data = counter_q[patch_index][COUNT_LATE];
+          P_MAX_LATENCY: read_data = counter_q[patch_index][COUNT_LATENCY];
+          P_FAULTS: read_data = counter_q[patch_index][COUNT_FAULTS];
+          P_WEIGHT: read_data = 32'(weight_q[patch_index]);
+          default: read_data = '0;
+        endcase
+      end
     end
   end
 
@@ -451,7 +476,8 @@ module fbp_csr
     end else begin
       fault_record_o.valid <= record_any;
       fault_record_o.patch <= patch_t'(record_patch);
-      fault_record_o.cause <= fault_cause_q[record_patch];
+      fault_record_o.cause <= (32'(record_patch) < CFG.patches) ? fault_cause_q[record_patch] :
+          FAULT_NONE;
     end
   end
 
@@ -494,10 +520,14 @@ module fbp_csr
               window_q[patch] <= new_window;
               commit_q[patch] <= new_commit;
             end
-            P_PROFILE: profile_q[patch] <= wdata;
-            P_PERIOD:  period_q[patch] <= wdata[15:0];
-            P_WEIGHT:  weight_q[patch] <= wdata[5:0];
-            default:   ;
+            P_PROFILE: begin
+              profile_q[patch].round <= sel_write_round_o;
+              profile_q[patch].phase <= sel_write_phase_o;
+              profile_q[patch].slot  <= sel_write_profile_o;
+            end
+            P_PERIOD: period_q[patch] <= wdata[15:0];
+            P_WEIGHT: weight_q[patch] <= wdata[5:0];
+            default:  ;
           endcase
         end
 
@@ -601,6 +631,21 @@ module fbp_csr
 `ifndef SYNTHESIS
   select_answered_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sel_write_valid_o |=> sel_write_done_i);
+
+  // starting phase past the phase count
+  phase_past_count_refused_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      setup && apb_req_i.pwrite && patch_space && (patch_offset == P_PROFILE) &&
+      !phase_in_profile ##1 access |-> apb_rsp_o.pslverr);
+
+  for (genvar patch = 0; patch < CFG.patches; patch++) begin : g_selection_check
+    refused_selection_kept_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        write && patch_space && (32'(patch_index) == patch) && (patch_offset == P_PROFILE) &&
+        apb_rsp_o.pslverr |=> $stable(
+        profile_q[patch]
+    ));
+  end
 
   for (genvar patch = 0; patch < CFG.patches; patch++) begin : g_window_check
     commit_below_window_a :
