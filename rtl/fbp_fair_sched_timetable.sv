@@ -206,8 +206,8 @@ module fbp_fair_sched_timetable
 
   always_comb begin
     for (int engine = 0; engine < ENGINES; engine++) begin
-      owns_end[engine] = job_end_q[engine_patch_q[engine]] ==
-          reserved_q[engine] + stamp_t'(WIND_DOWN);
+      owns_end[engine] = (32'(engine_patch_q[engine]) < PATCHES) ?
+          job_end_q[engine_patch_q[engine]] == reserved_q[engine] + stamp_t'(WIND_DOWN) : 1'b0;
     end
   end
 
@@ -237,8 +237,9 @@ module fbp_fair_sched_timetable
         logic cut;
         placed = grant_i && grant_chosen_i[patch];
         // a flushed patch may already own a newer job end than the revoked job
-        cut = revoke_i && (engine_patch_q[revoke_engine_i] == patch_index_t'(patch)) &&
-            owns_end_q[revoke_engine_i];
+        cut = (32'(revoke_engine_i) < ENGINES) ?
+            revoke_i && (engine_patch_q[revoke_engine_i] == patch_index_t'(patch)) &&
+            owns_end_q[revoke_engine_i] : 1'b0;
 
         if (placed) begin
           granted_q[patch] <= 1'b1;
