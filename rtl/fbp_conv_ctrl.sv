@@ -4,9 +4,9 @@ module fbp_conv_ctrl #(
     parameter type job_flit_t = fbp_pkg::fbp_job_flit_t,
     parameter type result_flit_t = fbp_pkg::fbp_result_flit_t,
     localparam int unsigned Lanes = fbp_pkg::LANES,
-    localparam int unsigned Slots = fbp_pkg::MAX_WINDOW,
-    localparam int unsigned SlotW = $clog2(Slots),
-    localparam int unsigned WindowDets = Slots * fbp_pkg::DETS_PER_ROUND,
+    localparam int unsigned MaxSlots = fbp_pkg::MAX_WINDOW,
+    localparam int unsigned SlotW = $clog2(MaxSlots),
+    localparam int unsigned WindowDets = MaxSlots * fbp_pkg::DETS_PER_ROUND,
     localparam int unsigned HistoryBits = fbp_pkg::HISTORY_ROUNDS * fbp_pkg::MECHS_PER_ROUND
 ) (
     input logic clk_i,
@@ -28,11 +28,11 @@ module fbp_conv_ctrl #(
 
     // window to the walker
     output logic                                          load_o,
-    output fbp_pkg::fbp_slot_tag_t [     Slots-1:0]       tags_o,
+    output fbp_pkg::fbp_slot_tag_t [  MaxSlots-1:0]       tags_o,
     output fbp_pkg::window_t                              window_rounds_o,
     output logic                   [WindowDets-1:0]       syndrome_o,
     output logic                   [WindowDets-1:0]       enable_o,
-    input  logic                   [     Slots-1:0][15:0] slot_mechs_i,
+    input  logic                   [  MaxSlots-1:0][15:0] slot_mechs_i,
     output logic                                          prior_read_o,
     output logic                   [     SlotW-1:0]       prior_slot_o,
     output logic                                          start_o,
@@ -68,11 +68,13 @@ module fbp_conv_ctrl #(
 
   import fbp_pkg::*;
 
+  // the job is stored for the longest window of the build, and the ports keep the package's
+  localparam int unsigned Slots = CFG.window_rounds;
   localparam int unsigned FlitW = FLIT_W;
-  localparam int unsigned DetFlits = WindowDets / FlitW;
+  localparam int unsigned DetFlits = (Slots * DETS_PER_ROUND + FlitW - 1) / FlitW;
   localparam int unsigned FlitCountW = JOB_LEN_W;
   localparam int unsigned RowsW = ENTRY_W;
-  localparam int unsigned LinearW = $clog2(MAX_WINDOW * MECHS_PER_ROUND + 1);
+  localparam int unsigned LinearW = $clog2(Slots * MECHS_PER_ROUND + 1);
 
   typedef enum logic [1:0] {
     JOB_EMPTY,
@@ -100,9 +102,10 @@ module fbp_conv_ctrl #(
   /* verilator lint_off UNUSEDSIGNAL */
   fbp_job_header_t header_q;
   fbp_job_header_t incoming_header;
-  fbp_job_tags_t tags_q;
+  fbp_job_tags_t incoming_tags;
   logic [HISTORY_FLITS-1:0][FlitW-1:0] history_q;
   /* verilator lint_on UNUSEDSIGNAL */
+  fbp_slot_tag_t [Slots-1:0] tags_q;
   logic [DetFlits-1:0][FlitW-1:0] syndrome_q;
   logic [DetFlits-1:0][FlitW-1:0] enable_q;
   logic [FlitCountW-1:0] det_flits;
@@ -117,6 +120,7 @@ module fbp_conv_ctrl #(
   assign flit_index = (job_state_q == JOB_EMPTY) ? '0 : flit_q;
   assign packet_done = job_fire && job_flit_i.last;
   assign incoming_header = fbp_job_header_t'(job_flit_i.data);
+  assign incoming_tags = fbp_job_tags_t'(job_flit_i.data);
 
   // ceil(96 W / 128) flits of syndrome and as many of enables, taken from the header flit as it
   // arrives so that the section ends below come from flops
@@ -151,7 +155,7 @@ module fbp_conv_ctrl #(
         enable_q   <= '0;
         history_q  <= '0;
       end else if (flit_index == 1) begin
-        tags_q <= fbp_job_tags_t'(job_flit_i.data);
+        tags_q <= incoming_tags.tags[Slots-1:0];
       end else if (flit_index < syndrome_end_q) begin
         syndrome_q[flit_index-2] <= job_flit_i.data;
       end else if (flit_index < enable_end_q) begin
@@ -162,10 +166,16 @@ module fbp_conv_ctrl #(
     end
   end
 
-  assign tags_o = tags_q.tags;
+  always_comb begin
+    tags_o = '0;
+    for (int s = 0; s < Slots; s++) begin
+      tags_o[s] = tags_q[s];
+    end
+  end
+
   assign window_rounds_o = header_q.window_rounds;
-  assign syndrome_o = syndrome_q;
-  assign enable_o = enable_q;
+  assign syndrome_o = WindowDets'(syndrome_q);
+  assign enable_o = WindowDets'(enable_q);
   assign history_o = HistoryBits'(history_q);
 
   // posterior initialisation from the priors, one slot per cycle after the tags,
@@ -417,7 +427,9 @@ module fbp_conv_ctrl #(
   always_ff @(posedge clk_i) begin
     if (stop) begin
       logic [LinearW-1:0] bits;
+      logic [LinearW:0] rounded;
       bits = LinearW'(header_q.commit_rounds) * LinearW'(MECHS_PER_ROUND);
+      rounded = (LinearW + 1)'(bits) + (LinearW + 1)'(FlitW - 1);
       result_header_q <= '0;
       result_header_q.patch <= header_q.patch;
       result_header_q.epoch <= header_q.epoch;
@@ -430,10 +442,10 @@ module fbp_conv_ctrl #(
       result_header_q.engine <= engine_t'(ENGINE_ID);
       result_header_q.deadline <= header_q.deadline;
       for (int s = 0; s < Slots; s++) begin
-        result_header_q.profile_phase[s] <= {tags_q.tags[s].profile, tags_q.tags[s].phase};
+        result_header_q.profile_phase[s] <= {tags_q[s].profile, tags_q[s].phase};
       end
       result_bits_q <= bits;
-      result_row_count_q <= RowsW'((bits + LinearW'(FlitW - 1)) >> $clog2(FlitW));
+      result_row_count_q <= RowsW'(rounded >> $clog2(FlitW));
     end
   end
 
@@ -513,7 +525,8 @@ module fbp_conv_ctrl #(
 
 `ifndef SYNTHESIS
   initial begin
-    if (CFG.window_rounds > MAX_WINDOW || CFG.msg_width < 5 || CFG.msg_width > 8) begin
+    if (CFG.window_rounds > MAX_WINDOW || CFG.window_rounds < 2 || CFG.msg_width < 5
+        || CFG.msg_width > 8) begin
       $fatal(1, "fbp_conv_ctrl: configuration out of range");
     end
   end
