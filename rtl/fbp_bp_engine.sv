@@ -206,6 +206,7 @@ module fbp_bp_engine #(
   logic signed [PostW-1:0] bank_post[Lanes];
   logic [Lanes-1:0] bank_history;
   logic [Lanes-1:0] bank_flip;
+  logic flip_q;
   // decision rows are widened to every value of the row index, so that no read leaves them
   localparam int unsigned DecisionRows = 1 << EntryW;
 
@@ -506,18 +507,28 @@ module fbp_bp_engine #(
     end
   end
 
-  // observations for the convergence test
-  assign read_mark_o = flags_q[0].slot_valid && flags_q[0].iter_start;
-  assign read_parity_o = flags_q[0].parity;
+  // Observations for the convergence test. The sign changes of the banks are registered
+  // before they leave, so the read mark that restarts their flags goes a stage late with them.
+  // The leg end goes a stage early, to be registered beside the write mark.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flip_q <= 1'b0;
+    end else begin
+      flip_q <= |bank_flip;
+    end
+  end
+
+  assign read_mark_o = flags_q[1].slot_valid && flags_q[1].iter_start;
+  assign read_parity_o = flags_q[1].parity;
   assign check_valid_o = flags_q[CheckStage].beat_valid;
   assign check_mark_o = flags_q[CheckStage].slot_valid && flags_q[CheckStage].iter_start;
   assign check_parity_o = flags_q[CheckStage].parity;
   assign check_fail_o = flags_q[CheckStage].beat_valid && |lane_unsatisfied;
   assign write_mark_o = flags_q[WriteStage].slot_valid && flags_q[WriteStage].iter_start;
   assign write_leg_first_o = flags_q[WriteStage].leg_first;
-  assign write_leg_end_o = flags_q[WriteStage].leg_end;
+  assign write_leg_end_o = flags_q[WriteStage-1].leg_end;
   assign write_parity_o = flags_q[WriteStage].parity;
-  assign flip_o = |bank_flip;
+  assign flip_o = flip_q;
 
 `ifndef SYNTHESIS
   // the profile places the edges of a beat in distinct banks

@@ -182,7 +182,8 @@ module fbp_conv_ctrl #(
   // and the restart of a leg, which blends every posterior with its prior
   logic load_q;
   logic init_busy_q;
-  logic [SlotW:0] init_count_q;
+  logic [SlotW-1:0] init_left_q;
+  logic [SlotW-1:0] prior_slot_q;
   logic init_q;
   logic [SlotW-1:0] init_slot_q;
   logic blend_q;
@@ -195,7 +196,8 @@ module fbp_conv_ctrl #(
     if (!rst_ni) begin
       load_q       <= 1'b0;
       init_busy_q  <= 1'b0;
-      init_count_q <= '0;
+      init_left_q  <= '0;
+      prior_slot_q <= '0;
       init_q       <= 1'b0;
       init_slot_q  <= '0;
       blend_q      <= 1'b0;
@@ -204,18 +206,24 @@ module fbp_conv_ctrl #(
     end else begin
       load_q <= job_fire && flit_index == 1;
       init_q <= init_busy_q;
-      init_slot_q <= init_count_q[SlotW-1:0];
+      init_slot_q <= prior_slot_q;
       blend_q <= blend_busy_q;
       resume_q <= blend_q && !blend_busy_q && decoding && !stop;
+      // The prior slot counts up and drives the prior reads. The end of the initialisation
+      // has a count of its own that stops at zero, so that synthesis cannot merge the two
+      // and the prior slot keeps its own increment as its only load in here.
       if (load_q || leg_restart) begin
         init_busy_q  <= 1'b1;
         blend_busy_q <= leg_restart;
-        init_count_q <= '0;
+        init_left_q  <= SlotW'(Slots - 1);
+        prior_slot_q <= '0;
       end else if (init_busy_q) begin
-        init_count_q <= init_count_q + 1'b1;
-        if (init_count_q == (SlotW + 1)'(Slots - 1)) begin
+        prior_slot_q <= prior_slot_q + 1'b1;
+        if (init_left_q == '0) begin
           init_busy_q  <= 1'b0;
           blend_busy_q <= 1'b0;
+        end else begin
+          init_left_q <= init_left_q - 1'b1;
         end
       end
     end
@@ -223,7 +231,7 @@ module fbp_conv_ctrl #(
 
   assign load_o = load_q;
   assign prior_read_o = init_busy_q;
-  assign prior_slot_o = init_count_q[SlotW-1:0];
+  assign prior_slot_o = prior_slot_q;
   assign init_o = init_q;
   assign init_slot_o = init_slot_q;
   assign init_mechs_o = slot_mechs_i[init_slot_q];
@@ -316,6 +324,7 @@ module fbp_conv_ctrl #(
   // convergence test
   logic [1:0] flip_seen_q;
   logic [1:0] unsatisfied_q;
+  logic write_leg_end_q;
   iter_t completed_q;
   logic complete;
   logic finished_parity;
@@ -330,9 +339,11 @@ module fbp_conv_ctrl #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flip_seen_q   <= '0;
-      unsatisfied_q <= '0;
+      flip_seen_q     <= '0;
+      unsatisfied_q   <= '0;
+      write_leg_end_q <= 1'b0;
     end else begin
+      write_leg_end_q <= write_leg_end_i;
       for (int p = 0; p < 2; p++) begin
         if (read_mark_i && read_parity_i == p[0]) begin
           flip_seen_q[p] <= flip_i;
@@ -350,7 +361,9 @@ module fbp_conv_ctrl #(
 
   assign complete = decoding && write_mark_i && !write_leg_first_i;
   assign finished_parity = !write_parity_i;
-  assign converged = !flip_seen_q[finished_parity] && !unsatisfied_q[finished_parity];
+  // The core registers its sign changes and sends the read mark a stage late to match, so the
+  // change of the cycle before the write mark is still on flip_i and is added here.
+  assign converged = !(flip_seen_q[finished_parity] || flip_i) && !unsatisfied_q[finished_parity];
   assign completed_next = (completed_q == '1) ? completed_q : completed_q + 1'b1;
 
   always_comb begin
@@ -373,7 +386,8 @@ module fbp_conv_ctrl #(
     end
   end
 
-  assign leg_restart = complete && !stop && write_leg_end_i;
+  // the leg end is taken a stage early and registered here, where it meets the write mark
+  assign leg_restart = complete && !stop && write_leg_end_q;
   assign guaranteed_o = stored_guaranteed_q;
   assign snapshot_o = complete;
   assign start_o = start;
