@@ -77,16 +77,21 @@ cycle after the tags arrive, the walker latches the beat and mechanism counts
 and ``alpha`` of every slot, a cycle later the first and last beat of every
 slot and the window's beat count, and a cycle after that the iteration length.
 The posteriors are initialised one window slot per cycle from
-that slot's 288 priors (one read of the prior RAMs). Each bank entry has a
-fixed slot and mechanism, so initialisation needs no crossbar. The datapath
-decodes the slot and the mechanisms below its count from the prior read
-request, a cycle before the priors arrive, so the cycle of the priors selects
-with registered one-hot vectors. A bank writes a slot's posteriors one cycle
-after the slot's ``init`` pulse, so initialisation ends ten cycles after the
-tags. Decoding starts when the packet
-is complete, the initialisation is done and the previous result has left the
-engine. ``job_ready_o`` is high while no packet is stored or decoded, which
-includes the unload of the previous job.
+that slot's 288 priors (one read of the prior RAMs), for the ``W`` slots of
+the build's longest window (``CFG.window_rounds``). Each bank entry has a
+fixed slot and mechanism, so initialisation needs no crossbar. The control
+addresses the prior reads from a slot register of its own, apart from the
+count that ends the initialisation. The datapath decodes the slot and the mechanisms below
+its count from the prior read request, a cycle before the priors arrive. It
+registers the priors as they enter, masked with the mechanisms, and the banks
+select the slot a cycle later with registered one-hot vectors. A bank writes
+a slot's posteriors two cycles after the slot's ``init`` pulse, so the
+initialisation ends ``W + 4`` cycles after the cycle that accepts the tags.
+Decoding starts when the packet is complete, the initialisation is done and
+the previous result has left the engine. The control stores the tags,
+syndrome and enable bits of ``W`` slots, and its ports to the walker carry
+eight slots, the rest of them zero. ``job_ready_o`` is high while no packet
+is stored or decoded, which includes the unload of the previous job.
 
 Pipeline
 --------
@@ -155,8 +160,13 @@ Convergence and the end of a job
 Each slot carries its iteration's parity and an iteration-start mark through
 the pipeline. Two sign-change flags, one per parity, restart when the first
 beat of an iteration is read and collect every sign change of a bank update
-after that. Two unsatisfied flags, one per parity, collect the enabled checks
-whose posterior signs do not match the folded syndrome. When the start mark of
+from that cycle on. The datapath registers the OR of the banks' sign changes
+before it leaves, and sends the read mark and its parity from stage ``R + 1``
+to match, so the flags see every change a cycle late. The completion test
+adds the registered change to the flag, so it covers every update from the
+first read of iteration ``i`` up to the cycle before completion. Two
+unsatisfied flags, one per parity, collect the enabled checks whose posterior
+signs do not match the folded syndrome. When the start mark of
 iteration ``i + 1`` reaches the update stage, every update of iteration ``i``
 has landed and none of ``i + 1``. In that cycle iteration ``i`` completes, every
 bank copies its signs into its decision bits, and the job ends when iteration
@@ -220,12 +230,14 @@ iteration of a leg the walker issues one empty slot that carries the start
 mark, and stops. When that mark completes the iteration and the job goes on,
 every posterior is replaced by ``sat_Q(prior + floor(gamma (P - prior) / 16))``
 in its bank, one window slot per cycle, and the walker restarts its slot
-count with messages read as zero. A switch takes 30 cycles from the last slot
-of a leg to the first slot of the next.
+count with messages read as zero. A switch takes ``W + 22`` cycles from the
+last slot of a leg to the first slot of the next (30 cycles at ``W = 8``).
+The leg-end mark leaves the datapath a stage before the update stage and is
+registered in the control, where it meets the start mark.
 
 A window slot covers at most three consecutive entries of a bank, so a bank
 has three blend units and entry ``e`` is blended by unit ``e mod 3``. In the
-cycle of the slot's ``init`` pulse a unit selects its entry and registers
+cycle after the slot's ``init`` pulse a unit selects its entry and registers
 ``P - prior`` and the prior. The product, shift and saturation follow in the
 next cycle, which writes the entry.
 
@@ -313,10 +325,65 @@ prior tables) and for the bank (88 ps). The walker's prior RAM reads miss by
 39 ps from the port ``prior_slot_i``, which inside the engine is a register
 of the convergence control.
 
-The check-node stages between the bank addresses and the write crossbar were
-last timed in a build of the whole engine with its memories cut to one word,
-before ``make synth-unit`` read the macros, and were not timed again. None of
-them changed since.
+The whole engine is timed with ``make synth-unit SYNTH_TOP=fbp_engine``. Its
+synthesis estimate meets the clock with 3 ps to spare, on a path from the beat
+flags to ``lane_delta_q`` (``R + 6``). Most signals between the walker, the
+datapath and the control leave a register of the sending unit and cross one
+border before the next register. Three kinds of path cross two borders in one
+cycle:
+
+- the end of an iteration, which the control decides from the write stage's
+  flags as they arrive, and which returns as the snapshot, the squash and the
+  walker's stop,
+- the unload's decision row, which the control addresses in the datapath and
+  reads back into its output flit,
+- the leg's ``gamma``, which the walker selects with the control's tag of
+  slot 0 and sends to the banks.
+
+From the write stage's flags, the end of an iteration reaches the walker's
+``read_addr_q`` with 170 ps to spare, the datapath's ``flags_q`` with 549 ps
+and the banks' ``decision_q`` with 834 ps, on the netlist as written.
+The table gives the worst path into the registers at the borders, on the
+netlist as written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - endpoint
+     - startpoint
+     - slack (ps)
+   * - walker prior RAM read registers
+     - control ``prior_slot_q``
+     - 238
+   * - datapath ``init_mech_q``
+     - control ``prior_slot_q``
+     - 425
+   * - datapath ``init_prior_q``
+     - datapath ``init_mech_q``
+     - 1,410
+   * - datapath ``flip_q``
+     - bank ``write_select_q``
+     - 310
+   * - control ``flip_seen_q``
+     - datapath ``flip_q``
+     - 1,385
+   * - datapath ``flags_q`` (squash)
+     - control ``job_state_q``
+     - 480
+   * - bank ``decision_q`` (snapshot)
+     - control ``job_state_q``
+     - 765
+   * - walker ``read_slot_q``, ``running_q``
+     - control ``job_state_q``
+     - 243, 306
+
+The control's leg-end register holds the same value as the datapath's
+write-stage flag, and the flattened engine merges the two. The full-size
+synthesis keeps the walker and the datapath as modules, so the register
+stays in the control there.
+
+The same run times the check-node stages between the bank addresses and the
+write crossbar, on the netlist as written.
 
 .. list-table::
    :header-rows: 1
@@ -326,22 +393,22 @@ them changed since.
      - slack (ps)
    * - ``bank_entry_q``, ``bank_lane_q``
      - bank addresses (``R - 1``)
-     - 475, 557
+     - 476, 591
    * - ``lane_post_q``
      - read crossbar (``R + 1``)
-     - 149
+     - 134
    * - ``tree_magnitude_q``
      - variable-to-check messages (``R + 2``)
-     - 203
+     - 246
    * - ``middle_*``, ``prefix_q``, ``suffix_q``
      - scans (``R + 3``, ``R + 4``)
-     - 96, 81, 111
+     - 32, 99, 128
    * - ``magnitude_o``
      - whole check (``R + 5``)
-     - 641
+     - 676
    * - ``lane_delta_q``, ``message_write_q``
      - new messages (``R + 6``)
-     - 186, 351
+     - 111, 245
    * - ``write_pad_delta_q``
      - write crossbar (``R + 7``)
-     - 336
+     - 420
