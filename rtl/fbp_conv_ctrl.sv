@@ -441,7 +441,7 @@ module fbp_conv_ctrl #(
   always_ff @(posedge clk_i) begin
     if (stop) begin
       logic [LinearW-1:0] bits;
-      logic [LinearW:0] rounded;
+      logic [  LinearW:0] rounded;
       bits = LinearW'(header_q.commit_rounds) * LinearW'(MECHS_PER_ROUND);
       rounded = (LinearW + 1)'(bits) + (LinearW + 1)'(FlitW - 1);
       result_header_q <= '0;
