@@ -472,8 +472,9 @@ gives a record with ``failed`` set and the iterations it ran, never fewer than
 The observables of a record are the parity, over every committed round ``s`` and
 mechanism ``m``, of ``decision[s][m]`` and the mask bit of that round's profile
 and phase for the observable. When a patch faults, exactly one fault record is
-emitted for it, after every record already past the commit unit's checks, and
-no further record of the patch appears until it is flushed.
+emitted for it, after every record already past the commit unit's checks,
+unless a flush of the patch ends first (see Faults and flush), and no further
+record of the patch appears until it is flushed.
 
 Jobs and windows
 ~~~~~~~~~~~~~~~~
@@ -1073,7 +1074,10 @@ the window manager. It then clears the patch's ingress share, check history,
 detector memory, committed history and counters (the profile selection is
 kept), advances its epoch (so any
 result of an older job is discarded) and returns it to ``ARMED``, or to
-``DISABLED`` when ``enable`` is clear. No round, job or result of the patch from
+``DISABLED`` when ``enable`` is clear. A fault record of the patch that has
+not left the frame port when the flush ends is discarded with the rest, so a
+fault that software flushes while the frame port is held can end without its
+record. No round, job or result of the patch from
 before the flush changes any state after it, and no flush or fault of one
 patch changes any state of another.
 
@@ -1088,5 +1092,5 @@ patch changes any state of another.
      - record with ``failed`` and the last completed iteration's decision, ``FAILURES`` counted
    * - detector memory of the patch full (16 rounds stored)
      - round dropped, patch faulted with cause ``DET_FULL``
-   * - result with a stale epoch or for a faulted patch
+   * - result with a stale epoch, or for a faulted or flushing patch
      - result discarded, ``STALE`` counted

@@ -1,6 +1,6 @@
 # Fanning-BPD
 
-Fanning-BPD is a real-time belief-propagation decoder for Floquet codes. It
+Release 1.0. Fanning-BPD is a real-time belief-propagation decoder for Floquet codes. It
 decodes up to eight logical patches at once, each running the honeycomb code
 or a period-6 Floquet color-code schedule, over sliding windows of up to eight
 rounds. A pool of up to four layered normalised min-sum engines is shared by
@@ -30,14 +30,20 @@ on one 600 MHz clock.
   committed history folded into every later window, and a final job that
   commits the rest of an experiment.
 - Timetable scheduling: a job enters at a time fixed by its round stamps and
-  its patch's previous reservation, is dispatched earliest deadline first and
-  reserves extra iterations under an admission test that predicts the other
-  patches' next jobs. An unpredicted job revokes reserved extras. No decision
-  depends on how another patch's jobs converge.
+  its patch's previous reservation, is dispatched earliest deadline first
+  (overdue jobs first, for a wait of any length) and reserves extra
+  iterations under an admission test that predicts the other patches' next
+  jobs. An unpredicted job revokes reserved extras, and a faulted or flushed
+  patch's extras are revoked within 10 cycles. No decision depends on how
+  another patch's jobs converge.
+- One iteration budget per job held in an engine: an engine holds at most one
+  stored job beside the one decoding, keeps each job's budget with the tag of
+  its start, and applies a revocation only to the job it names.
 - Three separate elastic subnetworks (job, table, result) of two-slot
   buffers, with wormhole routing and a round-robin result arbiter.
 - Engines with 128 lanes, 6-bit messages (5 to 8 supported), 8-bit posteriors,
-  an exact convergence test and restart legs.
+  an exact convergence test and restart legs, with memories sized from the
+  build's largest window.
 - APB4 registers with per-patch counters, fault containment, per-patch flush
   and interrupts, and a C header for software (`sw/fbp_regs.h`).
 - RAM wrappers that keep arrays of up to 4,096 bits in flops and tile larger
@@ -55,8 +61,9 @@ test that covers each.
 | --- | --- |
 | `rtl/` | RTL, one module per file, `fbp.f` lists the shipped build |
 | `dv/unit/` | unit testbenches, one folder per test |
-| `dv/tb/` | top-level testbench, its drivers, scoreboard, covergroups, builds and test list |
-| `dv/lint/` | wrappers of the parameter builds, taken as tops by lint and elaboration |
+| `dv/tb/` | top-level testbench, its drivers, scoreboard, covergroups, bound checkers, builds and test list |
+| `dv/tests/cases/` | inputs the project generates itself and keeps, each with the command that remakes it |
+| `dv/lint/` | wrappers of the parameter builds, taken as tops by lint and elaboration, and the reduced engine builds laid out |
 | `dv/macros/` | simulation models of the ASAP7 RAM macros (not part of the shipped list) |
 | `dv/gate/` | netlist wrapper and reset-from-unknown testbench |
 | `dv/model/` | Python reference model and vector generator |
