@@ -221,7 +221,7 @@ register files' write mask is tied high.
      - 48 x 288
      - 1
      - 5 ``fakeregfile_64x64`` side by side
-   * - check history (``fbp_det_former``)
+   * - check history (``fbp_det_former_history``)
      - 1r1w
      - 64 x 288
      - 1

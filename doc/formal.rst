@@ -121,7 +121,10 @@ compares it with the charge of the scheduling chapter,
 ``LOAD + (G + x) * L_max(W) + D + UNLOAD``, with ``x`` taken from the
 sideband start, and cuts it to ``REVOKE_CYCLES`` from the revocation when the
 sideband revokes the engine's job. A job is pending from its grant until the
-engine reports ``idle`` low. The checker also keeps each patch's timetable job
+engine reports ``stored``, or leaves idle when it was idle at the placement,
+and an engine that reports ``stored`` is not free. Each job is charged with
+``ITER`` as it was six cycles before its placement, the setting the scheduler
+carries with the job. The checker also keeps each patch's timetable job
 end (reservation end plus ``WIND_DOWN``, cut by a revocation and passed by a
 flush) and takes a request as entered once that end and its own entry time
 (deadline minus ``DEADLINE_CYCLES`` plus ``FORM_ALLOWANCE``) have passed, as
@@ -162,8 +165,9 @@ properties alone are not inductive.
      - a deadline is the arrival of the window's last round plus a constant,
        and the request follows that arrival
    * - ``sched_wait`` only: an engine reports ``idle`` low within 4 cycles of
-       a placement
-     - an engine takes its job packet as soon as it arrives
+       a placement, and reports ``stored`` for fewer than 4 cycles at a time
+     - an engine takes its job packet as soon as it arrives, and a stored job
+       waits only for a result that the frame port takes at once
    * - ``P_PERIOD`` is zero for every patch, and no patch is flushed
      - arrival prediction and flush are not covered by these proofs
    * - weights and otherwise the engine status are free

@@ -51,8 +51,9 @@ on one 600 MHz clock.
 
 The specification is in `doc/`: `interface.rst` (ports, packets, profile
 image, registers, errors), `algorithm.rst` (the arithmetic that every decision
-follows), `scheduling.rst`, `design.rst` (units and memories), `formal.rst`
-and a chapter per unit. `design_review.rst` lists the review findings and the
+follows), `scheduling.rst`, `design.rst` (units and memories), `formal.rst`,
+`verification.rst` (the correctness invariants and their checks) and a chapter
+per unit. `design_review.rst` lists the review findings and the
 test that covers each.
 
 ## Layout
@@ -111,9 +112,9 @@ builds, `TOPTB_CONFIG` and `TOPTB_ONLY`.
 ## Measured results
 
 Each figure names the make target that measured it. Top-level figures are from
-seed 1. The synthesis figures of the whole block come from the full-size run of
-`fbp_top`, and the per-unit rows time each unit alone. The block is laid out
-unit by unit.
+seed 1. Unless a row names another tree, every figure was measured on the
+release tree. The full-size synthesis and the gate-level runs are of an
+earlier tree, named below, and the block is laid out unit by unit.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
@@ -121,31 +122,34 @@ unit by unit.
 | 12 iterations of a 56-beat window | 650 to 780 cycles | 672 cycles | `make test-engine` (test `occupancy`) |
 | 12 iterations of a 64-beat window | 650 to 780 cycles | 768 cycles | `make test-engine` |
 | engine occupancy per job, first job flit to last result flit | about 800 cycles | 729 (56 beats) and 825 (64 beats) | `make test-engine` |
-| engine decisions, iterations and flags against the fixed-point model, message widths 5 to 8 | bit-exact | 12 of 12 vector sets match at each width (honeycomb and color code, zero, sampled, dense, short, swap and restart-leg cases) | `make test-engine-vectors` |
+| engine decisions, iterations and flags against the fixed-point model, message widths 5 to 8 | bit-exact | @VECTORS@ | `make test-engine-vectors` |
+| converged results reproduce their window's folded syndrome, recomputed from the profile | every converged result | checked on every converged result of the engine tests and of every top-level run, none failing | `make test-engine`, `make test-top` |
 | logical failures, fixed point against floating point, honeycomb, q = 0.01, 3,000 experiments | within 10% relative | 517 against 546 (-5.3%) | `make accuracy` |
 | the same for the color code | within 10% relative | 935 against 932 (+0.3%) | `make accuracy` |
-| commit deadline at full load, sampled syndromes (eight patches, four engines) | 2,400 cycles | 56 records, mean 1,178, maximum 1,756 cycles, none late | `make test-top` (`four_engines_full_load`) |
-| commit deadline at worst-case density, eight patches never converging at the largest weight, aligned | 2,400 cycles | 56 records (8 with extras, which the admission refuses while other jobs wait), maximum 2,073 cycles, none late | `make test-top` (`worst_case_aligned`) |
-| the same, windows 300 cycles apart | 2,400 cycles | 56 records, 45 with extras, maximum 1,633 cycles, none late | `make test-top` (`worst_case_staggered`) |
-| the same on the one-engine build, 3,000-cycle rounds, windows 1,500 cycles apart | 2,400 cycles | 56 records, all with extras, maximum 1,778 cycles, none late | `make test-top` (`e1_worst_case_one_engine`) |
-| all eight patches end one round after an aligned window | 2,400 cycles | 40 records, mean 1,334, maximum 2,359 cycles, none late | `make test-top` (`aligned_final_flush`) |
-| final jobs of patches that end at different rounds | 2,400 cycles | 21 records, mean 1,031, maximum 2,575 cycles, one late (patch 0 sends a W 2, C 1 round every 150 cycles, above the load the deadline is promised for) | `make test-top` (`final_flush`) |
-| isolation, one patch never converging at the largest weight | bit-identical, at most 5% | identical records, 35 of 35 latencies of the other patches equal (largest ratio 1.000), the noisy patch ran extras on 5 of 5 records | `make test-top` (`noisy_patch_isolation`) |
-| isolation, one patch never converging that also swaps its profile | bit-identical, at most 5% | identical records, 35 of 35 latencies equal (largest ratio 1.000), the noisy patch ran extras on 5 of 5 records | `make test-top` (`noisy_swap_isolation`) |
+| commit deadline at full load, sampled syndromes (eight patches, four engines, 9x12 profile) | 2,400 cycles | @FOUR@ | `make test-top` (`four_engines_full_load`) |
+| commit deadline at worst-case density, eight patches never converging at the largest weight, aligned, 9x12 profile | 2,400 cycles | @WCA@ | `make test-top` (`worst_case_aligned`) |
+| the same on the full-size 12x18 profile (8 beats a round, every job takes its whole charge) | 2,400 cycles | @FWCA@ | `make test-top` (`full_worst_case_aligned`) |
+| the same, windows 300 cycles apart, full-size profile | 2,400 cycles | @FWCS@ | `make test-top` (`full_worst_case_staggered`) |
+| the same on the one-engine build, 3,000-cycle rounds, windows 1,500 cycles apart | 2,400 cycles | @E1WC@ | `make test-top` (`e1_worst_case_one_engine`) |
+| all eight patches end one round after an aligned window, 9x12 profile | 2,400 cycles | @AFF@ | `make test-top` (`aligned_final_flush`) |
+| the same on the full-size profile | 2,400 cycles | @FAFF@ | `make test-top` (`full_aligned_final_flush`) |
+| final jobs of patches that end at different rounds | 2,400 cycles | @FF@ | `make test-top` (`final_flush`) |
+| final jobs revoking the reserved extras of every engine, 9x12 and full-size profiles | no late record, revoked records bit-exact | @RFJ@ | `make test-top` (`revocation_final_jobs`, `full_revocation_final_jobs`) |
+| honeycomb and color-code (12x24) patches side by side at full load, full-size profiles | 2,400 cycles | @FCM@ | `make test-top` (`full_color_mix`) |
+| isolation, one patch never converging at the largest weight | bit-identical, at most 5% | @NPI@ | `make test-top` (`noisy_patch_isolation`, `full_noisy_patch_isolation`) |
 | isolation, one patch swapping its profile or converging early | bit-identical, at most 5% | identical records, largest latency ratio 1.000 (swap) and 1.021 (early finish) | `make test-top` (`profile_swap_isolation`, `early_finish_isolation`) |
-| extras refused while a predicted job needs the only engine | no extra, no late record | 12 iterations on the four jobs with a prediction standing, 30 on the next, none late (maximum 2,019 cycles) | `make test-top` (`e1_prediction_refuses_extra`) |
-| final jobs revoking the reserved extras of every engine | no late record, revoked records bit-exact | 16 records, maximum 2,136 cycles, none late, the revoked record (27 iterations) matches the model | `make test-top` (`revocation_final_jobs`) |
-| a faulted patch's reserved extras revoked at once, one engine | the other patch's records unchanged, its engine freed early | the other patch's records identical, its first latency 1,293 cycles against 2,019 without the fault (bound 1,676 from the scheduling chapter) | `make test-top` (`e1_fault_revocation`) |
-| honeycomb and color-code patches side by side at full load | 2,400 cycles | 80 records, mean 1,098, maximum 1,782 cycles, none late | `make test-top` (`color_mix`) |
+| records at the counts charged while the frame port is held for stretches longer than a job | bit-exact, no hang | 3 of 3 seeds pass, every record matching the model at the count it reports | `make test-top` (`held_results`) |
+| a faulted or flushed patch's extras revoked and its prediction dropped, one engine | the other patch's records as in the interface chapter | both pass (`STALE` 1, the other patch's first record within the bound and at the extras of rules 1 to 3) | `make test-top` (`e1_fault_revocation`, `e1_flush_revocation`) |
 | bounded wait, 2 patches, 2 engines, reduced charges | bounded | every waiting request granted within 24 cycles, to depth 32 | `make formal` (`sched_wait`) |
-| rounds committed exactly once and in order, window manager and commit unit | every round of every patch | to depth 30 (first transfer, record and final job, the second job's header); one job open per patch and one transfer per job proved unbounded in the window manager against a model of the commit unit | `make formal` (`commit_once`, `window_once_prove`) |
-| proofs on two cores | about 10 minutes | 1,050 s at `JOBS=2` on a shared machine; not met | `make formal` |
-| line and branch coverage of `rtl/`, unit runs and the default and one-engine top-level runs merged | 90% | lines 96.1% (1,644 of 1,710), branches 98.5% (949 of 963), three bins and one branch excluded with their reasons in `dv/coverage_exclusions.txt` | `make coverage` |
-| cover points of the test plan | every bin | 63 of 63 bins reached | `make coverage` |
-| mutant rows | every row killed, at most two waived | of the 24 rows of the joined units, 17 killed, M18, M21, M22, M26 and M27 proved equivalent, M19 and M20 waived; M16 ended its test at the wall-clock limit, so the convergence control (M04, M16, M28) is held out (see the known issues) | `make mutants` |
-| netlist from unknown state through reset | every control output known | pass on the full-size netlist | `make gate-reset` |
-| one top-level test on the synthesized netlist | pass | `registers` passes on the full-size netlist; `one_patch` passed on an earlier full-size netlist (before the ingress and engine timing fixes) | `make gate-top` |
-| CI on an eight-core machine | 30 minutes | 53 min 08 s at `JOBS=8` on a clean clone (test 42 min, with lint 15, elab 2, formal 10 and mutants 20 beside it); not met. That run failed its mutant step on M16, and the convergence control left the step after it | `make ci` |
+| rounds committed exactly once and in order, window manager and commit unit | every round of every patch | proved unbounded by k-induction with lemmas (`commit_once_prove`, `window_once_prove`); `commit_once` also bounded to depth 30; covers reach the third transfer in the window manager alone | `make formal` |
+| proofs on two cores | about 10 minutes | @FORMAL@ | `make formal` |
+| line and branch coverage of `rtl/`, unit runs and the default and one-engine top-level runs merged | 90% | @COV@ | `make coverage` |
+| cover points of the test plan | every bin | @BINS@ | `make coverage` |
+| mutant rows | 30 rows, every row killed, at most two waived | @MUT@ | `make mutants` |
+| every build through the synthesis lint (no latch, loop, undriven or multiply driven net) | 5 of 5 builds | 5 of 5 pass, three per-site waivers, each citing its range assertion | `make elab` |
+| netlist from unknown state through reset | every control output known | pass on the full-size netlist of tree 3367f7e | `make gate-reset` |
+| one top-level test on the synthesized netlist | pass | `one_patch` passes on the full-size netlist of tree 3367f7e | `make gate-top GATE_TEST=one_patch` |
+| CI on an eight-core machine | 30 minutes | @CI@ | `make ci` |
 
 Synthesis at the ASAP7 slow corner against `syn/fbp_top.sdc` (1,667 ps).
 "Estimate" is the synthesis tool's own figure, which allows for the buffering
@@ -154,50 +158,50 @@ The large negative "as written" figures are unbuffered nets that drive many
 macro pins or the reset net. A unit alone has its ports at the SDC's 400 ps
 input delay, so its border paths are stricter than in the top.
 
-| unit | cells | area (um2) | flops | macros | estimate (ps) | as written (ps) | make target |
+| unit | tree | cells | area (um2) | flops | macros | estimate (ps) | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `fbp_top`, full size, four engines | 3,385,658 | 690,361 | 547,621 | 785 | -103 | -7,658.1 (one adder in the store's check to 40 macro address pins) | `make synth SYNTH_TOP=fbp_top` |
-| each engine inside it | 772,937 | 145,761 | 123,189 | 140 | -28.7 (walker `priors_o`) | | the same |
-| `fbp_graph_walker` | 223,274 | 67,167 | 51,016 | 128 | +2 | -4,379 (the walker's RAM address to 128 macro pins); lane stage +128, slot bounds +75, iteration length +1,153 | `make synth-unit SYNTH_TOP=fbp_graph_walker` |
-| `fbp_bp_bank` | 1,416 | 204 | 251 | 0 | +88 | +22.8 | `make synth-unit SYNTH_TOP=fbp_bp_bank` |
-| `fbp_det_former` | 81,834 | 33,382 | 7,692 | 65 | 0 | -1,847 (`flush_i` to 60 macro address pins); every path group met, `cap_meta_q` +116 | `make synth-unit SYNTH_TOP=fbp_det_former` |
-| `fbp_commit` | 61,710 | 9,250.5 | 17,080 | 0 | +25 | +192.7 | `make synth SYNTH_TOP=fbp_commit` |
-| `fbp_window_mgr` | 33,047 | 7,064.4 | 8,287 | 9 | 0 | -302.6 | `make synth SYNTH_TOP=fbp_window_mgr` |
-| `fbp_eb_table_net` | 16,121 | 2,459.5 | 5,076 | 0 | +51 | +50.6 | `make synth SYNTH_TOP=fbp_eb_table_net` |
-| `fbp_csr` | 14,113 | 2,095.7 | 2,612 | 0 | +8 | +98.8 | `make synth SYNTH_TOP=fbp_csr` |
-| `fbp_sched_store` | 14,624 | 43,339.2 | 2,417 | 150 | +18 | -7,922.0 | `make synth SYNTH_TOP=fbp_sched_store` |
-| `fbp_eb_job_net` | 13,574 | 2,059.2 | 4,244 | 0 | +83 | +67.5 | `make synth SYNTH_TOP=fbp_eb_job_net` |
-| `fbp_eb_result_net` | 12,873 | 2,159.9 | 4,447 | 0 | +59 | -53.0 | `make synth SYNTH_TOP=fbp_eb_result_net` |
-| `fbp_fair_sched` | 10,927 | 1,658.3 | 1,456 | 0 | +37 | +75.7 | `make synth SYNTH_TOP=fbp_fair_sched` |
-| `fbp_syn_ingress` | 5,603 | 1,115.2 | 1,386 | 1 | +4 | +10.3 | `make synth SYNTH_TOP=fbp_syn_ingress` |
+| `fbp_top`, full size, four engines | 3367f7e | 3,387,441 | 691,149 | 553,666 | 785 | -117 (as written -7,677, one adder in the store's check to 40 macro address pins) | `make synth SYNTH_TOP=fbp_top` |
+| the same, earlier | 780cfcb | 3,391,795 | 690,426 | 547,870 | 785 | -65 | `make synth SYNTH_TOP=fbp_top` |
+| each engine inside it | 3367f7e | 773,067 | 145,904 | 124,650 | 140 | worst border paths -64.6 (`u_conv.init_busy_q` to the walker's `prior_read_i`), -51.7 (`load_q` to `load_i`) | the same |
+| `fbp_engine`, alone and flattened | release | 828,729 | | | | +3 | `make synth-unit SYNTH_TOP=fbp_engine` |
+| `fbp_graph_walker` | 627797e | | | | | +8 | `make synth-unit SYNTH_TOP=fbp_graph_walker` |
+| `fbp_bp_bank` | 627797e | | | | | +103 | `make synth-unit SYNTH_TOP=fbp_bp_bank` |
+| `fbp_det_former` | release | 82,274 | 33,404 | 7,692 | 65 | +13 | `make synth SYNTH_TOP=fbp_det_former` |
+| `fbp_window_mgr` | release | 33,047 | 7,064 | 8,287 | 9 | 0 | `make synth SYNTH_TOP=fbp_window_mgr` |
+| `fbp_csr` | release | 13,764 | 2,039 | 2,524 | 0 | +1 | `make synth SYNTH_TOP=fbp_csr` |
+| `fbp_fair_sched` | release | 12,507 | 1,876 | 1,682 | 0 | +27 | `make synth SYNTH_TOP=fbp_fair_sched` |
+| `fbp_conv_ctrl` | release | 11,644 | 1,746 | 3,738 | 0 | +38 | `make synth SYNTH_TOP=fbp_conv_ctrl` |
+| `fbp_syn_ingress` | release | 5,926 | 1,145 | 1,386 | 1 | +7 | `make synth SYNTH_TOP=fbp_syn_ingress` |
+@SYNROWS@
 
-The full-size run needs about 13 GB and took 16 to 27 minutes on five or six
-threads (`make synth SYNTH_TOP=fbp_top SYNTH_THREADS=6`). Its latest path runs
-from the scheduler's stage registers (`u_choice.g_patch_q`) to the timetable's
-job ends (`u_timetable.job_end_q`). The per-unit rows of the scheduler, window
-manager, commit unit, register port, store, subnetworks and ingress were
-measured before the last scheduler, convergence-control and ingress timing
-changes.
+The full-size run needs about 14 GB and took 10 to 20 minutes on six threads
+(`make synth SYNTH_TOP=fbp_top SYNTH_THREADS=6`). Tree 3367f7e is the release
+tree before the register unit's starting-phase check, the range guards of the
+one- and three-patch builds and the engine's border registers.
 
 The block is far past 40,000 cells, so it is laid out unit by unit from
-`pnr/config.mk` and `syn/fbp_top.sdc`. Cells include the buffers that layout
-adds and no fill, and area is that of the cells and macros.
+`pnr/config.mk` and `syn/fbp_top.sdc`, and the engine by its own units, with
+the core and walker at 32 lanes and a 2-round window (`dv/lint/fbp_bp_engine_small.sv`,
+`dv/lint/fbp_graph_walker_small.sv`), because their full size is far past
+what one layout run takes here. Cells include the buffers that layout adds
+and no fill, and area is that of the cells and macros.
 
-| unit | cells | area (um2) | router DRC | routed nets | WC setup | WC hold | BC setup | BC hold | routed netlist against RTL |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `fbp_syn_ingress` | 8,650 and 1 macro | 1,357.0 | 0 | 8,381 of 8,381 | +158.1 ps | +29.5 ps | +661.7 ps | +5.4 ps | equal |
-| `fbp_fair_sched` | 14,043 | 1,878.6 | 0 | 15,333 of 15,333 | +164.4 ps | +27.0 ps | +508.2 ps | +9.4 ps | equal |
-| `fbp_csr` | 17,929 | 2,363.0 | 0 | 17,646 of 17,646 | +154.3 ps | +25.1 ps | +504.6 ps | +9.4 ps | equal |
-| `fbp_eb_job_net` | 20,995 | 2,645.1 | 0 | 20,336 of 20,336 | +420.3 ps | +22.4 ps | +619.1 ps | +8.8 ps | equal |
-| `fbp_eb_result_net` | 23,103 | 2,960.8 | 0 | 22,811 of 22,811 | +605.6 ps | +26.2 ps | +877.1 ps | +7.2 ps | equal |
-| `fbp_eb_table_net` | 24,247 | 3,106.6 | 0 | 23,321 of 23,321 | +808.6 ps | +18.8 ps | +970.7 ps | +8.6 ps | equal |
-| `fbp_sched_store` | 60,752 and 150 macros | 46,827.0 | 0 | 50,604 of 50,604 | +128.6 ps | +52.3 ps | +681.0 ps | +3.5 ps | equal |
-| `fbp_commit` | 95,662 | 12,064.3 | 0 | 93,309 of 93,309 | +161.8 ps | +20.6 ps | +502.9 ps | +8.1 ps | equal |
-| `fbp_window_mgr` (before the hold margin and second hold pass of the config) | 51,841 and 9 macros | 8,556.0 | 0 | 50,295 of 50,295 | +393.3 ps | +20.6 ps | +758.5 ps | -1.3 ps | equal |
-| `fbp_det_former` | 130,861 and 65 macros | 38,264.9 | 0 | 128,755 of 128,755 | +33.7 ps | +17.2 ps | +460.6 ps | +7.8 ps | equal |
+| unit | tree | cells | area (um2) | router DRC | routed nets | WC setup | WC hold | BC setup | BC hold | routed netlist against RTL |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `fbp_syn_ingress` | release | 9,050 and 1 macro | 1,388.4 | 0 | 8,772 of 8,772 | +123.1 ps | +36.2 ps | +646.7 ps | +4.0 ps | equal |
+| `fbp_fair_sched` | release | 15,861 | 2,113.8 | 0 | 17,004 of 17,004 | +172.3 ps | +32.0 ps | +522.7 ps | +9.2 ps | equal |
+| `fbp_csr` | release | 17,387 | 2,299.0 | 0 | 17,129 of 17,129 | +206.1 ps | +25.8 ps | +523.5 ps | +9.5 ps | equal |
+| `fbp_window_mgr` | release | 53,749 and 9 macros | 8,774.1 | 0 | 52,203 of 52,203 | +357.8 ps | +28.6 ps | +758.3 ps | +7.2 ps | equal |
+| `fbp_conv_ctrl` | release | 21,129 | 2,530.1 | 0 | 20,822 of 20,822 | +364.0 ps | +24.1 ps | +671.8 ps | +9.3 ps | equal |
+| `fbp_bp_check_tree` | 627797e | 87,344 | 10,700.2 | 0 | 85,866 of 85,866 | +269.0 ps | +42.8 ps | +719.7 ps | +7.7 ps | equal |
+| `fbp_bp_engine`, 32 lanes, W 2 | 627797e | 207,649 | 25,888.6 | 0 | 215,972 of 215,972 | +135.7 ps | +49.0 ps | +486.6 ps | +5.1 ps | equal |
+| `fbp_graph_walker`, 32 lanes, W 2 | 627797e | 280,573 and 32 macros | 40,746.5 | 0 | 275,119 of 275,119 | +240.6 ps | +16.0 ps | +559.6 ps | +3.3 ps | equal |
+@LAYROWS@
 
 Each row is measured by `make pnr SYNTH_TOP=<unit>`, which ends with
-`make pnr-check`, and by `make eqcheck SYNTH_TOP=<unit>`.
+`make pnr-check`, and by `make equiv SYNTH_TOP=<unit>`. Tree 627797e is the
+engine before its border registers and the convergence control's window
+sizing.
 
 The accuracy runs use measurement-flip noise only, for the reason given in
 the known issues.
@@ -207,39 +211,37 @@ the known issues.
 Each item is one line and its reason. Failing tests listed here are also in
 `dv/known_failures.txt`, so they run and are reported without failing CI.
 
-- The full-size `fbp_top` misses 1,667 ps by 103 ps in the synthesis estimate, after two attempts at the clock. The latest path runs from the scheduler's stage registers to the timetable's job ends, and the engine's borders miss by up to 28.7 ps (the walker's `priors_o`), 13.7 ps (`write_leg_end_o`) and 11.7 ps (`flip_o` into the convergence control). The run before it (-91 ps) had its latest path from `s_axis_syn_tuser` to the ingress patch states, which meets with the ingress synthesized alone (`make synth SYNTH_TOP=fbp_top`).
-- The layout of `fbp_window_mgr` misses hold by 1.3 ps at BC (WC +20.6 ps) after its second and last attempt, on a register's own feedback path after detailed routing. That run had the SDC's port-clock latency but not the config's 10 ps hold margin or its second hold pass (`make pnr SYNTH_TOP=fbp_window_mgr`).
-- `fbp_engine` (about 773,000 cells) has not been laid out. It is past 40,000 cells, and a build of 1 patch, 1 engine and a 2-round window is no smaller, because its size is set by package constants.
-- The ports are timed against a virtual clock with a fixed 110 ps latency, while the trees of units laid out alone run from 114 ps (`fbp_syn_ingress`) to 503 ps (`fbp_sched_store`), so deep-tree units carry extra hold buffers on their port paths (8,564 in the store, `make pnr SYNTH_TOP=fbp_sched_store`). Hold slack at BC after detailed routing is +3.5 to +9.4 ps on every unit laid out.
+- The full-size `fbp_top` misses 1,667 ps in the synthesis estimate: -117 ps on tree 3367f7e and -65 ps on 780cfcb, after two attempts this release. The latest paths cross from the convergence control's registers into the walker's ports (`init_busy_q` to `prior_read_i` -64.6 ps, `load_q` to `load_i` -51.7 ps, `tags_q` -21.1 ps) and out of the walker's `slot_mechs_o` (-16.9 ps). The engine's border registers landed after that run, and the engine alone meets with +3 ps, but no full-size run of the release tree was made (`make synth SYNTH_TOP=fbp_top`).
+- `full_aligned_final_flush` gives late records on the full-size profile (best 2,534 cycles, with the streaming commit unit described below): two regular and two final jobs an engine need about 2,850 cycles from the aligned wave under the charges, past the final jobs' deadline.
+- `full_revocation_final_jobs` gives two late records on the full-size profile (best 2,416 and 2,468 cycles): the four revocations go out one at a time with the settling time between them, about 62 cycles apart, while the four deadlines lie within 30 cycles.
+- On the full-size profile, when jobs on several engines end together, the commit unit takes one result at a time and the records of a wave leave 30 to 49 cycles apart, so `commit_by_job_end_a` stops `full_worst_case_aligned`, `full_noisy_patch_isolation`, `full_color_mix` and the two tests above (no record is late in the first three). A commit unit that takes results at the flit rate was built and passes its unit test, `commit_order` and those three tests, but did not land, because the exactly-once proofs' lemmas read the old unit's states and `commit_order` took an hour on it.
+- The 35-cycle load allowance does not cover the fourth packet of an aligned wave behind the single packet sender (its first flit 74 cycles after its grant), found by review (V4 of the review table); the full-size tests above are where it would show.
+- After a long frame-port hold, the one packet sender can stall behind an engine that is still decoding its stored job, and stage 1 still counts an engine that is stored past its reservation as ending soon (V2 and V3). Deadlines and isolation are promised only while the frame port takes every record when offered, and the top-level job-end assertion allows 4,800 cycles after a hold.
+- Top-level test `final_flush` gives one late record (2,575 cycles): patch 0 sends a W 2, C 1 round every 150 cycles, but its jobs can follow one another only every 354 cycles. The interface chapter promises the deadline only at one round per microsecond, and the test checks the late flag rather than the deadline.
+- Jobs are held to their timetable entry (stamp plus 272 cycles), so `aligned_final_flush` peaks at 2,354 cycles on the 9x12 profile, 46 under the deadline.
+- A request that rises after its deadline has passed goes behind jobs that were already overdue, as the scheduling chapter states.
+- Paths inside the engine that still cross two module borders in one cycle (the iteration end into the squash, snapshot and walker stop, the unload decision row, `gamma`) were left as they are, because registering them would move decisions or the unload by a cycle.
+- The layouts of `fbp_det_former`, `fbp_sched_store`, `fbp_commit` and the three subnetworks were not re-run on the release tree (@LAYNOTE@).
+- The reduced engine builds laid out (32 lanes) cannot decode the shipped profiles, and their BC hold is thin (+5.1 ps core, +3.3 ps walker).
+- The ports are timed against a virtual clock with a fixed 110 ps latency, while the trees of units laid out alone run from about 114 to 503 ps, so deep-tree units carry extra hold buffers on their port paths.
 - The layout reads copies of the `fakeregfile` abstracts with their M4 power stripes pulled back 0.2 um from the pin edge (`pnr/trim_macro_power.py`), because the originals gave 314 router DRC violations at the pins.
 - The macros have one timing view, which serves both the WC and the BC corner.
-- The last full-size synthesis is of the tree before the convergence control registered its section ends with the header flit and before the scheduler fixes of the review, so those paths have not been re-timed at full size.
-- The engine vectors at width 5 were last run before the initialisation decode and the bank's update gating, and widths 7 and 8 before the update gating (`make test-engine-vectors`).
 - The walker's prior tables take 46,080 flop bits an engine and its beat tables 512 register files, because the RAM wrappers have no write mask.
-- Top-level test `final_flush` gives one late record: patch 0 sends a W 2, C 1 round every 150 cycles, but its jobs can follow one another only every 354 cycles, so its final job is placed 2,319 cycles after its last round and commits at 2,575. The interface chapter promises the deadline only at one round per microsecond, and the test checks the late flag rather than the deadline.
-- Jobs are held to their timetable entry (stamp plus 272 cycles), so `aligned_final_flush` peaks at 2,359 cycles, 41 under the deadline.
-- Isolation is promised only while the frame port takes every record when it is offered. The top level asserts the two conditions of the timetable (`round_within_forming_a`, `commit_by_job_end_a`).
-- A review read the four scheduler files and its unit test in full against the scheduling chapter and found three defects, each confirmed by a probe and fixed with a unit test (T1 to T3 of the review table). The fixes themselves were not reviewed again. Deadlines are still ordered by the sign of a 16-bit difference, so a job that has waited past half the stamp range can sort behind fresh jobs (found by review, not tested).
-- The scheduler's bound checker takes `ITER` of the start cycle, while the scheduler now carries the counts taken six cycles before, so a write within six cycles of a placement with extras could fire `extra_headroom_p` falsely in simulation (from reading, not run). The proofs hold `ITER` fixed and are not affected.
-- Under a held result path a second job start on an engine replaces the iteration budget and any pending revocation of the job still stored there, because the engine keeps one pending budget and the scheduler sees only `idle` (found by reading, not simulated). Isolation is not promised under backpressure, but the extras rule still is.
-- A halted patch's revocation waits for a cycle with no placement and no urgent revocation, and also fires while a patch is flushed (the top has only `patch_halt`), which the interface chapter does not promise. A halted patch's prediction stays live until it passes, so a faulted patch still limits other patches' extras.
-- The scheduling chapter does not say that x is bounded by the credit after this placement's refill, nor that no prediction is made when C times P_PERIOD reaches 32,496.
+- Mutant row M31 (`fbp_ram_1r1w`) survives and is equivalent by reading but not by a proof, and M32 (`fbp_top`) has no unit test, so those two units stay out of the mutant step (`dv/mutants/README.rst`).
+- M19 and M20 (`fbp_graph_walker`) are waived, the two rows allowed, with their reasons in `dv/mutants/README.rst`. M18, M21, M26 and M27 are proved equivalent with a SymbiYosys miter rather than eqy, because eqy compares reset values, and M21 only under the commit unit's rule for the length of a result packet.
+- `make ci` took @CITIME@ on a clean clone at `JOBS=8`, past the half-hour aim. A hierarchical build of the engine gave no gain with this simulator (each engine has its own `ENGINE_ID`, and the walker's struct parameter stops the build), and the top-level builds, which compile the message-passing core once each, are the long pole.
+- The unbounded forms of `sched_safety` and `sched_wait` are undecided (`make formal-extra`), so they are claimed to depths 30 and 32. `sched_wait` ties the arrival prediction, flush and halt to zero, and the formal chapter argues from the scheduling chapter, without a proof, that neither lengthens a wait.
+- With the commit unit in place, the exactly-once covers do not reach a third job by step 48; the third transfer is reached only in the window manager's own proof.
 - The worst-case tests flip one check in the last round of every window so that no job converges, rather than sending dense random syndromes, because dense syndromes make the set of allowed records too large to list. Engine time does not depend on the syndrome.
-- The top-level profile has 5 beats a round against the 8 that the charge assumes, so a revoked engine has often finished already, and in `revocation_final_jobs` only the last revocation shortens a record.
+- At the sampled error rate few full-size windows converge within the guaranteed iterations, so the full-size tests exercise early convergence little.
 - Top-level records do not show the message width, so only the engine vectors check widths 5, 7 and 8 bit for bit.
-- The one- and three-patch builds are left out of `make elab` (`ELAB_SKIP` in the Makefile): their per-patch arrays of no power-of-two size give some 80 reads that can pass an array's end, of which the synthesis lint shows 20 per code, so they cannot all be matched to waivers. Both builds pass lint.
-- `make ci` took 53 minutes on a clean clone on eight cores (`JOBS=8`), past the half-hour aim. The top-level builds and runs take 41 of the 42 minutes of the test step, and the engine-vector builds at widths 5, 7 and 8 take about 39 minutes each at low priority beside them.
-- Mutant row M16 (`fbp_conv_ctrl`, a stop that is never taken) was killed by the engine test's check on `ending` before the convergence control registered its section ends with the header flit. In the last CI run both engine seeds of that row reached the 300 s wall-clock limit instead, which is no kill, so the convergence control (rows M04, M16 and M28) is out of the mutant step until M16 is killed again.
-- `make formal` takes about 17.5 minutes on two cores (1,050 s at `JOBS=2` on a shared machine), past the ten minutes aimed at for the step beside the others.
+- The top-level syndrome check covers only the checks of a normal job's committed rounds, because a result carries only those decisions; a final job is covered whole.
 - The data-qubit part of phenomenological noise gives detectors of degree 42 (honeycomb) and 30 to 36 (color code), beyond the check degree of 12, so profiles and accuracy runs use measurement-flip noise only.
 - Min-sum rarely converges when an error lies in the last window slot (honeycomb) or the last four (color code), because mechanisms there share columns inside the window, so most records at realistic error rates carry `failed` and use their whole budget.
 - Packing 864 edges of degree-12 checks needs 8 beats a round, not the 7 aimed at, because a beat holds at most 10 whole checks.
-- The unbounded forms of `sched_safety`, `sched_wait`, `commit_once` and `window_once` are undecided (abc pdr, 15 minutes each, `make formal-extra`), so bounded results are claimed: `sched_safety` to depth 30, `sched_wait` to 32, `commit_order` to 26, `commit_once` to 30 and `window_once` to 24. `window_once_prove` proves one job open per patch, one transfer per job and the window memory's pointer lemmas unbounded.
-- The bounded proofs do not reach the second transfer of a patch, a final job after a regular one, a new experiment after a final job, a restart after a flush or a third job (`window_once_reach` reaches them at steps 29 to 43, `commit_once_reach` not by step 36), so round order across jobs is checked in simulation only, by the bound checkers. `sched_wait` assumes no prediction (`P_PERIOD` 0) and no flush. The pointer lemmas are in the proofs only, not bound into simulation.
-- The proof checkers run bound into the top-level tests `one_patch` and `final_flush` under the commercial simulator (its make target is given in `tools/README.rst`); the other top-level tests run them under Verilator only.
-- M19 and M20 (`fbp_graph_walker`) are waived, the two rows allowed, with their reasons in `dv/mutants/README.rst`. M18, M21, M26 and M27 are proved equivalent with a SymbiYosys miter rather than eqy or mcy, because eqy compares reset values; M21 only under the commit unit's rule for the length of a result packet, and the miters start unreset registers at zero. The table holds 27 rows, not 30: M01 and M15 left it when the scheduler rewrite removed their lines and M09 when the detector former's selection was rewritten, and no rows have been drawn since.
-- Three reads that can pass an array's end, in the scheduler, pass `make elab` by a per-site waiver in `tools/elab_waivers.txt` that cites a range assertion (`window_in_table_a`, `revoke_engine_in_range_a`).
+- The load-time checks do not compare a phase's check, detector and mechanism counts with 288, 96 and 288, nor its edges with 864, so an image that breaks them is refused by no check; the interface chapter requires images to keep to them, and `term_check_in_round_a` fires in simulation on such an image.
+- `ITER.maximum` takes values up to 63, while extras are capped at 32 a job by the scheduler.
+- After the flush of an enabled patch, `P_STATUS` reads `DISABLED` for one cycle before `ARMED`; a start packet is accepted in that cycle.
 - One patch's packets closer than ten cycles apart can fault it with `SHARE`, a limit stated in the interface chapter.
-- The RAM wrappers' range assertions have no reset qualifier, so a testbench must hold reset before the first clock edge. The reset checks of the frame port, the register port, the elastic buffers, the profile store and the top share one checker (`fbp_reset_check`), which starts after the first clock edge, because a synchronised reset that starts low has no falling edge in simulation.
-- The interface defines fault cause 4 (`SOFTWARE`), which no event raises, so its cover bin is excluded.
-- Under heavy machine load the engine unit test comes close to its 300 s limit per seed.
+- The RAM wrappers' range assertions have no reset qualifier, so a testbench must hold reset before the first clock edge. The reset checks of the frame port, the register port, the elastic buffers, the profile store and the top share one checker (`fbp_reset_check`), which starts after the first clock edge.
+- The proof checkers run bound into the top-level tests under Verilator, and under the commercial simulator only in `one_patch` and `final_flush` (its make target is given in `tools/README.rst`).
