@@ -176,3 +176,18 @@ covers it.
      - low
      - The pending flag clears on ``stored``, or on leaving idle when the engine was idle at the placement. ``guaranteed_o`` stays on the stored job's budget.
      - scheduling and engine chapters
+   * - W1
+     - On the full-size profile every job takes its whole charge. When jobs on several engines end together, the commit unit takes one result at a time, so the records of a wave leave 30 to 49 cycles apart and the last job of a wave commits after its job end (``E_p``), which the isolation argument relies on.
+     - medium
+     - Not landed. A commit unit that projects decision flits as they arrive takes back-to-back results at the flit rate and passes its unit test, ``commit_order`` and three of the full-size tests, but the exactly-once proofs' lemmas read the present unit's states.
+     - top-level tests ``full_worst_case_aligned``, ``full_noisy_patch_isolation``, ``full_color_mix`` (known failures)
+   * - W2
+     - All eight patches end one round after an aligned window on the full-size profile: two regular and two final jobs an engine take about 2,850 cycles from the wave under the charges, so four final records come up to 2,563 cycles after their last round.
+     - medium
+     - None yet. The charges leave no room for this case at full size.
+     - top-level test ``full_aligned_final_flush`` (known failure)
+   * - W3
+     - Four final jobs of the full-size profile revoke the reserved extras of all four engines with deadlines within 30 cycles, but the revocations go out one at a time with the settling time between them, about 62 cycles apart, so two records are late (2,424 and 2,476 cycles).
+     - medium
+     - None yet.
+     - top-level test ``full_revocation_final_jobs`` (known failure)

@@ -122,34 +122,34 @@ earlier tree, named below, and the block is laid out unit by unit.
 | 12 iterations of a 56-beat window | 650 to 780 cycles | 672 cycles | `make test-engine` (test `occupancy`) |
 | 12 iterations of a 64-beat window | 650 to 780 cycles | 768 cycles | `make test-engine` |
 | engine occupancy per job, first job flit to last result flit | about 800 cycles | 729 (56 beats) and 825 (64 beats) | `make test-engine` |
-| engine decisions, iterations and flags against the fixed-point model, message widths 5 to 8 | bit-exact | @VECTORS@ | `make test-engine-vectors` |
+| engine decisions, iterations and flags against the fixed-point model, message widths 5 to 8 | bit-exact | 48 of 48 vector sets match, 12 at each width 5 to 8 (honeycomb and color code, zero, sampled, dense, short, swap and restart-leg cases) | `make test-engine-vectors` |
 | converged results reproduce their window's folded syndrome, recomputed from the profile | every converged result | checked on every converged result of the engine tests and of every top-level run, none failing | `make test-engine`, `make test-top` |
 | logical failures, fixed point against floating point, honeycomb, q = 0.01, 3,000 experiments | within 10% relative | 517 against 546 (-5.3%) | `make accuracy` |
 | the same for the color code | within 10% relative | 935 against 932 (+0.3%) | `make accuracy` |
-| commit deadline at full load, sampled syndromes (eight patches, four engines, 9x12 profile) | 2,400 cycles | @FOUR@ | `make test-top` (`four_engines_full_load`) |
-| commit deadline at worst-case density, eight patches never converging at the largest weight, aligned, 9x12 profile | 2,400 cycles | @WCA@ | `make test-top` (`worst_case_aligned`) |
-| the same on the full-size 12x18 profile (8 beats a round, every job takes its whole charge) | 2,400 cycles | @FWCA@ | `make test-top` (`full_worst_case_aligned`) |
-| the same, windows 300 cycles apart, full-size profile | 2,400 cycles | @FWCS@ | `make test-top` (`full_worst_case_staggered`) |
-| the same on the one-engine build, 3,000-cycle rounds, windows 1,500 cycles apart | 2,400 cycles | @E1WC@ | `make test-top` (`e1_worst_case_one_engine`) |
-| all eight patches end one round after an aligned window, 9x12 profile | 2,400 cycles | @AFF@ | `make test-top` (`aligned_final_flush`) |
-| the same on the full-size profile | 2,400 cycles | @FAFF@ | `make test-top` (`full_aligned_final_flush`) |
-| final jobs of patches that end at different rounds | 2,400 cycles | @FF@ | `make test-top` (`final_flush`) |
-| final jobs revoking the reserved extras of every engine, 9x12 and full-size profiles | no late record, revoked records bit-exact | @RFJ@ | `make test-top` (`revocation_final_jobs`, `full_revocation_final_jobs`) |
-| honeycomb and color-code (12x24) patches side by side at full load, full-size profiles | 2,400 cycles | @FCM@ | `make test-top` (`full_color_mix`) |
-| isolation, one patch never converging at the largest weight | bit-identical, at most 5% | @NPI@ | `make test-top` (`noisy_patch_isolation`, `full_noisy_patch_isolation`) |
+| commit deadline at full load, sampled syndromes (eight patches, four engines, 9x12 profile) | 2,400 cycles | 56 records, mean 1,178, maximum 1,756 cycles, none late | `make test-top` (`four_engines_full_load`) |
+| commit deadline at worst-case density, eight patches never converging at the largest weight, aligned, 9x12 profile | 2,400 cycles | 56 records (8 with extras, which the admission refuses while other jobs wait), maximum 2,073 cycles, none late | `make test-top` (`worst_case_aligned`) |
+| the same on the full-size 12x18 profile (8 beats a round, every job takes its whole charge) | 2,400 cycles | maximum 2,361 cycles, none late, but `commit_by_job_end_a` stops the run (known issue); the figure is from a run with the assertion's stop lifted, outside make | `make test-top` (`full_worst_case_aligned`) |
+| the same, windows 300 cycles apart, full-size profile | 2,400 cycles | 56 records, 45 with extras, maximum 2,290 cycles, none late | `make test-top` (`full_worst_case_staggered`) |
+| the same on the one-engine build, 3,000-cycle rounds, windows 1,500 cycles apart | 2,400 cycles | 56 records, all with extras, maximum 1,778 cycles, none late | `make test-top` (`e1_worst_case_one_engine`) |
+| all eight patches end one round after an aligned window, 9x12 profile | 2,400 cycles | 40 records, mean 1,334, maximum 2,359 cycles, none late | `make test-top` (`aligned_final_flush`) |
+| the same on the full-size profile | 2,400 cycles | not met: 4 late records, maximum 2,563 cycles (from a run with the stop of `commit_by_job_end_a` lifted, outside make; known issue) | `make test-top` (`full_aligned_final_flush`) |
+| final jobs of patches that end at different rounds | 2,400 cycles | 21 records, mean 1,031, maximum 2,575 cycles, one late (patch 0 sends a W 2, C 1 round every 150 cycles, above the load the deadline is promised for) | `make test-top` (`final_flush`) |
+| final jobs revoking the reserved extras of every engine, 9x12 and full-size profiles | no late record, revoked records bit-exact | 9x12: 16 records, maximum 2,136 cycles, none late; full size: not met, 2 late records (2,424 and 2,476 cycles, from a run with the assertion's stop lifted, outside make; known issue) | `make test-top` (`revocation_final_jobs`, `full_revocation_final_jobs`) |
+| honeycomb and color-code (12x24) patches side by side at full load, full-size profiles | 2,400 cycles | maximum 2,070 cycles, none late, but `commit_by_job_end_a` stops the run (known issue; figure from a run with the stop lifted, outside make) | `make test-top` (`full_color_mix`) |
+| isolation, one patch never converging at the largest weight | bit-identical, at most 5% | 9x12: identical records, 35 of 35 latencies of the other patches equal (largest ratio 1.000), the noisy patch ran extras on 5 of 5 records; full size: records identical and latency ratio 1.000 with the stop of `commit_by_job_end_a` lifted (known issue) | `make test-top` (`noisy_patch_isolation`, `full_noisy_patch_isolation`) |
 | isolation, one patch swapping its profile or converging early | bit-identical, at most 5% | identical records, largest latency ratio 1.000 (swap) and 1.021 (early finish) | `make test-top` (`profile_swap_isolation`, `early_finish_isolation`) |
 | records at the counts charged while the frame port is held for stretches longer than a job | bit-exact, no hang | 3 of 3 seeds pass, every record matching the model at the count it reports | `make test-top` (`held_results`) |
 | a faulted or flushed patch's extras revoked and its prediction dropped, one engine | the other patch's records as in the interface chapter | both pass (`STALE` 1, the other patch's first record within the bound and at the extras of rules 1 to 3) | `make test-top` (`e1_fault_revocation`, `e1_flush_revocation`) |
 | bounded wait, 2 patches, 2 engines, reduced charges | bounded | every waiting request granted within 24 cycles, to depth 32 | `make formal` (`sched_wait`) |
 | rounds committed exactly once and in order, window manager and commit unit | every round of every patch | proved unbounded by k-induction with lemmas (`commit_once_prove`, `window_once_prove`); `commit_once` also bounded to depth 30; covers reach the third transfer in the window manager alone | `make formal` |
-| proofs on two cores | about 10 minutes | @FORMAL@ | `make formal` |
-| line and branch coverage of `rtl/`, unit runs and the default and one-engine top-level runs merged | 90% | @COV@ | `make coverage` |
-| cover points of the test plan | every bin | @BINS@ | `make coverage` |
-| mutant rows | 30 rows, every row killed, at most two waived | @MUT@ | `make mutants` |
+| proofs on two cores | about 10 minutes | 13 of 13 proofs pass; 334 s at `JOBS=2` while other builds ran, and 23 min 23 s as the low-priority step beside the test step in the CI run below | `make formal` |
+| line and branch coverage of `rtl/`, unit runs and the default and one-engine top-level runs merged | 90% | lines 96.0% (1,720 of 1,792), branches 97.3% (990 of 1,017), three bins and one branch excluded with their reasons in `dv/coverage_exclusions.txt` | `make coverage` |
+| cover points of the test plan | every bin | 63 of 63 bins reached | `make coverage` |
+| mutant rows | 30 rows, every row killed, at most two waived | 30 rows; of the 28 rows of the joined units, 21 killed, M18, M21, M22, M26 and M27 proved equivalent, M19 and M20 waived; M31 survives and M32 has no test, so their units are not joined (see the known issues) | `make mutants` |
 | every build through the synthesis lint (no latch, loop, undriven or multiply driven net) | 5 of 5 builds | 5 of 5 pass, three per-site waivers, each citing its range assertion | `make elab` |
 | netlist from unknown state through reset | every control output known | pass on the full-size netlist of tree 3367f7e | `make gate-reset` |
 | one top-level test on the synthesized netlist | pass | `one_patch` passes on the full-size netlist of tree 3367f7e | `make gate-top GATE_TEST=one_patch` |
-| CI on an eight-core machine | 30 minutes | @CI@ | `make ci` |
+| CI on an eight-core machine | 30 minutes | 26 min 37 s at `JOBS=8` on a clean clone with an empty `HOME` (test 26 min 35 s, with lint 15 min 51 s, elab 1 min 54 s, formal 23 min 23 s and mutants 8 min 56 s beside it), 141 runs passed and the 5 known failures reported; unit layouts at low priority ran beside it | `make ci` |
 
 Synthesis at the ASAP7 slow corner against `syn/fbp_top.sdc` (1,667 ps).
 "Estimate" is the synthesis tool's own figure, which allows for the buffering
@@ -229,7 +229,6 @@ Each item is one line and its reason. Failing tests listed here are also in
 - The walker's prior tables take 46,080 flop bits an engine and its beat tables 512 register files, because the RAM wrappers have no write mask.
 - Mutant row M31 (`fbp_ram_1r1w`) survives and is equivalent by reading but not by a proof, and M32 (`fbp_top`) has no unit test, so those two units stay out of the mutant step (`dv/mutants/README.rst`).
 - M19 and M20 (`fbp_graph_walker`) are waived, the two rows allowed, with their reasons in `dv/mutants/README.rst`. M18, M21, M26 and M27 are proved equivalent with a SymbiYosys miter rather than eqy, because eqy compares reset values, and M21 only under the commit unit's rule for the length of a result packet.
-- `make ci` took @CITIME@ on a clean clone at `JOBS=8`, past the half-hour aim. A hierarchical build of the engine gave no gain with this simulator (each engine has its own `ENGINE_ID`, and the walker's struct parameter stops the build), and the top-level builds, which compile the message-passing core once each, are the long pole.
 - The unbounded forms of `sched_safety` and `sched_wait` are undecided (`make formal-extra`), so they are claimed to depths 30 and 32. `sched_wait` ties the arrival prediction, flush and halt to zero, and the formal chapter argues from the scheduling chapter, without a proof, that neither lengthens a wait.
 - With the commit unit in place, the exactly-once covers do not reach a third job by step 48; the third transfer is reached only in the window manager's own proof.
 - The worst-case tests flip one check in the last round of every window so that no job converges, rather than sending dense random syndromes, because dense syndromes make the set of allowed records too large to list. Engine time does not depend on the syndrome.
