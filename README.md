@@ -113,8 +113,8 @@ builds, `TOPTB_CONFIG` and `TOPTB_ONLY`.
 
 Each figure names the make target that measured it. Top-level figures are from
 seed 1. Unless a row names another tree, every figure was measured on the
-release tree. The full-size synthesis and the gate-level runs are of an
-earlier tree, named below, and the block is laid out unit by unit.
+release tree (the RTL of this commit). Trees are named by their commit, and
+the block is laid out unit by unit.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
@@ -147,7 +147,7 @@ earlier tree, named below, and the block is laid out unit by unit.
 | cover points of the test plan | every bin | 63 of 63 bins reached | `make coverage` |
 | mutant rows | 30 rows, every row killed, at most two waived | 30 rows; of the 28 rows of the joined units, 21 killed, M18, M21, M22, M26 and M27 proved equivalent, M19 and M20 waived; M31 survives and M32 has no test, so their units are not joined (see the known issues) | `make mutants` |
 | every build through the synthesis lint (no latch, loop, undriven or multiply driven net) | 5 of 5 builds | 5 of 5 pass, three per-site waivers, each citing its range assertion | `make elab` |
-| netlist from unknown state through reset | every control output known | pass on the full-size netlist of tree 3367f7e | `make gate-reset` |
+| netlist from unknown state through reset | every control output known | pass on the full-size netlist of the release tree, and of tree 3367f7e | `make gate-reset` |
 | one top-level test on the synthesized netlist | pass | `one_patch` passes on the full-size netlist of tree 3367f7e | `make gate-top GATE_TEST=one_patch` |
 | CI on an eight-core machine | 30 minutes | 26 min 37 s at `JOBS=8` on a clean clone with an empty `HOME` (test 26 min 35 s, with lint 15 min 51 s, elab 1 min 54 s, formal 23 min 23 s and mutants 8 min 56 s beside it), 141 runs passed and the 5 known failures reported; unit layouts at low priority ran beside it | `make ci` |
 
@@ -160,24 +160,33 @@ input delay, so its border paths are stricter than in the top.
 
 | unit | tree | cells | area (um2) | flops | macros | estimate (ps) | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `fbp_top`, full size, four engines | 3367f7e | 3,387,441 | 691,149 | 553,666 | 785 | -117 (as written -7,677, one adder in the store's check to 40 macro address pins) | `make synth SYNTH_TOP=fbp_top` |
+| `fbp_top`, full size, four engines | release | 3,392,966 | 692,995 | 553,589 | 785 | -136 (worst paths -40.3 from `u_conv.init_busy_q` to the walker's `prior_read_i`, -22.6 from `load_q` to `load_i`; as written -7,699, one address register in the store's check to 40 macro address pins) | `make synth SYNTH_TOP=fbp_top` |
+| the same, earlier | 3367f7e | 3,387,441 | 691,149 | 553,666 | 785 | -117 | `make synth SYNTH_TOP=fbp_top` |
 | the same, earlier | 780cfcb | 3,391,795 | 690,426 | 547,870 | 785 | -65 | `make synth SYNTH_TOP=fbp_top` |
-| each engine inside it | 3367f7e | 773,067 | 145,904 | 124,650 | 140 | worst border paths -64.6 (`u_conv.init_busy_q` to the walker's `prior_read_i`), -51.7 (`load_q` to `load_i`) | the same |
+| each engine inside it | release | 774,426 | 146,353 | 124,653 | 140 | | the same |
+| one patch, one engine, W 2, 5-bit messages | release | 873,166 | 220,277 | 148,551 | 352 | +1 | `make synth SYNTH_TOP=fbp_top_p1_e1_w2_m5` |
+| the same before the engine's memories followed the window | 19d786d | 955,621 | 233,521 | 163,461 | 348 | +3 | the same |
 | `fbp_engine`, alone and flattened | release | 828,729 | | | | +3 | `make synth-unit SYNTH_TOP=fbp_engine` |
 | `fbp_graph_walker` | 627797e | | | | | +8 | `make synth-unit SYNTH_TOP=fbp_graph_walker` |
-| `fbp_bp_bank` | 627797e | | | | | +103 | `make synth-unit SYNTH_TOP=fbp_bp_bank` |
 | `fbp_det_former` | release | 82,274 | 33,404 | 7,692 | 65 | +13 | `make synth SYNTH_TOP=fbp_det_former` |
 | `fbp_window_mgr` | release | 33,047 | 7,064 | 8,287 | 9 | 0 | `make synth SYNTH_TOP=fbp_window_mgr` |
 | `fbp_csr` | release | 13,764 | 2,039 | 2,524 | 0 | +1 | `make synth SYNTH_TOP=fbp_csr` |
 | `fbp_fair_sched` | release | 12,507 | 1,876 | 1,682 | 0 | +27 | `make synth SYNTH_TOP=fbp_fair_sched` |
 | `fbp_conv_ctrl` | release | 11,644 | 1,746 | 3,738 | 0 | +38 | `make synth SYNTH_TOP=fbp_conv_ctrl` |
 | `fbp_syn_ingress` | release | 5,926 | 1,145 | 1,386 | 1 | +7 | `make synth SYNTH_TOP=fbp_syn_ingress` |
-@SYNROWS@
+| `fbp_sched_store` | release | 15,648 | 43,393 | 2,417 | 150 | +3 | `make synth SYNTH_TOP=fbp_sched_store` |
+| `fbp_commit` | release | 61,710 | 9,251 | 17,080 | 0 | +25 | `make synth SYNTH_TOP=fbp_commit` |
+| `fbp_eb_table_net` | release | 16,121 | 2,460 | 5,076 | 0 | +51 | `make synth SYNTH_TOP=fbp_eb_table_net` |
+| `fbp_eb_job_net` | release | 13,574 | 2,059 | 4,244 | 0 | +83 | `make synth SYNTH_TOP=fbp_eb_job_net` |
+| `fbp_eb_result_net` | release | 12,873 | 2,160 | 4,447 | 0 | +59 | `make synth SYNTH_TOP=fbp_eb_result_net` |
+| `fbp_bp_bank` | release | 1,417 | 205 | 251 | 0 | +103 | `make synth SYNTH_TOP=fbp_bp_bank` |
 
-The full-size run needs about 14 GB and took 10 to 20 minutes on six threads
-(`make synth SYNTH_TOP=fbp_top SYNTH_THREADS=6`). Tree 3367f7e is the release
-tree before the register unit's starting-phase check, the range guards of the
-one- and three-patch builds and the engine's border registers.
+The full-size run needs about 12 to 14 GB and took 10 to 16 minutes on six
+threads (`make synth SYNTH_TOP=fbp_top SYNTH_THREADS=6`). Tree 3367f7e is the
+release tree before the register unit's starting-phase check, the range guards
+of the one- and three-patch builds and the engine's border registers, and
+780cfcb is the tree before the scheduler's stage-7 change and the engine's
+registered priors.
 
 The block is far past 40,000 cells, so it is laid out unit by unit from
 `pnr/config.mk` and `syn/fbp_top.sdc`, and the engine by its own units, with
@@ -196,7 +205,13 @@ and no fill, and area is that of the cells and macros.
 | `fbp_bp_check_tree` | 627797e | 87,344 | 10,700.2 | 0 | 85,866 of 85,866 | +269.0 ps | +42.8 ps | +719.7 ps | +7.7 ps | equal |
 | `fbp_bp_engine`, 32 lanes, W 2 | 627797e | 207,649 | 25,888.6 | 0 | 215,972 of 215,972 | +135.7 ps | +49.0 ps | +486.6 ps | +5.1 ps | equal |
 | `fbp_graph_walker`, 32 lanes, W 2 | 627797e | 280,573 and 32 macros | 40,746.5 | 0 | 275,119 of 275,119 | +240.6 ps | +16.0 ps | +559.6 ps | +3.3 ps | equal |
-@LAYROWS@
+| `fbp_det_former` | release | 126,430 and 65 macros | 37,871.1 | 0 | 124,550 of 124,550 | +99.9 ps | +58.9 ps | +506.0 ps | +7.7 ps | equal |
+| `fbp_sched_store` | release | 62,211 and 150 macros | 46,784.3 | 0 | 51,519 of 51,519 | +189.5 ps | +31.8 ps | +716.0 ps | +6.7 ps | equal |
+| `fbp_commit` | release | 95,662 | 12,064.3 | 0 | 93,309 of 93,309 | +161.8 ps | +20.6 ps | +502.9 ps | +8.1 ps | equal |
+| `fbp_eb_job_net` | release | 20,995 | 2,645.1 | 0 | 20,336 of 20,336 | +420.3 ps | +22.4 ps | +619.1 ps | +8.8 ps | equal |
+| `fbp_eb_result_net` | release | 23,103 | 2,960.8 | 0 | 22,811 of 22,811 | +605.6 ps | +26.2 ps | +877.1 ps | +7.2 ps | equal |
+| `fbp_eb_table_net` | release | 24,247 | 3,106.6 | 0 | 23,321 of 23,321 | +808.6 ps | +18.8 ps | +970.7 ps | +8.6 ps | equal |
+| `fbp_bp_bank` | release | 2,077 | 247.8 | 0 | 2,239 of 2,239 | +254.7 ps | +53.3 ps | +753.9 ps | +9.0 ps | equal |
 
 Each row is measured by `make pnr SYNTH_TOP=<unit>`, which ends with
 `make pnr-check`, and by `make equiv SYNTH_TOP=<unit>`. Tree 627797e is the
@@ -211,7 +226,7 @@ the known issues.
 Each item is one line and its reason. Failing tests listed here are also in
 `dv/known_failures.txt`, so they run and are reported without failing CI.
 
-- The full-size `fbp_top` misses 1,667 ps in the synthesis estimate: -117 ps on tree 3367f7e and -65 ps on 780cfcb, after two attempts this release. The latest paths cross from the convergence control's registers into the walker's ports (`init_busy_q` to `prior_read_i` -64.6 ps, `load_q` to `load_i` -51.7 ps, `tags_q` -21.1 ps) and out of the walker's `slot_mechs_o` (-16.9 ps). The engine's border registers landed after that run, and the engine alone meets with +3 ps, but no full-size run of the release tree was made (`make synth SYNTH_TOP=fbp_top`).
+- The full-size `fbp_top` misses 1,667 ps in the synthesis estimate by 136 ps on the release tree (117 ps on 3367f7e, 65 ps on 780cfcb), after two attempts this release. Its worst paths cross from the convergence control's registers into the walker's ports (`init_busy_q` to `prior_read_i` -40.3 ps, `load_q` to `load_i` -22.6 ps, `tags_q` -16.9 ps), a border that the synthesis estimate budgets apart while the engine timed alone and flattened meets with +3 ps (`make synth SYNTH_TOP=fbp_top`, `make synth-unit SYNTH_TOP=fbp_engine`).
 - `full_aligned_final_flush` gives late records on the full-size profile (best 2,534 cycles, with the streaming commit unit described below): two regular and two final jobs an engine need about 2,850 cycles from the aligned wave under the charges, past the final jobs' deadline.
 - `full_revocation_final_jobs` gives two late records on the full-size profile (best 2,416 and 2,468 cycles): the four revocations go out one at a time with the settling time between them, about 62 cycles apart, while the four deadlines lie within 30 cycles.
 - On the full-size profile, when jobs on several engines end together, the commit unit takes one result at a time and the records of a wave leave 30 to 49 cycles apart, so `commit_by_job_end_a` stops `full_worst_case_aligned`, `full_noisy_patch_isolation`, `full_color_mix` and the two tests above (no record is late in the first three). A commit unit that takes results at the flit rate was built and passes its unit test, `commit_order` and those three tests, but did not land, because the exactly-once proofs' lemmas read the old unit's states and `commit_order` took an hour on it.
@@ -221,7 +236,6 @@ Each item is one line and its reason. Failing tests listed here are also in
 - Jobs are held to their timetable entry (stamp plus 272 cycles), so `aligned_final_flush` peaks at 2,354 cycles on the 9x12 profile, 46 under the deadline.
 - A request that rises after its deadline has passed goes behind jobs that were already overdue, as the scheduling chapter states.
 - Paths inside the engine that still cross two module borders in one cycle (the iteration end into the squash, snapshot and walker stop, the unload decision row, `gamma`) were left as they are, because registering them would move decisions or the unload by a cycle.
-- The layouts of `fbp_det_former`, `fbp_sched_store`, `fbp_commit` and the three subnetworks were not re-run on the release tree (@LAYNOTE@).
 - The reduced engine builds laid out (32 lanes) cannot decode the shipped profiles, and their BC hold is thin (+5.1 ps core, +3.3 ps walker).
 - The ports are timed against a virtual clock with a fixed 110 ps latency, while the trees of units laid out alone run from about 114 to 503 ps, so deep-tree units carry extra hold buffers on their port paths.
 - The layout reads copies of the `fakeregfile` abstracts with their M4 power stripes pulled back 0.2 um from the pin edge (`pnr/trim_macro_power.py`), because the originals gave 314 router DRC violations at the pins.
