@@ -227,13 +227,13 @@ Each item is one line and its reason. Failing tests listed here are also in
 `dv/known_failures.txt`, so they run and are reported without failing CI.
 
 - The full-size `fbp_top` misses 1,667 ps in the synthesis estimate by 136 ps on the release tree (117 ps on 3367f7e, 65 ps on 780cfcb), after two attempts this release. Its worst paths cross from the convergence control's registers into the walker's ports (`init_busy_q` to `prior_read_i` -40.3 ps, `load_q` to `load_i` -22.6 ps, `tags_q` -16.9 ps), a border that the synthesis estimate budgets apart while the engine timed alone and flattened meets with +3 ps (`make synth SYNTH_TOP=fbp_top`, `make synth-unit SYNTH_TOP=fbp_engine`).
-- `full_aligned_final_flush` gives late records on the full-size profile (best 2,534 cycles, with the streaming commit unit described below): two regular and two final jobs an engine need about 2,850 cycles from the aligned wave under the charges, past the final jobs' deadline.
-- `full_revocation_final_jobs` gives two late records on the full-size profile (best 2,416 and 2,468 cycles): the four revocations go out one at a time with the settling time between them, about 62 cycles apart, while the four deadlines lie within 30 cycles.
+- `full_aligned_final_flush` gives four late records on the full-size profile (up to 2,563 cycles on the release tree, and 2,534 with the streaming commit unit described below): two regular and two final jobs an engine need about 2,850 cycles from the aligned wave under the charges, past the final jobs' deadline.
+- `full_revocation_final_jobs` gives two late records on the full-size profile (2,424 and 2,476 cycles on the release tree, 2,416 and 2,468 with the streaming commit unit): the four revocations go out one at a time with the settling time between them, about 62 cycles apart, while the four deadlines lie within 30 cycles.
 - On the full-size profile, when jobs on several engines end together, the commit unit takes one result at a time and the records of a wave leave 30 to 49 cycles apart, so `commit_by_job_end_a` stops `full_worst_case_aligned`, `full_noisy_patch_isolation`, `full_color_mix` and the two tests above (no record is late in the first three). A commit unit that takes results at the flit rate was built and passes its unit test, `commit_order` and those three tests, but did not land, because the exactly-once proofs' lemmas read the old unit's states and `commit_order` took an hour on it.
 - The 35-cycle load allowance does not cover the fourth packet of an aligned wave behind the single packet sender (its first flit 74 cycles after its grant), found by review (V4 of the review table); the full-size tests above are where it would show.
 - After a long frame-port hold, the one packet sender can stall behind an engine that is still decoding its stored job, and stage 1 still counts an engine that is stored past its reservation as ending soon (V2 and V3). Deadlines and isolation are promised only while the frame port takes every record when offered, and the top-level job-end assertion allows 4,800 cycles after a hold.
 - Top-level test `final_flush` gives one late record (2,575 cycles): patch 0 sends a W 2, C 1 round every 150 cycles, but its jobs can follow one another only every 354 cycles. The interface chapter promises the deadline only at one round per microsecond, and the test checks the late flag rather than the deadline.
-- Jobs are held to their timetable entry (stamp plus 272 cycles), so `aligned_final_flush` peaks at 2,354 cycles on the 9x12 profile, 46 under the deadline.
+- Jobs are held to their timetable entry (stamp plus 272 cycles), so `aligned_final_flush` peaks at 2,359 cycles on the 9x12 profile, 41 under the deadline.
 - A request that rises after its deadline has passed goes behind jobs that were already overdue, as the scheduling chapter states.
 - Paths inside the engine that still cross two module borders in one cycle (the iteration end into the squash, snapshot and walker stop, the unload decision row, `gamma`) were left as they are, because registering them would move decisions or the unload by a cycle.
 - The reduced engine builds laid out (32 lanes) cannot decode the shipped profiles, and their BC hold is thin (+5.1 ps core, +3.3 ps walker).
