@@ -148,7 +148,7 @@ the block is laid out unit by unit.
 | mutant rows | 30 rows, every row killed, at most two waived | 30 rows; of the 28 rows of the joined units, 21 killed, M18, M21, M22, M26 and M27 proved equivalent, M19 and M20 waived; M31 survives and M32 has no test, so their units are not joined (see the known issues) | `make mutants` |
 | every build through the synthesis lint (no latch, loop, undriven or multiply driven net) | 5 of 5 builds | 5 of 5 pass, three per-site waivers, each citing its range assertion | `make elab` |
 | netlist from unknown state through reset | every control output known | pass on the full-size netlist of the release tree, and of tree 3367f7e | `make gate-reset` |
-| one top-level test on the synthesized netlist | pass | `one_patch` passes on the full-size netlist of tree 3367f7e | `make gate-top GATE_TEST=one_patch` |
+| one top-level test on the synthesized netlist | pass | `one_patch` passes on the full-size netlist of the release tree, and of tree 3367f7e | `make gate-top GATE_TEST=one_patch` |
 | CI on an eight-core machine | 30 minutes | 26 min 37 s at `JOBS=8` on a clean clone with an empty `HOME` (test 26 min 35 s, with lint 15 min 51 s, elab 1 min 54 s, formal 23 min 23 s and mutants 8 min 56 s beside it), 141 runs passed and the 5 known failures reported; unit layouts at low priority ran beside it | `make ci` |
 
 Synthesis at the ASAP7 slow corner against `syn/fbp_top.sdc` (1,667 ps).
