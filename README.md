@@ -1,9 +1,9 @@
 # Fanning-BPD
 
-Release 1.0. Fanning-BPD is a real-time belief-propagation decoder for Floquet codes. It
-decodes up to eight logical patches at once, each running the honeycomb code
-or a period-6 Floquet color-code schedule, over sliding windows of up to eight
-rounds. A pool of up to four layered normalised min-sum engines is shared by
+Release 1.0. Fanning-BPD is a real-time belief-propagation decoder for
+Floquet codes. It decodes up to eight logical patches at once, each running
+the honeycomb code or a period-6 Floquet color-code schedule, over sliding
+windows of up to eight rounds. A pool of up to four layered normalised min-sum engines is shared by
 every patch under hard deadlines, and each patch receives a Pauli-frame update
 for the rounds of each window it commits. The RTL is SystemVerilog for ASAP7
 on one 600 MHz clock.
@@ -121,7 +121,7 @@ the block is laid out unit by unit.
 | detector forming, eight patches back to back | about 32 cycles a round | 24.0 cycles a round, an aligned wave of eight rounds formed in 211 cycles | `make test-det_former` |
 | 12 iterations of a 56-beat window | 650 to 780 cycles | 672 cycles | `make test-engine` (test `occupancy`) |
 | 12 iterations of a 64-beat window | 650 to 780 cycles | 768 cycles | `make test-engine` |
-| engine occupancy per job, first job flit to last result flit | about 800 cycles | 729 (56 beats) and 825 (64 beats) | `make test-engine` |
+| engine occupancy per job, first job flit to last result flit | about 800 cycles | 734 to 740 (56 beats) and 823 to 836 (64 beats), over seeds 1 to 3 | `make test-engine` |
 | engine decisions, iterations and flags against the fixed-point model, message widths 5 to 8 | bit-exact | 48 of 48 vector sets match, 12 at each width 5 to 8 (honeycomb and color code, zero, sampled, dense, short, swap and restart-leg cases) | `make test-engine-vectors` |
 | converged results reproduce their window's folded syndrome, recomputed from the profile | every converged result | checked on every converged result of the engine tests and of every top-level run, none failing | `make test-engine`, `make test-top` |
 | logical failures, fixed point against floating point, honeycomb, q = 0.01, 3,000 experiments | within 10% relative | 517 against 546 (-5.3%) | `make accuracy` |
