@@ -1009,6 +1009,27 @@ module tb_fair_sched;
              engine_a, placed_b, released_at, cycle - 2, revoked_at - halted_at);
   endtask
 
+  // patch 0 predicts its next job at its job end, and the other engines take jobs that end after it
+  task automatic predicting_patch(string phase, output int placed_at, output int prediction_at);
+    int patch;
+    int engine;
+
+    phase_request[0] = phase_job(cycle);
+    phase_request[0].window = window_t'(2);
+    phase_request[0].flits = JOB_LEN_W'(job_flits(2));
+    phase_request[0].final_job = 1'b0;
+    phase_wait_grant(phase, cycle + FIRST_PLACEMENT, patch, engine);
+    placed_at = cycle - 2;
+    if (patch != 0 || engine != 0) $fatal(1, "%s: patch %0d on engine %0d", phase, patch, engine);
+    prediction_at = placed_at + charge(2, 0) + int'(WIND_DOWN);
+    for (int p = 1; p < E; p++) phase_request[p] = phase_job(cycle + p);
+    for (int k = 1; k < E; k++) begin
+      phase_wait_grant(phase, cycle + FIRST_PLACEMENT + PLACEMENT_GAP, patch, engine);
+      if (cycle - 2 + charge(8, 0) <= prediction_at)
+        $fatal(1, "%s: engine %0d covers the prediction", phase, engine);
+    end
+  endtask
+
   // a halted patch's prediction stops limiting extras 8 cycles after the halt
   task automatic halt_prediction_phase(int halt_offset, inout int limited, inout int free);
     int placed_0;
@@ -1032,18 +1053,7 @@ module tb_fair_sched;
     phase_idle = '0;
     phase_take = '1;
 
-    phase_request[0] = phase_job(cycle);
-    phase_request[0].window = window_t'(2);
-    phase_request[0].flits = JOB_LEN_W'(job_flits(2));
-    phase_request[0].final_job = 1'b0;
-    phase_wait_grant("halt prediction", cycle + FIRST_PLACEMENT, patch, engine);
-    placed_0 = cycle - 2;
-    if (patch != 0 || engine != 0) $fatal(1, "halt prediction: patch %0d on engine %0d", patch, engine);
-    prediction_at = placed_0 + charge(2, 0) + int'(WIND_DOWN);
-    for (int p = 1; p < E; p++) phase_request[p] = phase_job(cycle + p);
-    for (int k = 1; k < E; k++) begin
-      phase_wait_grant("halt prediction", cycle + FIRST_PLACEMENT + PLACEMENT_GAP, patch, engine);
-    end
+    predicting_patch("halt prediction", placed_0, prediction_at);
 
     request_at = placed_0 + charge(2, 0) + 8;
     halted_at = request_at + halt_offset;
@@ -1110,21 +1120,7 @@ module tb_fair_sched;
     rst_n = 1'b1;
     for (int e = 0; e < E; e++) phase_starts[e] = 0;
 
-    // patch 0 predicts its next job at its job end, engine 0 alone ends before it
-    phase_request[0] = phase_job(cycle);
-    phase_request[0].window = window_t'(2);
-    phase_request[0].flits = JOB_LEN_W'(job_flits(2));
-    phase_request[0].final_job = 1'b0;
-    phase_wait_grant("prediction", cycle + FIRST_PLACEMENT, patch, engine);
-    placed_at = cycle - 2;
-    if (patch != 0 || engine != 0) $fatal(1, "prediction: patch %0d on engine %0d", patch, engine);
-    prediction_at = placed_at + charge(2, 0) + int'(WIND_DOWN);
-    for (int p = 1; p < E; p++) phase_request[p] = phase_job(cycle + p);
-    for (int k = 1; k < E; k++) begin
-      phase_wait_grant("prediction", cycle + FIRST_PLACEMENT + PLACEMENT_GAP, patch, engine);
-      if (cycle - 2 + charge(8, 0) <= prediction_at)
-        $fatal(1, "prediction: engine %0d covers the prediction", engine);
-    end
+    predicting_patch("prediction", placed_at, prediction_at);
 
     phase_request[E] = phase_job(prediction_at - 7 + offset);
     phase_request[E].window = window_t'(2);
