@@ -82,6 +82,19 @@ class CompilerTest(unittest.TestCase):
             self.assertLess((address >> 3) & 0x7FF, compiler.TABLE_WORDS[table])
 
 
+class PosteriorLayoutTest(unittest.TestCase):
+    def test_banks_follow_the_bank_rule(self):
+        for slot in range(8):
+            base = bp.posterior_address(slot, 0)[0]
+            for back in (0, 1, 3, 4):
+                if back > slot:
+                    continue
+                for mech in range(MECHS):
+                    bank, _ = bp.posterior_address(slot - back, mech)
+                    self.assertEqual((bank - base) % compiler.LANES, compiler.bank(mech, back))
+        self.assertEqual(bp.posterior_address(7, MECHS - 1), ((7 * 289 + 287) % 128, 18))
+
+
 class NoiseTest(unittest.TestCase):
     def test_frame_simulation_matches_error_model(self):
         schedule, model, profiles, _ = shared()
@@ -144,13 +157,12 @@ class DecoderTest(unittest.TestCase):
                 continue
             converged += 1
             folded = bp.folded_syndrome(layout, syndrome[None], enables(profiles, tags)[None], history[None])[0]
-            decision = result.decision[0].reshape(-1)
+            decision = result.decision[0]
             parity = np.zeros_like(folded)
             for beat in layout.beats:
-                for k, start in enumerate(beat.starts):
-                    end = beat.starts[k + 1] if k + 1 < len(beat.starts) else beat.index.size
-                    check = np.flatnonzero((layout.check_slot == beat.check_slot[k]) & (layout.check_det == beat.check_det[k]))[0]
-                    parity[check] ^= int(decision[beat.index[start:end]].sum() & 1)
+                for index, check in zip(beat.index, beat.owner):
+                    slot, mech = divmod(int(index), compiler.SLOT_STRIDE)
+                    parity[check] ^= int(decision[slot, mech])
             enabled = enables(profiles, tags)[layout.check_slot, layout.check_det].astype(bool)
             self.assertTrue(np.array_equal(parity[enabled], folded[enabled]))
         self.assertGreater(converged, 3)
@@ -299,6 +311,9 @@ class PacketTest(unittest.TestCase):
         self.assertEqual((header >> (64 + 35)) & 0x1F, (1 << 3) | 4)
         self.assertEqual(mask, 3 << 41)
         self.assertEqual(flits[-1][0], 1 << (8 * 288 - 1 - 17 * 128))
+        self.assertEqual((header >> 40) & 1, 0)
+        revoked = vectors.result_flits(window.JobResult(job, 4, False, decision, revoked=True))[0][0]
+        self.assertEqual(revoked ^ header, (1 << 40) | ((4 ^ 17) << 33) | (1 << 39))
 
 
 if __name__ == "__main__":

@@ -101,6 +101,24 @@ class OutcomeTest(unittest.TestCase):
                     node = outcome.next
 
 
+# the charge terms of the scheduling chapter, with the slice beats and pipeline depth of the model
+CHAPTER_LOAD = 35
+CHAPTER_UNLOAD = 37
+CHAPTER_WIND_DOWN = 67
+CHAPTER_MARGIN = 8
+CHAPTER_FORM = 272
+CHAPTER_OVERLAP = 35
+CHAPTER_REVOKE = bp.PIPE_DEPTH + CHAPTER_UNLOAD
+
+
+def chapter_slots(window):
+    return max(compiler.MAX_BEATS * window, bp.PIPE_DEPTH)
+
+
+def chapter_charge(window, iterations):
+    return CHAPTER_LOAD + iterations * chapter_slots(window) + bp.PIPE_DEPTH + CHAPTER_UNLOAD
+
+
 class TimetableTest(unittest.TestCase):
     def test_rule_four_refuses_extras_before_a_predicted_job(self):
         jobs = [timetable.TimedJob(1, 100, 8, 4, False), timetable.TimedJob(2, 400, 8, 4, False),
@@ -108,38 +126,79 @@ class TimetableTest(unittest.TestCase):
                 timetable.TimedJob(2, 3400, 8, 4, False)]
         tt = timetable.Timetable(1, weights={0: 63}, periods={0: 750, 1: 750, 2: 750})
         tt.run(jobs)
+        self.assertEqual(jobs[2].placed, 3000 + CHAPTER_FORM + tt.latency)
         self.assertEqual(jobs[2].extra, 0)
         tt = timetable.Timetable(1, weights={0: 63}, periods={0: 750, 1: 750, 2: 750}, predict=False)
         jobs = [timetable.TimedJob(j.patch, j.stamp, j.window, j.commit, j.final) for j in jobs]
         tt.run(jobs)
-        self.assertEqual(jobs[2].extra, (2400 - 272 - tt.latency - 856 - 75) // 64)
+        spare = 2400 - CHAPTER_FORM - tt.latency - chapter_charge(8, 12) - CHAPTER_WIND_DOWN - CHAPTER_MARGIN
+        self.assertEqual(jobs[2].extra, min(20, spare // chapter_slots(8)))
 
-    def test_unpredicted_final_job_revokes(self):
+    def test_aligned_wave_loads_during_the_unload(self):
+        # placements nine cycles apart, and the second wave as the first wave's engines open
+        jobs = [timetable.TimedJob(p, 1000, 8, 4, False) for p in range(8)]
+        timetable.Timetable(4).run(jobs)
+        first = [1000 + CHAPTER_FORM + 7 + 9 * k for k in range(4)]
+        self.assertEqual([job.placed for job in jobs[:4]], first)
+        self.assertEqual([job.placed for job in jobs[4:]],
+                         [placed + chapter_charge(8, 12) - CHAPTER_OVERLAP for placed in first])
+        self.assertEqual([job.engine for job in jobs], [0, 1, 2, 3, 0, 1, 2, 3])
+
+    def test_final_job_seen_after_the_extras_revokes(self):
+        # the end round comes before the placement, so the final job is predicted and no extras go
         jobs = [timetable.TimedJob(0, 100, 8, 4, False), timetable.TimedJob(1, 250, 8, 8, True)]
-        tt = timetable.Timetable(1, weights={0: 63})
-        tt.run(jobs)
-        self.assertEqual(jobs[0].extra, 18)
-        self.assertIsNotNone(jobs[0].revoked)
-        self.assertLessEqual(jobs[1].placed + timetable.charge(8, 12, 0) + timetable.WIND_DOWN, jobs[1].deadline)
+        timetable.Timetable(1, weights={0: 63}).run(jobs)
+        self.assertEqual(jobs[0].placed, 100 + CHAPTER_FORM + 7)
+        self.assertEqual(jobs[0].extra, 0)
+        self.assertIsNone(jobs[0].revoked)
+
+        # the end round comes after it, so the final job revokes when it falls urgent
+        jobs = [timetable.TimedJob(0, 100, 8, 4, False), timetable.TimedJob(1, 450, 8, 8, True)]
+        timetable.Timetable(1, weights={0: 63}).run(jobs)
+        placed = 100 + CHAPTER_FORM + 7
+        spare = 2400 - CHAPTER_FORM - 7 - chapter_charge(8, 12) - CHAPTER_WIND_DOWN - CHAPTER_MARGIN
+        self.assertEqual(jobs[0].placed, placed)
+        self.assertEqual(jobs[0].extra, min(20, spare // chapter_slots(8)))
+        urgent = jobs[1].deadline - chapter_charge(8, 12) - CHAPTER_WIND_DOWN - CHAPTER_MARGIN \
+            - CHAPTER_REVOKE - CHAPTER_MARGIN
+        self.assertEqual(jobs[0].revoked, urgent)
+        self.assertEqual(jobs[1].placed, urgent + CHAPTER_REVOKE - CHAPTER_OVERLAP)
+        self.assertLessEqual(jobs[1].placed + chapter_charge(8, 12) + CHAPTER_WIND_DOWN, jobs[1].deadline)
 
     def test_halted_patch_gives_up_its_extras(self):
         def jobs():
             return [timetable.TimedJob(0, 100, 8, 4, False), timetable.TimedJob(1, 300, 8, 4, False)]
         plain = jobs()
         timetable.Timetable(1, maximum=18, weights={0: 63}).run(plain)
-        self.assertGreater(plain[0].extra, 0)
-        self.assertEqual(plain[1].placed, plain[0].placed + timetable.charge(8, 12, plain[0].extra))
+        self.assertEqual(plain[0].extra, 6)
+        self.assertEqual(plain[1].placed, plain[0].placed + chapter_charge(8, 18) - CHAPTER_OVERLAP)
         # halted in the guaranteed part, the engine is free after the guaranteed charge
         early = jobs()
-        timetable.Timetable(1, maximum=18, weights={0: 63}, halts={0: 100 + timetable.FORM + 200}).run(early)
+        timetable.Timetable(1, maximum=18, weights={0: 63}, halts={0: 100 + CHAPTER_FORM + 200}).run(early)
         self.assertEqual(early[0].extra, plain[0].extra)
-        self.assertEqual(early[1].placed, early[0].placed + timetable.charge(8, 12, 0))
-        # halted after it, the engine is free REVOKE cycles after the revocation
-        late_halt = plain[0].placed + timetable.charge(8, 12, 0) + 100
+        self.assertEqual(early[1].placed, early[0].placed + chapter_charge(8, 12) - CHAPTER_OVERLAP)
+        # halted after it, the engine opens REVOKE - LOAD_OVERLAP cycles after the revocation
+        late_halt = plain[0].placed + chapter_charge(8, 12) + 100
         late = jobs()
         timetable.Timetable(1, maximum=18, weights={0: 63}, halts={0: late_halt}).run(late)
         self.assertEqual(late[0].revoked, late_halt)
-        self.assertEqual(late[1].placed, late_halt + timetable.REVOKE)
+        self.assertEqual(late[1].placed, late_halt + CHAPTER_REVOKE - CHAPTER_OVERLAP)
+
+    def test_joint_revocation(self):
+        # two final jobs seen after the extras fall urgent 10 cycles apart, and one decision
+        # revokes both engines
+        jobs = [timetable.TimedJob(0, 100, 8, 4, False), timetable.TimedJob(1, 120, 8, 4, False),
+                timetable.TimedJob(2, 450, 8, 8, True), timetable.TimedJob(3, 460, 8, 8, True)]
+        timetable.Timetable(2, maximum=44, weights={0: 32, 1: 32}).run(jobs)
+        spare = 2400 - CHAPTER_FORM - 7 - chapter_charge(8, 12) - CHAPTER_WIND_DOWN - CHAPTER_MARGIN
+        self.assertEqual([jobs[0].extra, jobs[1].extra], [spare // chapter_slots(8)] * 2)
+        urgent = jobs[2].deadline - chapter_charge(8, 12) - CHAPTER_WIND_DOWN - CHAPTER_MARGIN \
+            - CHAPTER_REVOKE - CHAPTER_MARGIN
+        self.assertEqual([jobs[0].revoked, jobs[1].revoked], [urgent, urgent])
+        self.assertEqual(jobs[2].placed, urgent + CHAPTER_REVOKE - CHAPTER_OVERLAP)
+        self.assertEqual(jobs[3].placed, jobs[2].placed + 9)
+        for job in jobs[2:]:
+            self.assertLessEqual(job.placed + chapter_charge(8, 12) + CHAPTER_WIND_DOWN, job.deadline)
 
 
 if __name__ == "__main__":

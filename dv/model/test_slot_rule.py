@@ -6,10 +6,10 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
-from fbp_model import bp, compiler  # noqa: E402
+from fbp_model import bp, compiler, synthetic  # noqa: E402
 from test_model import MECHS, enables, shared, syndrome_of  # noqa: E402
 
-DEPTH = 16
+DEPTH = 17
 
 
 def scalar_decode(profiles, tags, syndrome, enable, history, width, guaranteed, total):
@@ -24,11 +24,16 @@ def scalar_decode(profiles, tags, syndrome, enable, history, width, guaranteed, 
         for m in range(counts[s]):
             prior[MECHS * s + m] = int(profiles[tag.profile].phases[tag.phase].priors[m])
 
-    # checks of every beat in window order: (slot, det, active indices with lanes, folded syndrome)
+    # checks of every beat in window order: [slot, det, active (position, index), folded syndrome, enable].
+    # A split check is one entry, listed at its closing beat, whose positions carry the beat they were read at.
     beats = []
     for s, tag in enumerate(tags):
-        for lanes in profiles[tag.profile].phases[tag.phase].beats:
+        phase = profiles[tag.profile].phases[tag.phase]
+        continued = compiler.continued_flags(phase)
+        for b, lanes in enumerate(phase.beats):
             checks = []
+            if b and continued[b - 1]:
+                checks.append(beats[-1][1].pop())
             for lane_index, lane in enumerate(lanes):
                 if lane.first:
                     on = bool(enable[s][lane.det])
@@ -41,7 +46,7 @@ def scalar_decode(profiles, tags, syndrome, enable, history, width, guaranteed, 
                 if t < 0:
                     checks[-1][3] ^= int(history[t + 6][lane.mech])
                 else:
-                    checks[-1][2].append((lane_index, MECHS * t + lane.mech))
+                    checks[-1][2].append(((len(beats), lane_index), MECHS * t + lane.mech))
             beats.append((s, checks))
 
     legs = [(guaranteed, 0)]
@@ -61,6 +66,7 @@ def scalar_decode(profiles, tags, syndrome, enable, history, width, guaranteed, 
             posterior = [max(-limit_q, min(limit_q, p0 + (gamma * (p - p0)) // 16)) for p, p0 in zip(posterior, prior)]
         period = max(len(beats), DEPTH)
         message = {}
+        seen = {}
         landing = {}
         flips = {}
         satisfied = [True] * count
@@ -89,8 +95,9 @@ def scalar_decode(profiles, tags, syndrome, enable, history, width, guaranteed, 
                 if not active:
                     satisfied[i] &= not (on and folded)
                     continue
-                old = [message.get((j, c, k), 0) for k in range(len(active))]
-                read = [posterior[g] for _, g in active]
+                # each part reads at its own beat's slot, one slot apart
+                read = [posterior[g] if beat == j else seen[(j - 1, g)] for (beat, _), g in active]
+                old = [message.get((key, g), 0) for key, g in active]
                 hard = 0
                 for p in read:
                     hard ^= int(p < 0)
@@ -106,13 +113,21 @@ def scalar_decode(profiles, tags, syndrome, enable, history, width, guaranteed, 
                 parity = folded
                 for x in signs:
                     parity ^= x
-                for k, (_, g) in enumerate(active):
+                for k, (key, g) in enumerate(active):
                     size = (profiles[tags[slot].profile].alpha * (min2 if k == idx else min1)) // 16
                     new = -size if (parity ^ signs[k]) and size else size
                     if not on:
                         new = 0
-                    message[(j, c, k)] = new
-                    updates.append((g, new - old[k]))
+                    message[(key, g)] = new
+                    if key[0] == j:
+                        updates.append((g, new - old[k]))
+                    else:
+                        landing[n - 1].append((g, new - old[k]))
+            # reads of a check that closes in the next beat
+            if j + 1 < len(beats):
+                for (beat, _), g in (beats[j + 1][1][0][2] if beats[j + 1][1] else []):
+                    if beat == j:
+                        seen[(j, g)] = posterior[g]
             landing[n] = updates
         done += count
     return done, False, decision
@@ -134,7 +149,7 @@ class SlotRuleTest(unittest.TestCase):
         for number, (tags, density, width, guaranteed, total) in enumerate(cases):
             syndrome = (rng.random((len(tags), 96)) < density).astype(np.uint8)
             if number == 0:
-                syndrome = syndrome_of(model, tags, [(0, 4), (1, 20), (2, 11)])
+                syndrome = syndrome_of(model, tags, [(0, 4), (2, 11)])
             enable = enables(legs, tags)
             enable &= (rng.random(enable.shape) < 0.9).astype(np.uint8)
             history = (rng.random((6, MECHS)) < 0.05).astype(np.uint8) * (number > 0)
@@ -147,6 +162,68 @@ class SlotRuleTest(unittest.TestCase):
             outcomes.add((converged, iterations > guaranteed))
         self.assertIn((True, False), outcomes)
         self.assertIn((False, True), outcomes)
+
+    def test_split_checks_match_scalar_reading(self):
+        rng = np.random.default_rng(12)
+        counts = [216, 200, 216]
+        splits = [{0, 4}, {1}, {2}]
+        varied = synthetic.profile(rng, counts, [700, 300, 520], splits, alpha=13, legs=[(3, 9), (2, 4), (0, 0)])
+        tied = synthetic.profile(rng, counts, [700, 300, 520], splits, prior=8)
+        for profile in (varied, tied):
+            for p, phase in enumerate(profile.phases):
+                self.assertEqual(synthetic.check_layout(phase, counts, p), [])
+            self.assertEqual([phase.continued for phase in profile.phases],
+                             [[1, 0, 0, 0, 1, 0], [0, 1, 0], [0, 0, 1, 0, 0]])
+        profiles = {0: varied, 1: tied}
+        outcomes = set()
+        for number in range(32):
+            slot = number % 2
+            window = [1, 2, 3, 8][number // 2 % 4]
+            first = number % 3
+            tags = [bp.SlotTag(slot, (first + s) % 3, min(7, s + number % 5), 7) for s in range(window)]
+            # errors on the mechanisms next to the splits, so that decisions and ties meet there
+            near = [e for e in synthetic.split_edges(profiles[slot], tags) if e[0] < window]
+            rate = [0.0, 0.003, 0.01, 0.3][number // 8]
+            errors = [(s, m) for s in range(-4, window) for m in range(counts[(first + s) % 3]) if rng.random() < rate]
+            if near and number % 4 != 0:
+                errors += [near[k] for k in rng.choice(len(near), min(len(near), 2), replace=False)]
+            errors = sorted(set(errors))
+            syndrome = synthetic.errors_syndrome(profiles, tags, errors)
+            history = np.zeros((6, MECHS), np.uint8)
+            for s, m in errors:
+                if s < 0:
+                    history[s + 6, m] ^= 1
+            enable = np.zeros((window, 96), np.uint8)
+            for s, tag in enumerate(tags):
+                dets = len(profiles[slot].phases[tag.phase].detectors)
+                enable[s, :dets] = rng.random(dets) < 0.97
+            width = 5 + number % 4
+            guaranteed = 3 + number % 7
+            total = guaranteed + 4 * (number // 2 % 2)
+            layout = bp.window_layout(profiles, tags)
+            batch = bp.decode(profiles, layout, syndrome[None], enable[None], history[None], width, guaranteed, total)
+            iterations, converged, decision = scalar_decode(profiles, tags, syndrome, enable, history, width,
+                                                            guaranteed, total)
+            self.assertEqual(int(batch.iterations[0]), iterations, f"case {number}")
+            self.assertEqual(bool(batch.converged[0]), converged, f"case {number}")
+            same = np.array_equal(batch.decision[0].reshape(-1), np.array(decision, np.uint8))
+            self.assertTrue(same, f"case {number}")
+            outcomes.add((converged, iterations > guaranteed))
+        self.assertIn((True, False), outcomes)
+        self.assertIn((False, True), outcomes)
+    def test_split_check_uses_hard_decisions_not_signs(self):
+        for width in (5, 8):
+            profile, tags, syndrome, enable, check = synthetic.x3_window(np.random.default_rng(width))
+            profiles = {0: profile}
+            self.assertEqual(synthetic.check_layout(profile.phases[0], [288], 0), [])
+            self.assertEqual(synthetic.x3_iterations(profiles, tags, syndrome, enable, check, width), [3])
+            history = np.zeros((6, MECHS), np.uint8)
+            layout = bp.window_layout(profiles, tags)
+            batch = bp.decode(profiles, layout, syndrome[None], enable[None], history[None], width, 12, 12)
+            iterations, converged, decision = scalar_decode(profiles, tags, syndrome, enable, history, width, 12, 12)
+            self.assertFalse(batch.converged[0])
+            self.assertEqual((int(batch.iterations[0]), bool(batch.converged[0])), (iterations, converged))
+            self.assertTrue(np.array_equal(batch.decision[0].reshape(-1), np.array(decision, np.uint8)))
 
 
 if __name__ == "__main__":

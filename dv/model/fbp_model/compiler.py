@@ -3,11 +3,14 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from .codes import Term
+from .noise import Mechanism
 
 LANES = 128
 MAX_BEATS = 8
 TARGET_BEATS = 7
-BANK_SHIFT = 32
+MECHS_PER_ROUND = 288
+SLOT_STRIDE = 289
+BANK_SHIFT = SLOT_STRIDE % LANES
 
 TABLE_SLOT_HEADER = 0
 TABLE_PHASE_HEADER = 1
@@ -46,6 +49,8 @@ class Phase:
     beats: list
     priors: np.ndarray
     masks: np.ndarray
+    # per beat, 1 where the beat's last check goes on in lane 0 of the next beat
+    continued: list = field(default_factory=list)
 
 
 @dataclass
@@ -60,158 +65,419 @@ def bank(mech, back):
     return (mech - BANK_SHIFT * back) % LANES
 
 
-def _allocate(phase_edges, counts, beats, rng, steps):
-    """Mechanism numbering and check-to-beat assignment with no two edges of a beat in one bank.
+def continued_flags(phase):
+    return list(phase.continued) if phase.continued else [0] * len(phase.beats)
 
-    phase_edges[p] lists the edges (back, mech) of each check of phase p. Annealing swaps the
-    numbers of two mechanisms of one phase, or the beats of two checks of one phase, and counts
-    bank collisions incrementally. Returns (numbering per phase, beat per check) or None.
+
+def beat_sizes(lengths, beats):
+    """Lanes of each beat for checks of the given lengths in order, or None when they do not fit.
+
+    Whole checks are spread evenly when they fit. Otherwise beats are filled, and a check is split
+    over a beat boundary only where closing the beat short would use more than the slack.
     """
-    period = len(phase_edges)
-    checks = [(p, c) for p in range(period) for c in range(len(phase_edges[p]))]
-    edges = [[(back, (p - back) % period, mech) for back, mech in phase_edges[p][c]] for p, c in checks]
-    beat_of = []
-    placed = [0] * period
-    for p, c in checks:
-        beat_of.append(placed[p] % beats)
-        placed[p] += 1
-    users = {}
-    for k, e in enumerate(edges):
-        for back, source, mech in e:
-            users.setdefault((source, mech), []).append((k, back))
-    by_phase = [[k for k in range(len(checks)) if checks[k][0] == p] for p in range(period)]
-    occupancy = np.zeros((period, beats, LANES), np.int64)
+    total = sum(lengths)
+    if total > beats * LANES:
+        return None
 
-    # greedy start: each mechanism takes the free number that adds the fewest collisions
-    number = [np.zeros(counts[p], np.int64) for p in range(period)]
-    lanes = np.arange(LANES)
-    for p in range(period):
-        free = np.ones(counts[p], bool)
-        for mech in rng.permutation(counts[p]):
-            cost = np.zeros(LANES, np.int64)
-            for k, back in users.get((p, mech), []):
-                cost += occupancy[checks[k][0], beat_of[k]][(lanes - BANK_SHIFT * back) % LANES] > 0
-            candidates = np.flatnonzero(free)
-            costs = cost[candidates % LANES]
-            best = rng.choice(candidates[costs == costs.min()])
-            number[p][mech] = best
-            free[best] = False
-            for k, back in users.get((p, mech), []):
-                occupancy[checks[k][0], beat_of[k], (best - BANK_SHIFT * back) % LANES] += 1
-    occupancy[:] = 0
-    users = {key: {k for k, _ in value} for key, value in users.items()}
+    sizes, fill, left = [], 0, total
+    for n in lengths:
+        target = -(-left // (beats - len(sizes))) if len(sizes) < beats else LANES
+        if fill and (fill >= target or fill + n > LANES):
+            sizes.append(fill)
+            left -= fill
+            fill = 0
+        fill += n
+    sizes.append(fill)
+    if len(sizes) <= beats:
+        return sizes
 
-    def place(ks, sign):
-        cost = 0
-        for k in ks:
-            row = occupancy[checks[k][0], beat_of[k]]
-            for back, source, mech in edges[k]:
-                b = (number[source][mech] - BANK_SHIFT * back) % LANES
-                if sign > 0:
-                    cost += row[b] >= 1
-                    row[b] += 1
-                else:
-                    row[b] -= 1
-                    cost -= row[b] >= 1
+    sizes, fill, slack = [], 0, beats * LANES - total
+    for n in lengths:
+        if fill + n > LANES:
+            room = LANES - fill
+            if room <= slack:
+                slack -= room
+                sizes.append(fill)
+                fill = 0
+            else:
+                sizes.append(LANES)
+                n -= room
+                fill = 0
+        fill += n
+    sizes.append(fill)
+    return sizes
+
+
+def _index_counts(terms, counts, ranges, beats, rng, steps=20000):
+    """Mechanisms per bank and phase that keep the estimated bank loads of every slice within beats.
+
+    terms lists (slice, back, source phase, edges per mechanism). Returns the counts and the
+    largest estimated load.
+    """
+    period = len(counts)
+    capacity = [np.bincount(np.arange(r) % LANES, minlength=LANES) for r in ranges]
+    x = []
+    for q in range(period):
+        row = np.zeros(LANES, np.int64)
+        for _ in range(counts[q]):
+            free = np.flatnonzero(row < capacity[q])
+            low = free[row[free] == row[free].min()]
+            row[rng.choice(low)] += 1
+        x.append([int(v) for v in row])
+    capacity = [[int(v) for v in c] for c in capacity]
+
+    load = [[0.0] * LANES for _ in range(period)]
+    for p, back, q, weight in terms:
+        for k in range(LANES):
+            load[p][k] += weight * x[q][(k + BANK_SHIFT * back) % LANES]
+
+    def cost(value):
+        return 1000.0 * max(value - beats, 0.0) + value * value
+
+    # a unit of x[q] at index bank i adds weight to load[p][i - shift back] for every term reading q
+    reads = [[(p, back, weight) for p, back, source, weight in terms if source == q] for q in range(period)]
+    free = [q for q in range(period) if counts[q] < ranges[q]]
+    temperature = 30.0
+    for _ in range(steps if free else 0):
+        q = free[int(rng.integers(len(free)))]
+        source, target = (int(v) for v in rng.integers(LANES, size=2))
+        if source == target or x[q][source] == 0 or x[q][target] == capacity[q][target]:
+            continue
+        change = {}
+        for p, back, weight in reads[q]:
+            for bank_index, sign in ((source, -1), (target, 1)):
+                key = (p, (bank_index - BANK_SHIFT * back) % LANES)
+                change[key] = change.get(key, 0.0) + sign * weight
+        delta = sum(cost(load[p][k] + d) - cost(load[p][k]) for (p, k), d in change.items())
+        if delta <= 1e-9 or rng.random() < np.exp(-delta / temperature):
+            x[q][source] -= 1
+            x[q][target] += 1
+            for (p, k), d in change.items():
+                load[p][k] += d
+        temperature = max(0.1, temperature * 0.9997)
+    return [np.array(row, np.int64) for row in x], max(max(row) for row in load)
+
+
+class _Packing:
+    """Mechanism numbering, check order and lane order of every slice, with bank collisions per beat.
+
+    Each slice's check slots keep their lengths, so the beat boundaries found from them stay fixed
+    while checks of equal length trade slots.
+    """
+
+    def __init__(self, phase_edges, ranges, number, sizes, rng):
+        self.period = len(phase_edges)
+        self.ranges = ranges
+        self.rng = rng
+        self.index = [list(map(int, n)) for n in number]
+        self.holder = []
+        for q, r in enumerate(ranges):
+            holder = [-1] * r
+            for m, i in enumerate(self.index[q]):
+                holder[i] = m
+            self.holder.append(holder)
+
+        self.source, self.mech, self.back, self.check, self.beat = [], [], [], [], []
+        self.slots, self.slot_at, self.split = [], [], []
+        self.lanes_of = [[[] for _ in n] for n in number]
+        self.stride = max(len(s) for s in sizes)
+        for p, edges in enumerate(phase_edges):
+            source, mech, back, check_of, slots, slot_at = [], [], [], [], [], []
+            for c, check in enumerate(edges):
+                slots.append((len(source), len(check)))
+                for b, m in check:
+                    source.append((p - b) % self.period)
+                    mech.append(m)
+                    back.append(b)
+                    check_of.append(c)
+                    slot_at.append(c)
+            beat = []
+            for b, n in enumerate(sizes[p]):
+                beat += [b] * n
+            self.source.append(source)
+            self.mech.append(mech)
+            self.back.append(back)
+            self.check.append(check_of)
+            self.beat.append(beat)
+            self.slots.append(slots)
+            self.slot_at.append(slot_at)
+            self.split.append([j for j, (s, n) in enumerate(slots) if beat[s] != beat[s + n - 1]])
+            for o in range(len(source)):
+                self.lanes_of[source[o]][mech[o]].append((p, o))
+        self.by_length = []
+        for p, slots in enumerate(self.slots):
+            groups = {}
+            for j, (_, n) in enumerate(slots):
+                groups.setdefault(n, []).append(j)
+            self.by_length.append(groups)
+
+        self.beat_start = [[sum(n[:b]) for b in range(len(n) + 1)] for n in sizes]
+        self.number_greedily()
+        self.order_checks()
+        self.occupancy = [0] * (self.period * self.stride * LANES)
+        self.cells = [[0] * len(source) for source in self.source]
+        self.hot = set()
+        self.cost = self.touch([(p, o) for p in range(self.period) for o in range(len(self.source[p]))], 1)
+
+    def number_greedily(self):
+        """Give each mechanism in turn the index of its phase's pool that adds the fewest collisions."""
+        occupancy = np.zeros((self.period, self.stride, LANES), np.int64)
+        for q in range(self.period):
+            pool = np.array(sorted(self.index[q]), np.int64)
+            free = np.ones(pool.size, bool)
+            for m in self.rng.permutation(len(self.index[q])):
+                lanes = self.lanes_of[q][m]
+                cost = np.zeros(pool.size, np.int64)
+                for p, o in lanes:
+                    cost += occupancy[p, self.beat[p][o], (pool - BANK_SHIFT * self.back[p][o]) % LANES] > 0
+                cost[~free] = 1 << 20
+                best = np.flatnonzero(cost == cost.min())
+                k = int(best[self.rng.integers(best.size)])
+                free[k] = False
+                self.index[q][m] = int(pool[k])
+                for p, o in lanes:
+                    occupancy[p, self.beat[p][o], (pool[k] - BANK_SHIFT * self.back[p][o]) % LANES] += 1
+            self.holder[q] = [-1] * self.ranges[q]
+            for m, i in enumerate(self.index[q]):
+                self.holder[q][i] = m
+
+    def order_checks(self):
+        """Fill the slots in order, each with the check of its length that adds the fewest collisions."""
+        for p in range(self.period):
+            lanes = {}
+            for start, n in self.slots[p]:
+                lanes[self.check[p][start]] = [(self.source[p][o], self.mech[p][o], self.back[p][o])
+                                               for o in range(start, start + n)]
+            used = [set() for _ in range(len(self.beat_start[p]))]
+            left = list(lanes)
+            arrays = ([], [], [], [])
+            for start, n in self.slots[p]:
+                beats = self.beat[p][start:start + n]
+                best, choice = None, []
+                for c in left:
+                    if len(lanes[c]) != n:
+                        continue
+                    cost = sum((self.index[q][m] - BANK_SHIFT * b) % LANES in used[beat]
+                               for (q, m, b), beat in zip(lanes[c], beats))
+                    if best is None or cost < best:
+                        best, choice = cost, [c]
+                    elif cost == best:
+                        choice.append(c)
+                c = choice[int(self.rng.integers(len(choice)))]
+                left.remove(c)
+                for (q, m, b), beat in zip(lanes[c], beats):
+                    used[beat].add((self.index[q][m] - BANK_SHIFT * b) % LANES)
+                    for array, value in zip(arrays, (q, m, b, c)):
+                        array.append(value)
+            self.source[p], self.mech[p], self.back[p], self.check[p] = (list(a) for a in arrays)
+        self.lanes_of = [[[] for _ in index] for index in self.index]
+        for p in range(self.period):
+            for o in range(len(self.source[p])):
+                self.lanes_of[self.source[p][o]][self.mech[p][o]].append((p, o))
+
+    def cell(self, p, o):
+        index = self.index[self.source[p][o]][self.mech[p][o]]
+        return (p * self.stride + self.beat[p][o]) * LANES + (index - BANK_SHIFT * self.back[p][o]) % LANES
+
+    def touch(self, lanes, sign):
+        occupancy, hot, cost = self.occupancy, self.hot, 0
+        for p, o in lanes:
+            if sign > 0:
+                k = self.cell(p, o)
+                self.cells[p][o] = k
+                cost += occupancy[k] >= 1
+                occupancy[k] += 1
+                if occupancy[k] == 2:
+                    hot.add(k)
+            else:
+                k = self.cells[p][o]
+                occupancy[k] -= 1
+                cost -= occupancy[k] >= 1
+                if occupancy[k] == 1:
+                    hot.discard(k)
         return cost
 
-    def swap(kind, p, a, b):
-        if kind == 0:
-            number[p][[a, b]] = number[p][[b, a]]
-        else:
-            beat_of[a], beat_of[b] = beat_of[b], beat_of[a]
+    def swap_indices(self, q, a, b):
+        ma, mb = self.holder[q][a], self.holder[q][b]
+        self.holder[q][a], self.holder[q][b] = mb, ma
+        if ma >= 0:
+            self.index[q][ma] = b
+        if mb >= 0:
+            self.index[q][mb] = a
 
-    total = place(range(len(checks)), 1)
-    temperature = 0.5
-    best, since_best = total, 0
-    for _ in range(steps):
-        if total == 0:
-            return number, beat_of
-        if total < best:
-            best, since_best = total, 0
-        since_best += 1
-        if since_best > steps // 4:
-            break
-        p = int(rng.integers(period))
-        focus = rng.random() < 0.5
-        if focus:
-            # move a mechanism that sits on a collision
-            hot = np.argwhere(occupancy > 1)
-            p, beat, slot = hot[rng.integers(len(hot))]
-            on_bank = [(source, mech) for k in by_phase[p] if beat_of[k] == beat
-                       for back, source, mech in edges[k] if (number[source][mech] - BANK_SHIFT * back) % LANES == slot]
-            p, a = on_bank[rng.integers(len(on_bank))]
-            b = int(rng.integers(counts[p]))
-            kind = 0
-            touched = users.get((p, a), set()) | users.get((p, b), set())
-        elif rng.random() < 0.7:
-            kind = 0
-            a, b = (int(x) for x in rng.integers(counts[p], size=2))
-            touched = users.get((p, a), set()) | users.get((p, b), set())
+    def swap_lanes(self, p, pairs):
+        for x, y in pairs:
+            for array in (self.source[p], self.mech[p], self.back[p], self.check[p]):
+                array[x], array[y] = array[y], array[x]
+        # a mechanism can have a second lane in this slice that stays where it is
+        positions = {o for pair in pairs for o in pair}
+        moved = {(self.source[p][o], self.mech[p][o]) for o in positions}
+        for q, m in moved:
+            self.lanes_of[q][m] = [(pp, o) for pp, o in self.lanes_of[q][m] if pp != p or o not in positions]
+        for x, y in pairs:
+            for o in (x, y):
+                self.lanes_of[self.source[p][o]][self.mech[p][o]].append((p, o))
+
+    def lanes_of_index(self, q, i):
+        m = self.holder[q][i]
+        return self.lanes_of[q][m] if m >= 0 else []
+
+    def propose(self):
+        """A random move as (lanes touched, apply, undo)."""
+        rng = self.rng
+        if self.hot and rng.random() < 0.7:
+            k = list(self.hot)[int(rng.integers(len(self.hot)))]
+            p, rest = divmod(k, self.stride * LANES)
+            beat, slot_bank = divmod(rest, LANES)
+            cells = self.cells[p]
+            on = [o for o in range(self.beat_start[p][beat], self.beat_start[p][beat + 1]) if cells[o] == k]
+            o = on[int(rng.integers(len(on)))]
         else:
-            kind = 1
-            if len(by_phase[p]) < 2:
+            p = int(rng.integers(self.period))
+            o = int(rng.integers(len(self.source[p])))
+        kind = rng.random()
+        if kind < 0.5:
+            q = self.source[p][o]
+            a = self.index[q][self.mech[p][o]]
+            b = int(rng.integers(self.ranges[q]))
+            if a == b:
+                return None
+            lanes = list(set(self.lanes_of_index(q, a) + self.lanes_of_index(q, b)))
+            return lanes, lambda: self.swap_indices(q, a, b), lambda: self.swap_indices(q, a, b)
+        j = self.slot_at[p][o]
+        start, n = self.slots[p][j]
+        if kind < 0.85 or j not in self.split[p]:
+            group = self.by_length[p][n]
+            other = group[int(rng.integers(len(group)))]
+            s2 = self.slots[p][other][0]
+            if other == j or self.beat[p][start] == self.beat[p][s2] and j not in self.split[p]:
+                return None
+            pairs = [(start + t, s2 + t) for t in range(n)]
+        else:
+            t = start + int(rng.integers(n))
+            if self.beat[p][t] == self.beat[p][o]:
+                return None
+            pairs = [(o, t)]
+        lanes = [(p, x) for pair in pairs for x in pair]
+        return lanes, lambda: self.swap_lanes(p, pairs), lambda: self.swap_lanes(p, pairs)
+
+    def anneal(self, steps, temperature=0.6):
+        rng = self.rng
+        for step in range(steps):
+            if self.cost == 0:
+                return True
+            move = self.propose()
+            if move is None:
                 continue
-            a, b = (int(x) for x in rng.choice(by_phase[p], 2, replace=False))
-            if beat_of[a] == beat_of[b]:
-                continue
-            touched = {a, b}
-        delta = place(touched, -1)
-        swap(kind, p, a, b)
-        delta += place(touched, 1)
-        if delta <= 0 or rng.random() < np.exp(-delta / temperature):
-            total += delta
-        else:
-            place(touched, -1)
-            swap(kind, p, a, b)
-            place(touched, 1)
-        temperature = max(0.05, temperature * 0.9999)
-    return (number, beat_of) if total == 0 else None
+            lanes, apply, undo = move
+            delta = self.touch(lanes, -1)
+            apply()
+            delta += self.touch(lanes, 1)
+            if delta <= 0 or rng.random() < np.exp(-delta / temperature):
+                self.cost += delta
+            else:
+                self.touch(lanes, -1)
+                undo()
+                self.touch(lanes, 1)
+            temperature = max(0.05, temperature * 0.99995)
+        return self.cost == 0
+
+    def recount(self):
+        cells = {}
+        for p in range(self.period):
+            for o in range(len(self.source[p])):
+                k = self.cell(p, o)
+                cells[k] = cells.get(k, 0) + 1
+        return sum(n - 1 for n in cells.values() if n > 1)
+
+    def order(self):
+        """Per slice the checks in lane order, each as (check, edges (back, mech) in lane order)."""
+        result = []
+        for p in range(self.period):
+            result.append([(self.check[p][start], [(self.back[p][o], self.mech[p][o]) for o in range(start, start + n)])
+                           for start, n in self.slots[p]])
+        return result
 
 
-def allocate(phase_edges, counts, seed=0, steps=20000):
-    """Fewest beats, from the lane bound up to 8, for which an allocation is found.
-
-    Returns the numbering per phase (new index of each mechanism) and the beats per phase as
-    lists of check indices in lane order.
-    """
-    rng = np.random.default_rng(seed)
+def _repeat(phase_edges, counts):
     period = len(phase_edges)
-
-    # phases that repeat with a shorter period share one numbering and packing
     for base in range(1, period + 1):
         if period % base == 0 and all(phase_edges[p] == phase_edges[p % base] and counts[p] == counts[p % base]
                                       for p in range(period)):
-            break
+            return base
+    return period
+
+
+def allocate(phase_edges, counts, seed=0, steps=40000, limit=MAX_BEATS, share=True):
+    """Fewest beats, from the lane bound up to limit, for which a packing is found.
+
+    phase_edges[p] lists the edges (back, mech) of each check of slice p, counts[p] the mechanisms
+    of phase p. Returns the new index of every mechanism per phase, and per slice the checks in
+    lane order, each as (check, edges in lane order), with the lanes of each beat.
+    """
+    rng = np.random.default_rng(seed)
+    period = len(phase_edges)
+    base = _repeat(phase_edges, counts) if share else period
     if base < period:
-        number, layout = allocate(phase_edges[:base], counts[:base], seed, steps)
-        return [number[p % base] for p in range(period)], [layout[p % base] for p in range(period)]
+        number, order, sizes = allocate(phase_edges[:base], counts[:base], seed, steps, limit, share)
+        return ([number[p % base] for p in range(period)], [order[p % base] for p in range(period)],
+                [sizes[p % base] for p in range(period)])
 
-    lanes = max(sum(len(e) for e in edges) for edges in phase_edges)
-    for beats in range(max(1, -(-lanes // LANES)), MAX_BEATS + 1):
-        # the last chance gets a longer search, dense profiles need a few hundred thousand steps
-        for attempt in range(3 if beats == MAX_BEATS else 1):
-            found = _allocate(phase_edges, counts, beats, rng, steps * (5 if beats == MAX_BEATS else 1))
-            if found:
-                break
-        if found:
-            number, beat_of = found
-            layout = []
-            k = 0
-            for p in range(period):
-                groups = [[] for _ in range(beats)]
-                for c in range(len(phase_edges[p])):
-                    groups[beat_of[k]].append(c)
-                    k += 1
-                layout.append([g for g in groups if g])
-            return number, layout
-    raise ValueError(f"no allocation in {MAX_BEATS} beats")
+    # bank counts are found on the repeating part, which is much easier, and copied to every repeat
+    ranges = [counts[q] if counts[q] <= LANES else MECHS_PER_ROUND for q in range(period)]
+    repeat = _repeat(phase_edges, counts)
+    weight = {}
+    for p, checks in enumerate(phase_edges[:repeat]):
+        for check in checks:
+            for back, _ in check:
+                weight[(p, back)] = weight.get((p, back), 0) + 1
+    terms = [(p, back, (p - back) % repeat, n / counts[(p - back) % repeat]) for (p, back), n in weight.items()]
+    lanes = max(sum(len(e) for e in checks) for checks in phase_edges)
+
+    for beats in range(max(1, -(-lanes // LANES)), limit + 1):
+        sizes = [beat_sizes([len(e) for e in checks], beats) for checks in phase_edges]
+        if any(s is None for s in sizes):
+            continue
+        x, load = _index_counts(terms, counts[:repeat], ranges[:repeat], beats, rng, 20000 * repeat)
+        if load > beats:
+            x, load = _index_counts(terms, counts[:repeat], ranges[:repeat], beats, rng, 200000)
+        if load > beats:
+            continue
+        x = [x[q % repeat] for q in range(period)]
+        for attempt in range(2 if beats == limit else 1):
+            number = []
+            for q in range(period):
+                slots = [k + LANES * t for k in range(LANES) for t in range(x[q][k])]
+                number.append(rng.permutation(slots))
+            packing = _Packing(phase_edges, ranges, number, sizes, rng)
+            if packing.anneal(steps * (5 if beats == limit else 1)):
+                if packing.recount():
+                    raise RuntimeError("the packing's collision count drifted from its lanes")
+                return [np.array(n, np.int64) for n in packing.index], packing.order(), sizes
+    raise ValueError(f"no packing in {limit} beats")
 
 
-def compile_profile(model, prior_scale=2.0, alpha=12, legs=None, swap_keep=False, seed=0, steps=20000):
+_packings = {}
+
+
+def _placeholders(model, number):
+    """Pad every phase of the model with mechanisms that nothing reaches, so its new indices may leave gaps."""
+    full = []
+    for q, n in enumerate(number):
+        used = set(int(i) for i in n)
+        top = max(used) + 1
+        spare = [i for i in range(top) if i not in used]
+        model.mechanisms[q] = model.mechanisms[q] + [Mechanism(0.5, (), 0) for _ in spare]
+        full.append(list(map(int, n)) + spare)
+    return full
+
+
+def compile_profile(model, prior_scale=2.0, alpha=12, legs=None, swap_keep=False, seed=0, steps=40000,
+                    limit=MAX_BEATS, share=True):
     """Profile of an error model: detector definitions, beats, priors and observable masks per phase.
 
     The model's mechanisms are renumbered in place so that sampled errors keep matching the profile.
+    Indices left free by the numbering are filled with mechanisms that no check reaches.
     """
     schedule = model.schedule
     period = schedule.period
@@ -221,23 +487,31 @@ def compile_profile(model, prior_scale=2.0, alpha=12, legs=None, swap_keep=False
         edges = model.edges(phase)
         checks.append([d for d in range(len(edges)) if edges[d]])
         phase_edges.append([edges[d] for d in checks[-1]])
-    number, layout = allocate(phase_edges, [model.count(p) for p in range(period)], seed, steps)
-    model.renumber(number)
+    counts = [model.count(p) for p in range(period)]
+    # profiles of one code at other error rates have the same edges, so they reuse the packing
+    key = (repr(phase_edges), tuple(counts), seed, steps, limit, share)
+    if key not in _packings:
+        _packings[key] = allocate(phase_edges, counts, seed, steps, limit, share)
+    number, order, sizes = _packings[key]
+
+    model.renumber(_placeholders(model, number))
 
     phases = []
-    for phase in range(period):
-        edges = model.edges(phase)
-        beats = []
-        for group in layout[phase]:
-            lanes = []
-            for c in group:
-                d = checks[phase][c]
-                for k, (back, mech) in enumerate(sorted(edges[d])):
-                    lanes.append(Lane(mech, back, int(k == 0), int(swap_keep), d))
-            beats.append(lanes)
-        detectors = [[Term(t.offset, t.check, t.start_rule, t.swap_rule) for t in terms] for terms in schedule.detectors[phase]]
-        phases.append(Phase(schedule.check_count(phase), detectors, model.count(phase), beats,
-                            model.priors(phase, prior_scale), model.masks(phase)))
+    for p in range(period):
+        lanes = []
+        for c, edges in order[p]:
+            lanes += [Lane(int(number[(p - back) % period][mech]), back, int(k == 0), int(swap_keep), checks[p][c])
+                      for k, (back, mech) in enumerate(edges)]
+        beats, continued, start = [], [], 0
+        for n in sizes[p]:
+            beats.append(lanes[start:start + n])
+            start += n
+        for b in range(len(beats) - 1):
+            continued.append(int(beats[b + 1][0].first == 0))
+        continued.append(0)
+        detectors = [[Term(t.offset, t.check, t.start_rule, t.swap_rule) for t in terms] for terms in schedule.detectors[p]]
+        phases.append(Phase(schedule.check_count(p), detectors, model.count(p), beats,
+                            model.priors(p, prior_scale), model.masks(p), continued))
     return Profile(phases, alpha, list(legs) if legs else [(0, 0), (0, 0), (0, 0)])
 
 
@@ -263,6 +537,8 @@ def slot_header(profile):
 def phase_tables(phase):
     """Word lists of the phase tables, full length so stale contents of a reused slot are cleared."""
     header = phase.checks | (len(phase.detectors) << 16) | (phase.mechanisms << 32) | (len(phase.beats) << 48)
+    for b, flag in enumerate(continued_flags(phase)):
+        header |= flag << (56 + b)
 
     detectors = [0] * TABLE_WORDS[TABLE_DETECTORS]
     for d, terms in enumerate(phase.detectors):
@@ -311,6 +587,7 @@ def read_image(words):
         for p in range(count):
             ph = t.get((p, TABLE_PHASE_HEADER, 0), 0)
             checks, dets, mechs, nbeats = ph & 0xFFFF, (ph >> 16) & 0xFFFF, (ph >> 32) & 0xFFFF, (ph >> 48) & 0xFF
+            continued = [(ph >> (56 + b)) & 1 for b in range(nbeats)]
             detectors = []
             for d in range(dets):
                 terms = []
@@ -330,6 +607,6 @@ def read_image(words):
                 beats.append(lanes)
             priors = np.array([(t.get((p, TABLE_PRIORS, m // 12), 0) >> (5 * (m % 12))) & 0x1F for m in range(mechs)], np.int64)
             masks = np.array([(t.get((p, TABLE_OBSERVABLES, m // 32), 0) >> (2 * (m % 32))) & 3 for m in range(mechs)], np.int64)
-            phases.append(Phase(checks, detectors, mechs, beats, priors, masks))
+            phases.append(Phase(checks, detectors, mechs, beats, priors, masks, continued))
         profiles[slot] = Profile(phases, (header >> 8) & 0xF, legs)
     return profiles

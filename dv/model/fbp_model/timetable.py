@@ -1,19 +1,26 @@
 from dataclasses import dataclass, field
 
-LOAD = 35
-UNLOAD = 37
-PIPE = 16
-WIND_DOWN = 67
+from .bp import PIPE_DEPTH
+from .compiler import MAX_BEATS
+
+LOAD = 7 + 28
+UNLOAD = 18 + 19
+PIPE = PIPE_DEPTH
+WIND_DOWN = 3 * 19 + 10
 MARGIN = 8
 FORM = 272
 REVOKE = PIPE + UNLOAD
+LOAD_OVERLAP = min(LOAD, UNLOAD)
 SETTLE = 8
 DEADLINE = 2400
 CREDIT_CAP = 32
+JOINT_WINDOW = 32
+# an end round leaves the ingress 5 cycles after its stamp and predicts 2 cycles later
+END_LIVE = 5 + 2
 
 
 def slot_cycles(window):
-    return max(8 * window, 16)
+    return max(MAX_BEATS * window, PIPE)
 
 
 def charge(window, guaranteed, extra):
@@ -47,9 +54,13 @@ class TimedJob:
 class Timetable:
     """The scheduler's decisions from stamps, registers and charges, one cycle at a time.
 
-    The decision for a cycle sees the jobs that entered at least latency cycles earlier. Record
-    times use beats per round of the profile in the engine and a fixed wind-down, so they are an
-    estimate, unlike the placements, extras and revocations.
+    The decision for a cycle sees the jobs that entered at least latency cycles earlier, and the
+    predictions made from end rounds at least latency cycles earlier. Decisions are SETTLE + 1
+    cycles apart or more, so a packet never waits for the window manager's shared reader and the
+    charge has no queue term. Record times use beats per round of the profile in the engine and a
+    fixed wind-down, so they are an estimate. The placements, extras and revocations follow the
+    scheduling chapter, except that a halted patch's revocation is taken in the cycle of the halt
+    and no engine is ever held.
     """
     engines: int
     guaranteed: int = 12
@@ -73,7 +84,13 @@ class Timetable:
         running = [None] * self.engines
         job_end = {p: 0 for p in queues}
         credit = {p: 0 for p in queues}
-        predicted = {}
+        # round part of each live prediction, the prediction itself is max(round part, job end)
+        rounds = {}
+        # end round part of each ending patch
+        ending = {}
+        # the first placement that sees an end round's prediction, latency cycles after it is live
+        end_rounds = sorted((job.stamp + END_LIVE + self.latency, job.patch, job.stamp + FORM)
+                            for job in jobs if job.final)
         heads = {p: 0 for p in queues}
         horizon = horizon or max(j.stamp for j in jobs) + 20 * DEADLINE
         settle = 0
@@ -87,6 +104,12 @@ class Timetable:
                     and queues[p][heads[p]].stamp + FORM >= self.halts[p]:
                 return None
             return queues[p][heads[p]] if heads[p] < len(queues[p]) else None
+
+        def prediction(p):
+            return max(rounds[p], job_end[p])
+
+        def live(t):
+            return {p: prediction(p) for p in rounds if prediction(p) > t}
 
         def release(t):
             # a halted patch's job gives up its extras, but keeps its guaranteed iterations
@@ -102,35 +125,54 @@ class Timetable:
                 return True
             return False
 
+        def urgent(job, t):
+            spare = job.deadline - t - charge(job.window, self.guaranteed, 0) - WIND_DOWN - MARGIN
+            return spare <= REVOKE + MARGIN
+
         for t in range(horizon):
             for p in queues:
                 job = head(p)
                 if job is not None and job.entry is None and job.stamp + FORM <= t and job_end[p] <= t:
                     job.entry = t
-            for p in list(predicted):
-                if predicted[p] <= t:
-                    del predicted[p]
+            while end_rounds and end_rounds[0][0] <= t:
+                _, p, end_round = end_rounds.pop(0)
+                if halted(p, t):
+                    continue
+                # a live regular prediction stays when its round part is earlier
+                if not (p in rounds and prediction(p) > t and rounds[p] < end_round):
+                    rounds[p] = end_round
+                ending[p] = end_round
+            # a halted patch's prediction still limits the placements of the next latency cycles
+            for p in list(rounds):
+                if prediction(p) <= t or halted(p, t - self.latency - 1):
+                    del rounds[p]
+            for p in list(ending):
+                if halted(p, t):
+                    del ending[p]
             if settle:
                 settle -= 1
+                continue
+            # a halted patch's revocation goes ahead of placements and other revocations
+            if release(t):
+                settle = SETTLE
                 continue
             waiting = [head(p) for p in queues if head(p) is not None and head(p).entry is not None
                        and head(p).entry + self.latency <= t]
             if not waiting:
-                if release(t):
-                    settle = SETTLE
-                elif all(head(p) is None for p in queues) and \
+                if all(head(p) is None for p in queues) and \
                         not any(running[e] and extras[e] and job_end[running[e].patch] > t
                                 for e in range(self.engines)):
                     break
                 continue
             # earliest deadline, then round-robin from the patch after the last one placed
             job = min(waiting, key=lambda j: (j.deadline, (j.patch - last_patch - 1) % 16))
-            eligible = [e for e in range(self.engines) if reserve[e] <= t]
+            # an engine opens for the next packet while it unloads
+            eligible = [e for e in range(self.engines) if reserve[e] - LOAD_OVERLAP <= t]
             if eligible:
                 engine = eligible[0]
                 entered = sum(1 for p in queues if head(p) is not None and head(p).entry is not None
                               and head(p).entry < t)
-                extra = self.extra(job, t, engine, reserve, credit, predicted, entered > 1)
+                extra = self.extra(job, t, engine, reserve, credit, live(t), entered > 1)
                 credit[job.patch] = min(CREDIT_CAP, credit[job.patch] + self.weights.get(job.patch, 0)) - extra
                 job.placed, job.engine, job.extra = t, engine, extra
                 reserve[engine] = t + charge(job.window, self.guaranteed, extra)
@@ -138,32 +180,39 @@ class Timetable:
                 extras[engine] = extra
                 running[engine] = job
                 job_end[job.patch] = reserve[engine] + WIND_DOWN
-                predicted.pop(job.patch, None)
+                rounds.pop(job.patch, None)
                 period = self.periods.get(job.patch, 600)
-                if not job.final and period:
-                    predicted[job.patch] = max(job.stamp + job.commit * period + FORM, job_end[job.patch])
+                if job.final:
+                    ending.pop(job.patch, None)
+                elif job.patch in ending:
+                    # an ending patch's next job is the earlier of a regular one and the final one
+                    end_round = ending[job.patch]
+                    regular = job.stamp + job.commit * period + FORM if period else end_round
+                    rounds[job.patch] = min(regular, end_round)
+                elif period and job.commit * period < 2 ** 15 - FORM:
+                    rounds[job.patch] = job.stamp + job.commit * period + FORM
                 heads[job.patch] += 1
                 last_patch = job.patch
                 self.finish(job)
                 settle = SETTLE
                 continue
-            spare = job.deadline - t - charge(job.window, self.guaranteed, 0) - WIND_DOWN - MARGIN
             candidates = [e for e in range(self.engines)
                           if extras[e] and guaranteed_end[e] <= t and reserve[e] > t + REVOKE]
-            if any(r <= t + REVOKE for r in reserve) or spare > REVOKE + MARGIN or not candidates:
-                if release(t):
-                    settle = SETTLE
+            if not urgent(job, t) or not candidates:
                 continue
-            victim = max(candidates, key=lambda e: (reserve[e], -e))
-            reserve[victim] = t + REVOKE
-            extras[victim] = 0
-            cut = running[victim]
-            job_end[cut.patch] = t + REVOKE + WIND_DOWN
-            if cut.patch in predicted:
-                predicted[cut.patch] = max(cut.stamp + cut.commit * self.periods.get(cut.patch, 600) + FORM,
-                                           job_end[cut.patch])
-            cut.revoked = t
-            self.finish(cut)
+            # one decision revokes an engine for every urgent job beyond the engines ending soon
+            needed = sum(1 for other in waiting if urgent(other, t + JOINT_WINDOW))
+            soon = sum(1 for r in reserve if r <= t + REVOKE)
+            if needed <= soon:
+                continue
+            victims = sorted(candidates, key=lambda e: (-reserve[e], e))[:needed - soon]
+            for victim in victims:
+                reserve[victim] = t + REVOKE
+                extras[victim] = 0
+                cut = running[victim]
+                job_end[cut.patch] = t + REVOKE + WIND_DOWN
+                cut.revoked = t
+                self.finish(cut)
             settle = SETTLE
         return jobs
 

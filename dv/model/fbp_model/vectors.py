@@ -41,7 +41,8 @@ def result_flits(result):
     """Result packet as (flit value, don't-care mask) pairs, header first."""
     job = result.job
     header = (job.patch | (job.epoch << 4) | ((job.start & 0xFFFF) << 12) | (job.commit << 28) | (int(job.final) << 32)
-              | (result.iterations << 33) | (int(result.converged) << 39) | ((job.deadline & 0xFFFF) << 43))
+              | (result.iterations << 33) | (int(result.converged) << 39) | (int(result.revoked) << 40)
+              | ((job.deadline & 0xFFFF) << 43))
     mask = ENGINE_MASK
     for s in range(8):
         if s < job.window:

@@ -29,6 +29,7 @@ class JobResult:
     iterations: int
     converged: bool
     decision: np.ndarray
+    revoked: bool = False
 
 
 @dataclass
