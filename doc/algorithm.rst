@@ -46,12 +46,26 @@ saturate at ``Q = 2^(w+1) - 1``. ``sat_M(x) = max(-M, min(M, x))`` and likewise
 Window layout
 -------------
 
-Mechanism ``m`` of window slot ``s`` has the linear index ``g = 288 s + m``,
-lives in bank ``g mod 128`` at entry ``g div 128``. Each window slot ``s`` has
-its round's profile, phase, ``since_start`` and ``since_swap``. The window's
-beats are the beats of slot 0's phase in order, then those of slot 1, and so on,
-``B_total`` beats in all. The beat at position ``j`` of this list uses message
-row ``j``.
+Mechanism ``m`` of window slot ``s`` has the linear index ``g = 289 s + m``
+and lives in bank ``g mod 128`` at entry ``g div 128``. Index ``289 s + 288``
+of every slot is unused, and a bank holds 19 entries at W = 8. The slot stride
+of 289 moves the bank of a mechanism by 33 per slot, which is odd, so edges
+that reach back 0, 1, 3 and 4 rounds fall on four different bank offsets. An
+edge of slot ``s`` to mechanism ``mech`` of slot ``s - back`` is in bank
+``(mech - 33 back) mod 128`` relative to its own slot, and this is the bank
+that the profile's bank rule checks. The stride applies to the posterior
+banks only. Packets and committed history keep 288 bits per round (bit
+``288 s + m``).
+
+Each window slot ``s`` has its round's profile, phase, ``since_start`` and
+``since_swap``. The window's beats are the beats of slot 0's phase in order,
+then those of slot 1, and so on, ``B_total`` beats in all. The beat at
+position ``j`` of this list uses message row ``j``. A round slice has at most
+8 beats, so ``B_total`` is at most ``8 W`` and the message memory has 64 rows
+at W = 8. The architecture aimed at 7 beats a slice, which the shipped 12x18
+honeycomb does not reach. A beat takes at most one edge per bank, so a slice
+needs at least as many beats as the larger of ``ceil(edges / 128)`` and its
+busiest bank's edge count.
 
 Each valid lane of a beat of slot ``s`` is an edge of the check ``(s, det)`` to
 mechanism ``mech`` of window slot ``t = s - back``. Its class is:
@@ -69,6 +83,20 @@ detector is disabled) XORed with the committed decisions of its history edges.
 Committed decisions of rounds before the experiment start, or not yet
 committed, are zero.
 
+Split checks
+~~~~~~~~~~~~
+
+A check may start in the last lanes of beat ``b`` and continue in the first
+lanes of beat ``b + 1`` of the same slot, when the phase's ``continued`` bit
+of beat ``b`` is set. Each of the two runs of lanes is a part of the check.
+The check's edges, in lane order, are those of its part in beat ``b``
+followed by those of its part in beat ``b + 1``, at most 12 in all. A split
+check has one syndrome bit, one folded syndrome and one enable, and its
+history edges in both parts fold into that syndrome. A check never continues
+into the first beat of a slot or into an idle slot, so the last beat of a
+slot is never continued. The interface chapter gives the lane rules of the
+``continued`` field.
+
 Initialisation
 --------------
 
@@ -81,7 +109,7 @@ Schedule and the slot rule
 
 The engine issues one beat per cycle slot, never stalling inside a job. An
 iteration takes ``L = max(B_total, D)`` slots: the window's beats in order,
-followed by ``L - B_total`` idle slots. ``D = 16`` is the pipeline depth.
+followed by ``L - B_total`` idle slots. ``D = 17`` is the pipeline depth.
 Iterations follow one another without a gap, so iteration ``i`` (counting from
 1) of a leg starts at slot ``(i - 1) L`` of that leg.
 
@@ -99,7 +127,8 @@ its active edges:
 
 #. ``V_e = sat_M(P_e - C_e)``, sign ``s_e = (V_e < 0)``, magnitude ``|V_e|``.
 #. ``min1`` and ``min2`` are the smallest and second smallest magnitude,
-   ``idx`` the lowest lane holding ``min1``. With one active edge, ``min2 = M``.
+   ``idx`` the lowest position in the check's edge order holding ``min1``.
+   With one active edge, ``min2 = M``.
 #. ``parity`` is the folded syndrome XOR every ``s_e``.
 #. The new message of edge ``e`` has magnitude
    ``floor(alpha * (e == idx ? min2 : min1) / 16)`` and is negative exactly
@@ -109,6 +138,15 @@ its active edges:
 
 Each check uses ``alpha`` of its own slot's profile, so a window that spans a
 profile swap normalises each check by its own profile.
+
+A split check is decoded as one check over the edges of both parts. Each part
+is read at the slot of its own beat, so the part in beat ``b`` reads
+posteriors one slot earlier than the part in beat ``b + 1``, and each part's
+old messages come from its own beat's message row. ``min1``, ``min2``,
+``idx`` and ``parity`` are taken over both parts, and both parts use the same
+values. The check's enable applies to both parts. The new messages of each part are stored in its own beat's row, and
+its deltas are applied with its own beat's update, as if that beat had
+computed them.
 
 A disabled check (enable 0) sends zero messages on every edge, so its
 posteriors are never changed through it. Masked and history edges carry no
@@ -125,8 +163,13 @@ Iteration ``i`` has converged when both hold:
    ``t_i - D + 1`` to ``t_i + L - 1`` changed a hard decision, where ``t_i`` is
    the slot of the iteration's first beat.
 
-Then every check was satisfied by the final hard decisions, so a converged
-decision reproduces the window's folded syndrome. The job's decision is the
+A split check is tested once, at its second beat, with the hard decisions
+of both parts as each part read them against its one folded syndrome. The test uses the hard decision of the
+posterior read, never the sign of ``V_e``. An edge that reads ``P_e = +2``
+with ``C_e = +5`` has ``V_e`` negative and hard decision 0.
+
+When both hold, every check was satisfied by the final hard decisions, so a
+converged decision reproduces the window's folded syndrome. The job's decision is the
 hard decisions once every update of the iteration has landed. A job stops at
 the first converged iteration, or after its last permitted iteration with the
 ``failed`` flag and that iteration's decision. Work of a later iteration that

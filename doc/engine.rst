@@ -57,11 +57,14 @@ Table replica
 -------------
 
 The walker keeps the slot headers and the phase headers (mechanism and beat
-counts) in flops. Beats and priors are held in RAMs behind ``fbp_ram_1r1w``.
+counts and the ``continued`` flags) in flops. Beats and priors are held in
+RAMs behind ``fbp_ram_1r1w``.
 Because the RAMs have no write mask, the beats are stored in 64 RAMs of two
 lanes each (256 words of 44 bits, addressed by profile, phase and beat) and
 the priors in 24 RAMs of one image word each (32 words of 60 bits, addressed
 by profile and phase). A lane is stored in 22 bits without its reserved bits.
+A phase has at most 8 beats, and the walker asserts that no beat flit past
+beat 7 arrives (``beat_index_a``).
 Table writes use the write ports only and the walker and the initialisation
 use the read ports only, so a table write never waits for the decoder and
 ``table_ready_o`` is high in every cycle after reset. The engine takes the
@@ -73,19 +76,26 @@ Job reception and initialisation
 
 The packet is stored flit by flit: header, tags, ``N`` syndrome flits, ``N``
 enable flits and 14 history flits, with ``N`` taken from the header's W. The
-cycle after the tags arrive, the walker latches the beat and mechanism counts
-and ``alpha`` of every slot, a cycle later the first and last beat of every
-slot and the window's beat count, and a cycle after that the iteration length.
+walker keeps its own copy of the tags and the window length, a cycle behind
+the control's, and registers the load. Two cycles after the tags arrive, it
+latches the beat and mechanism counts and ``alpha`` of every slot from its
+copy, a cycle later the first and last beat of every slot and the window's
+beat count, and a cycle after that the iteration length.
+
 The posteriors are initialised one window slot per cycle from
 that slot's 288 priors (one read of the prior RAMs), for the ``W`` slots of
 the build's longest window (``CFG.window_rounds``). Each bank entry has a
 fixed slot and mechanism, so initialisation needs no crossbar. The control
-addresses the prior reads from a slot register of its own, apart from the
-count that ends the initialisation. The datapath decodes the slot and the mechanisms below
-its count from the prior read request, a cycle before the priors arrive. It
-registers the priors as they enter, masked with the mechanisms, and the banks
-select the slot a cycle later with registered one-hot vectors. A bank writes
-a slot's posteriors two cycles after the slot's ``init`` pulse, so the
+issues the prior reads from the cycle after the tags arrive, with the load,
+from a slot register of its own, apart from the count that ends the
+initialisation. The walker registers each read with its slot and RAM address
+and reads the prior RAMs from these registers. It passes the registered read
+on to the datapath as the initialisation request, with the slot's mechanism
+count from its phase table, a cycle before the priors arrive. The datapath
+registers the request, masks the priors with the mechanisms below the count
+as they arrive, and registers them before they fan out to the banks. The
+banks select the slot a cycle later with registered one-hot vectors. A bank
+writes a slot's posteriors three cycles after the walker's request, so the
 initialisation ends ``W + 4`` cycles after the cycle that accepts the tags.
 Decoding starts when the packet is complete, the initialisation is done and
 the previous result has left the engine. The control stores the tags,
@@ -97,18 +107,31 @@ Pipeline
 --------
 
 The walker runs a slot counter from 0 to ``L - 1`` with ``L = max(B_total,
-16)``. Position ``j`` below ``B_total`` issues beat ``j`` of the window, whose
+17)``. Position ``j`` below ``B_total`` issues beat ``j`` of the window, whose
 slot is the number of slots that end at or before ``j``. The slot and beat RAM
 address of a position are formed in the cycle before the counter reaches it,
 for both positions it can take next (0 and one step on), and registered, so
 the beat RAMs are addressed from flops. In the cycle after the read the
 beat RAM returns 128 lanes and every lane gets its class, its linear index
-``g = 288 t + mech`` with ``t = (s - back) mod 8``, its bank ``g mod 128`` and
-entry ``g div 128``, and, for the first lane of a check, the syndrome and
-enable bits of its detector. A history edge (``s < back``) gets the same bank
-as an active edge would and an entry in the history bits, which are stored as
-if they were window slots 2 to 7 of a window eight slots earlier, so that
-history bit ``288 h + m`` sits at ``g = 576 + 288 h + m``.
+``g = 289 t + mech`` with ``t = s - back``, its bank ``g mod 128`` and entry
+``g div 128``, and, for the first lane of a check, the syndrome and enable
+bits of its detector. Index ``289 t + 288`` of every slot is unused, and a
+bank holds 19 entries at ``W = 8``. A history edge (``s < back``) gets the
+bank ``(289 t + mech) mod 128`` that the profile's bank rule assumes, and an
+entry in the history bits. These are stored as if they were window slots 2 to
+7 of a window eight slots earlier, moved down by 8 to a whole bank row
+(``8 * 289 = 2312`` is 8 past a multiple of 128), so that history bit
+``288 h + m`` sits at ``g = 570 + 289 h + m``.
+
+Each beat also carries its ``continued`` flag, bit ``b`` of its phase
+header's ``continued`` field. The walker clears a flag that a phase header
+sets on its last beat when the header is written, so a check never runs from
+one slice into the next. The flags of every window slot are latched with the
+load, like the beat counts, and the flag of a beat is picked in the cycle of
+its RAM read with the slot counter and the registered slot, because the
+registered read address already drives every beat RAM. The flag travels with
+the beat's other flags down the pipeline, and the datapath marks a beat as
+joined when the beat one slot ahead of it is valid and continued.
 
 The cycles of a beat, counted from the posterior read ``R``:
 
@@ -136,23 +159,76 @@ The cycles of a beat, counted from the posterior read ``R``:
    * - ``R + 4``
      - scan steps of 4 and 8 lanes
    * - ``R + 5``
-     - min1, min2, index and parities of each check at every lane
+     - min1, min2, index and parities of each segment at every lane
    * - ``R + 6``
-     - ``floor(alpha min / 16)``, new message, delta, unsatisfied checks
+     - merge stage: split checks joined across beats, ``min1`` or ``min2`` chosen per lane
    * - ``R + 7``
+     - ``floor(alpha min / 16)``, new message, delta, unsatisfied checks
+   * - ``R + 8``
      - message row write, write crossbar
-   * - ``R + 8`` to ``R + 14``
+   * - ``R + 9`` to ``R + 15``
      - delay registers, the last of which is the bank's decoded write entry
-   * - ``R + 15``
+   * - ``R + 16``
      - ``P = sat_Q(P + delta)`` in the bank, sign change detection
 
-A beat's update lands 15 cycles after its read, so a beat issued at slot
-``n`` sees the updates of every beat up to ``n - 16`` and no later, which is
-the slot rule with ``D = 16``. Invalid lanes and the first lane of a check
-bound the segments of the scans, and a masked or history lane enters the tree
+A beat's update lands 16 cycles after its read, so a beat issued at slot
+``n`` sees the updates of every beat up to ``n - 17`` and no later, which is
+the slot rule with ``D = 17`` (``PIPE_DEPTH``). Invalid lanes and the first
+lane of a check bound the segments of the scans, and a masked or history lane enters the tree
 with the magnitude ``M + 1`` so that it never becomes ``min1``. Messages of
 the first iteration of a leg are read as zero, so the message RAM is never
-cleared.
+cleared. The message RAM has one row per beat of the build's longest window
+(64 rows at ``W = 8``).
+
+Split checks
+~~~~~~~~~~~~
+
+A continued beat is full, and its last check goes on in lanes 0 and up of the
+next beat of the same slice, which is always issued in the next slot. The scans
+treat each beat on its own, so at ``R + 5`` each part of a split check holds
+the partial of its own lanes: ``min1``, ``min2``, the index of ``min1``, the
+message-sign parity (with the syndrome and history terms), the hard-decision
+parity of the posteriors read and the enable. Because the scans reach 16
+lanes and a check has at most 12, the first segment of a beat lies in lanes 0
+to 15 and the last in the top 16 lanes.
+
+The merge stage at ``R + 6`` sees three beats at once. The beat in the stage
+holds its segment partials in ``total_q``, the beat one slot behind holds the
+partial of its first segment in the suffix register of lane 0, and the beat
+one slot ahead left the partial of its last segment in ``open_tail_q``. A
+lane of the last segment of a continued beat combines its partial with the
+next beat's first segment, and a lane of the first segment of a joined beat
+combines the previous beat's last segment with its own. The earlier part
+always goes first, so a tie on ``min1`` keeps the lower position. Both parts
+then hold the same ``min1``, ``min2``, index, parities and enable. Lane numbers
+identify the position of ``min1`` without the beat, because the two parts of
+a check of at most 12 lanes never share a lane number. Every input of the
+stage is a register and each lane has at most one combine before the
+``min1`` or ``min2`` selection, as the single-beat path had at ``R + 5``.
+
+Each edge keeps its own beat's slot, row and update. The syndrome and enable
+enter at the check's first lane, which lies in the continued beat, and the
+history terms of both parts enter the parities. A check is counted for the
+unsatisfied flags at its last lane, so a split check is counted once, by the
+joined beat that closes it, and lane 127 of a continued beat is never
+counted.
+
+The two beats of a split check belong to one slice and one iteration, and
+they are always in flight in neighbouring stages. The last beat of a slice,
+and so of an iteration and a leg, is never continued. An iteration therefore
+completes between two whole split checks, and no split check is in flight at
+a leg switch. The datapath asserts that a joined beat directly follows its
+continued beat and never starts an iteration (``split_pair_a``,
+``split_iteration_a``). The walker asserts that a continued beat is full and
+followed by the next beat of its slice, and that lane 0 of that beat
+continues the check.
+
+A squash clears every stage at once and also holds back the update at
+``R + 16`` in its own cycle. The squash is the control's ``stop_q``, a cycle
+after the job ends, so the update of the cycle in which the job ends still
+lands and can be the first part of a split check whose second part is held
+back. This is harmless because no decision bit is copied after the job ends
+and the next job initialises every posterior.
 
 Convergence and the end of a job
 --------------------------------
@@ -170,8 +246,15 @@ signs do not match the folded syndrome. When the start mark of
 iteration ``i + 1`` reaches the update stage, every update of iteration ``i``
 has landed and none of ``i + 1``. In that cycle iteration ``i`` completes, every
 bank copies its signs into its decision bits, and the job ends when iteration
-``i`` converged, its budget is reached, or a revoke is pending. The walker runs
+``i`` converged, its budget is reached, or a revoke is pending. The datapath
+sends the start mark, its parity and the leg flags of the update stage a
+stage early, and the control registers them, so the completion and the
+snapshot are decided from the control's own registers. The walker runs
 ahead into iteration ``i + 1``, and that work is squashed when the job ends.
+The walker and the datapath take the end of the job from a register of the
+control, a cycle after it is decided. The walker issues one more slot in that
+cycle and one more update lands in the banks, but no decision bit is copied
+after the job ends, so neither reaches the result.
 A revoke ends the job at once when at least ``guaranteed`` iterations have
 completed, and otherwise when iteration ``guaranteed`` completes, so guaranteed
 iterations are never revoked. The squash clears every beat in flight, and the
@@ -227,188 +310,276 @@ Restart legs
 
 Restart legs follow the slot header of window slot 0. After the last
 iteration of a leg the walker issues one empty slot that carries the start
-mark, and stops. When that mark completes the iteration and the job goes on,
-every posterior is replaced by ``sat_Q(prior + floor(gamma (P - prior) / 16))``
-in its bank, one window slot per cycle, and the walker restarts its slot
-count with messages read as zero. A switch takes ``W + 22`` cycles from the
-last slot of a leg to the first slot of the next (30 cycles at ``W = 8``).
-The leg-end mark leaves the datapath a stage before the update stage and is
-registered in the control, where it meets the start mark.
+mark, and stops. The leg-end mark leaves the datapath a stage before the
+update stage and is registered in the control, where it meets the start
+mark. When that mark completes the iteration and the job goes on, every
+posterior is replaced by ``sat_Q(prior + floor(gamma (P - prior) / 16))`` in
+its bank, one window slot per cycle, and the walker restarts its slot count
+with messages read as zero.
 
-A window slot covers at most three consecutive entries of a bank, so a bank
-has three blend units and entry ``e`` is blended by unit ``e mod 3``. In the
-cycle after the slot's ``init`` pulse a unit selects its entry and registers
-``P - prior`` and the prior. The product, shift and saturation follow in the
-next cycle, which writes the entry.
+The control issues the prior reads of the blend from the cycle after the
+leg's last iteration completes, and the walker registers them as it does for
+a job's initialisation. The control sends the resume with the last of these
+reads, and the walker registers it too. The first beat of the next leg reads
+the banks two cycles after the last blend write. A switch takes ``W + 23``
+cycles from the last slot of a leg to the first slot of the next, which is
+31 cycles at ``W = 8`` and within the 32-cycle bound of the decoding
+algorithm (Iteration budget and restart legs).
+
+A window slot covers at most four consecutive entries of a bank (slot 7 covers
+entries 15 to 18), so a bank has four blend units and entry ``e`` is blended
+by unit ``e mod 4``. In the cycle after the slot's ``init`` pulse a unit
+selects its entry and registers ``P - prior`` and the prior. The product,
+shift and saturation follow in the next cycle, which writes the entry.
 
 Result packet
 -------------
 
 The result header is latched when the job ends, so the next packet can be
 stored during the unload. The unload sends the header and then
-``ceil(288 n / 128)`` rows, where row ``k`` is entry ``k`` of the decision
-bits of all banks, with bits at or beyond ``288 n`` cleared. Decisions of
+``ceil(288 n / 128)`` rows, where bit ``i`` of row ``k`` is packet bit
+``p = 128 k + i`` of slot ``s = p div 288``, held at ``g = p + s``. The
+datapath forms each row in packet order with a fixed selection per bit and
+row, and the control clears the bits at or beyond ``288 n``. Decisions of
 mechanisms beyond a phase's count are zero because their posteriors start and
 stay at zero. The output register holds the flit until ``result_ready_i``.
+The datapath registers the row that the control addresses, so the control
+addresses the row of the next flit: one row on in a cycle in which the output
+register takes a flit, and the same row otherwise.
 
 Cycle counts
 ------------
 
 An iteration takes ``L`` cycles and iterations follow one another without a
-gap, so 12 iterations take 672 cycles at 56 beats and 768 cycles at 64 beats.
-Measured from the first flit of a 28-flit job packet to the last flit of the
-result, a job of 12 iterations takes 731 to 740 cycles at 56 beats and 827 to
-836 cycles at 64 beats, with a result port that is always ready. The rest is
-the packet (28 cycles), the start of decoding, the drain of the pipeline
-(19 cycles after the last slot) and the unload of 19 flits.
+gap. From the first posterior read of a job to the completion of its last
+iteration, ``i`` iterations take ``i L + 17`` cycles. Beyond the iterations, a
+job's occupancy is the packet (28 cycles at ``W = 8``), the start of decoding,
+the drain of the pipeline (17 cycles from the read of the last slot to the
+completion) and the unload of 19 flits.
+
 ``sched_o.ending`` is high from the cycle after the job ends until its last
 result flit has left, and the next packet can be received in that time. A job
 that ends as an iteration completes, which includes a revoke held for the
 guaranteed iterations, raises ``ending`` in the cycle of that iteration's
-``iteration_done`` pulse.
-A revoke pulse that reaches a decoding job past its guaranteed iterations ends
-it in the cycle after the pulse, and with a ready result port the last result
-flit is offered ``2 + result_flits(C)`` cycles after the pulse (21 cycles at
-``C = 8``), which ``make test-engine`` checks.
+``iteration_done`` pulse. A revoke pulse that reaches a decoding job past its
+guaranteed iterations ends it in the cycle after the pulse, and with a ready
+result port the last result flit is offered ``2 + result_flits(C)`` cycles
+after the pulse.
+
+The figures below were measured on this tree. The testbench checks the
+iteration time, the leg switch bound and the revoke time on every seed, and
+fails the run if one is missed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - measured
+     - make target
+   * - 12 iterations of a 64-beat window (8 beats a slot, as the 12x18 honeycomb takes) with split checks, first posterior read to the last completion
+     - 785 cycles (768 + 17), seeds 1 to 3
+     - ``make test-engine`` (test ``occupancy``)
+   * - the same at 56 beats (7 beats a slot)
+     - 689 cycles (672 + 17), seeds 1 to 3
+     - ``make test-engine`` (test ``occupancy``)
+   * - occupancy of the same jobs, first flit of the 28-flit packet to the last result flit, result port always ready
+     - 822, 837 and 824 cycles at 64 beats, 739, 737 and 741 at 56 beats (seeds 1, 2 and 3)
+     - ``make test-engine`` (test ``occupancy``)
+   * - leg switch, last slot of a leg to the first slot of the next, ``W = 8``
+     - 31 cycles, the longest of 10, 9 and 12 switches (seeds 1, 2 and 3)
+     - ``make test-engine`` (test ``split_checks``)
+   * - revoke pulse past the guaranteed iterations to the last result flit
+     - ``2 + result_flits(C)`` cycles (21 at ``C = 8``) on every timed revoke, 10, 9 and 7 of them on seeds 1, 2 and 3
+     - ``make test-engine`` (test ``extras_revoke``)
+   * - decisions, iterations and flags against the reference model, 22 vector sets at each message width 5 to 8
+     - 22 of 22 sets bit-exact at each width (88 of 88), ``split_full`` with the stored 12x18 image of 8 beats a phase among them
+     - ``make test-engine-vectors``
 
 Timing
 ------
 
-The walker and one posterior bank are timed alone with
-``make synth-unit SYNTH_TOP=fbp_graph_walker`` and
-``make synth-unit SYNTH_TOP=fbp_bp_bank``, at the ASAP7 slow corner against
-``syn/fbp_top.sdc`` (1,667 ps). The beat tables are macros with their own pin
-timing. The figures are the worst slack of each stage on the netlist as
-written, before the buffering that layout adds. Each unit's ports carry the
-SDC's 400 ps input delay, where inside the engine they are driven by
-registers.
+The engine is timed alone with ``make synth-unit SYNTH_TOP=fbp_engine``, at
+the ASAP7 slow corner against ``syn/fbp_top.sdc`` (1,667 ps), with the beat
+and prior tables as macros that carry their own pin timing. With room
+for eight beats a slot, the synthesis estimate, which counts the buffers that
+layout adds, meets the clock with 8 ps to spare (870,532 cells, 145,950 of
+them registers). Its latest path runs from the read row register of a beat
+RAM through the lane decode to the walker's ``lane_entry_o`` (``R - 2``).
+
+The table gives the worst path into each endpoint group of
+``syn/fbp_engine.paths`` on the netlist as written, before any buffering, from
+the same run.
+The ports carry the SDC's 400 ps input delay, where inside a full build
+they are driven by registers.
 
 .. list-table::
    :header-rows: 1
 
    * - endpoint
      - stage
+     - worst startpoint
      - slack (ps)
-   * - walker ``read_slot_q``, ``read_in_window_q``
-     - slot of the next position (``R - 4``)
-     - 391, 532
-   * - walker ``position_q``
-     - slot counter (``R - 4``)
-     - 728
-   * - walker ``issue_q``
-     - beat RAM read (``R - 3``)
-     - 977
-   * - walker ``lane_*``
-     - lane classes, banks and entries (``R - 2``)
-     - 128
-   * - walker ``slot_end_q``, ``slot_start_q``
+   * - walker ``read_*_q``
+     - slot and beat RAM address of the next position (``R - 4``)
+     - walker ``read_addr_q``
+     - -4,449
+   * - walker ``slot_end_q``
      - slot bounds after a load
-     - 75, 266
+     - walker ``slot_beats_q``
+     - 101
    * - walker ``iteration_last_q``
      - iteration length after a load
-     - 1,153
-   * - bank ``write_select_q``
-     - decoded write entry (``R + 14``)
-     - 1,034
-   * - bank ``post_q``
-     - update (``R + 15``) and restart blend
-     - 23
-   * - bank blend unit registers
-     - restart blend, first cycle
-     - 555
-
-The registers ``read_addr_q`` drive the address pins of all 64 beat RAMs and
-show -4,379 ps as written, which is the unbuffered fanout of 128 macro pins
-behind one inverter. The synthesis estimate, which counts the buffers, meets
-the clock for the walker (2 ps to spare, on a path from a table port into the
-prior tables) and for the bank (88 ps). The walker's prior RAM reads miss by
-39 ps from the port ``prior_slot_i``, which inside the engine is a register
-of the convergence control.
-
-The whole engine is timed with ``make synth-unit SYNTH_TOP=fbp_engine``. Its
-synthesis estimate meets the clock with 3 ps to spare, on a path from the beat
-flags to ``lane_delta_q`` (``R + 6``). Most signals between the walker, the
-datapath and the control leave a register of the sending unit and cross one
-border before the next register. Three kinds of path cross two borders in one
-cycle:
-
-- the end of an iteration, which the control decides from the write stage's
-  flags as they arrive, and which returns as the snapshot, the squash and the
-  walker's stop,
-- the unload's decision row, which the control addresses in the datapath and
-  reads back into its output flit,
-- the leg's ``gamma``, which the walker selects with the control's tag of
-  slot 0 and sends to the banks.
-
-From the write stage's flags, the end of an iteration reaches the walker's
-``read_addr_q`` with 170 ps to spare, the datapath's ``flags_q`` with 549 ps
-and the banks' ``decision_q`` with 834 ps, on the netlist as written.
-The table gives the worst path into the registers at the borders, on the
-netlist as written.
-
-.. list-table::
-   :header-rows: 1
-
-   * - endpoint
-     - startpoint
-     - slack (ps)
-   * - walker prior RAM read registers
-     - control ``prior_slot_q``
-     - 238
-   * - datapath ``init_mech_q``
-     - control ``prior_slot_q``
-     - 425
-   * - datapath ``init_prior_q``
-     - datapath ``init_mech_q``
-     - 1,410
-   * - datapath ``flip_q``
-     - bank ``write_select_q``
-     - 310
-   * - control ``flip_seen_q``
-     - datapath ``flip_q``
-     - 1,385
-   * - datapath ``flags_q`` (squash)
-     - control ``job_state_q``
-     - 480
-   * - bank ``decision_q`` (snapshot)
-     - control ``job_state_q``
-     - 765
-   * - walker ``read_slot_q``, ``running_q``
-     - control ``job_state_q``
-     - 243, 306
-
-The control's leg-end register holds the same value as the datapath's
-write-stage flag, and the flattened engine merges the two. The full-size
-synthesis keeps the walker and the datapath as modules, so the register
-stays in the control there.
-
-The same run times the check-node stages between the bank addresses and the
-write crossbar, on the netlist as written.
-
-.. list-table::
-   :header-rows: 1
-
-   * - endpoint
-     - stage
-     - slack (ps)
+     - walker ``slot_end_q``
+     - 971
+   * - walker ``issue_q``
+     - beat RAM read and continued flag (``R - 3``)
+     - walker ``read_slot_q``
+     - 509
+   * - walker ``lane_*``
+     - lane classes, banks and entries, syndrome lookup (``R - 2``)
+     - beat RAM read row register
+     - 15
+   * - walker ``slot_syndrome_q``
+     - detector bits of the beat's slot
+     - walker ``read_slot_q``
+     - 729 (``slot_syndrome_q``)
    * - ``bank_entry_q``, ``bank_lane_q``
      - bank addresses (``R - 1``)
-     - 476, 591
-   * - ``lane_post_q``
+     - walker ``lane_active_o``
+     - 430, 527
+   * - ``lane_post_q``, ``lane_history_bit_q``
      - read crossbar (``R + 1``)
-     - 134
+     - ``lane_bank_q``
+     - 209, 483
    * - ``tree_magnitude_q``
      - variable-to-check messages (``R + 2``)
-     - 246
-   * - ``middle_*``, ``prefix_q``, ``suffix_q``
+     - ``flags_q``
+     - 259
+   * - check tree ``middle_*``, ``prefix_q``, ``suffix_q``
      - scans (``R + 3``, ``R + 4``)
-     - 32, 99, 128
-   * - ``magnitude_o``
-     - whole check (``R + 5``)
-     - 676
+     - ``tree_magnitude_q``, ``middle_*``
+     - 80, 116, 121
+   * - check tree ``total_q``, ``*done_q``
+     - whole segment (``R + 5``)
+     - ``suffix_q``, ``lane_valid_q``
+     - 856, 797
+   * - check tree ``magnitude_o``, parity outputs
+     - merge stage (``R + 6``)
+     - ``suffix_q``, ``continued_q``
+     - 493, 1,155
+   * - check tree ``open_tail_q``
+     - last segment kept for the next beat (``R + 6``)
+     - ``total_q``
+     - 1,451
    * - ``lane_delta_q``, ``message_write_q``
-     - new messages (``R + 6``)
-     - 111, 245
+     - new messages (``R + 7``)
+     - ``flags_q``
+     - 188, 366
    * - ``write_pad_delta_q``
-     - write crossbar (``R + 7``)
-     - 420
+     - write crossbar (``R + 8``)
+     - ``bank_lane_q``
+     - 182
+   * - bank ``write_select_q``
+     - decoded write entry (``R + 15``)
+     - ``flags_q``
+     - 1,095
+   * - bank ``post_q``
+     - update (``R + 16``) and restart blend
+     - bank ``gamma_q``
+     - 105
+   * - bank blend unit registers
+     - restart blend, first cycle
+     - ``init_select_q``
+     - 584
+   * - bank ``read_post_o``
+     - posterior read (``R``)
+     - ``bank_entry_q``
+     - 994
+   * - control registers
+     - control
+     - control ``job_state_q``
+     - 164
+
+The registers ``read_addr_q`` drive the address pins of all 64 beat RAMs, and
+their figure as written is the unbuffered fanout of 128 macro pins behind one
+inverter. The estimate buffers this net and meets. The walker takes the
+continued flag of a beat from the slot counter and the flags latched with the
+load, never from ``read_addr_q``, to keep that flag off this net.
+
+Registered borders
+~~~~~~~~~~~~~~~~~~
+
+Every signal between the walker, the datapath and the control leaves a
+register of the sending unit and crosses one border before the next
+register. Where the logic behind a border is deep, the signal is registered
+again as it enters, and the sending unit issues it a cycle ahead where the
+cycle counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - registered in
+     - cycle
+     - worst slack into the register (ps)
+   * - load, tags and window length
+     - walker ``load_q``, ``tags_q``, ``window_rounds_q``
+     - the layout follows a cycle later, long before a job can start
+     - 1,461, 1,450 (``slot_mechs_q`` behind them 641)
+   * - prior read and its slot
+     - walker ``prior_read_q``, ``prior_slot_q``, ``prior_addr_q``
+     - the control issues a job's reads with the load
+     - 1,126 (prior RAM read registers behind them 473)
+   * - mechanism count of the request
+     - datapath ``init_count_q``
+     - the priors are masked as they arrive, a cycle later
+     - 846 (``init_prior_q`` behind it 721)
+   * - detector bits of the beat's slot
+     - walker ``slot_syndrome_q``, ``slot_enable_q``
+     - taken with the beat read, beside ``issue_q``
+     - 703 (``slot_syndrome_q``)
+   * - resume after a blend
+     - walker ``resume_q``
+     - the control issues it with the last blend read
+     - 1,475
+   * - the leg's ``gamma``
+     - walker ``gamma_q``
+     - read only at the next blend
+     - 943 (bank ``gamma_q`` behind it 1,168)
+   * - start mark, parity and leg flags of the update stage
+     - control ``write_mark_q``, ``write_parity_q``, ``write_leg_first_q``, ``write_leg_end_q``
+     - the datapath sends them a stage early
+     - 1,466
+   * - end of the job, to the walker and the squash
+     - control ``stop_q``
+     - none, both stop a cycle late
+     - 583 (walker ``running_q`` 573, datapath ``flags_q`` 914)
+   * - decision row of the unload
+     - datapath ``decision_o``
+     - the control addresses the row of the next flit
+     - 370 from the port ``result_ready_i`` (control ``result_flit_o`` 610)
+
+The snapshot is a gate of three control registers (``job_state_q``,
+``write_mark_q``, ``write_leg_first_q``) and reaches the banks'
+``decision_q`` with 714 ps to spare. The walker's ``start_i`` is a gate of
+control registers and its ``guaranteed_i`` a control register. No signal
+crosses two borders in one cycle.
+
+Walker and datapath kept as modules
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The full-size synthesis keeps the walker and the datapath as modules, each
+built once for the four engines, and its estimate gives every port of a kept
+module a time by which it must arrive or be ready. A path that leaves a
+register in one unit and meets deep logic behind the border of the next can
+then miss at the port although the flattened engine meets. The engine alone
+is synthesized the same way with ``make synth SYNTH_TOP=fbp_engine
+SYNTH_KEEP="fbp_bp_engine fbp_graph_walker"``, whose log lists, for each kept
+module, the latest paths through its ports. With split checks, the merge
+stage and room for eight beats a slot, its estimate meets with 15 ps to spare
+(829,011 cells). The latest path runs from a beat RAM's read row register to
+the walker's ``lane_entry_o``, and the latest path between kept modules
+carries those lane entries into the datapath (-6.1 ps at ``lane_entry_i``).
+In the full-size synthesis (``make synth SYNTH_TOP=fbp_top``) the latest
+engine border is -41.5 ps, from the control's ``tags_q`` to the walker's
+``tags_i``.

@@ -104,8 +104,8 @@ module fbp_bp_bank #(
   function automatic int unsigned slot_span();
     int unsigned span = 0;
     for (int unsigned s = 0; s < CFG.window_rounds; s++) begin
-      int unsigned first = s * fbp_pkg::MECHS_PER_ROUND / LANE_COUNT;
-      int unsigned last = ((s + 1) * fbp_pkg::MECHS_PER_ROUND - 1) / LANE_COUNT;
+      int unsigned first = s * fbp_pkg::SLOT_STRIDE / LANE_COUNT;
+      int unsigned last = ((s + 1) * fbp_pkg::SLOT_STRIDE - 1) / LANE_COUNT;
       if (last - first + 1 > span) begin
         span = last - first + 1;
       end

@@ -16,6 +16,9 @@ module fbp_bp_check_tree #(
     input logic [Lanes-1:0]           message_parity_i,
     input logic [Lanes-1:0]           decision_parity_i,
     input logic [Lanes-1:0]           enable_i,
+    // the beat's last check goes on in the next beat, and its first check began in the beat before
+    input logic                       continued_i,
+    input logic                       joined_i,
 
     output logic [Lanes-1:0][MagW-1:0] magnitude_o,
     output logic [Lanes-1:0]           message_parity_o,
@@ -189,9 +192,9 @@ module fbp_bp_check_tree #(
     tail_q <= middle_tail_q;
   end
 
-  // whole check at every lane
-  partial_t total[Lanes];
-  logic [Lanes-1:0][MagW-1:0] chosen;
+  // whole segment at every lane
+  partial_t total  [Lanes];
+  partial_t total_q[Lanes];
 
   for (genvar l = 0; l < Lanes; l++) begin : g_total
     if (l == Lanes - 1) begin : g_high
@@ -199,11 +202,90 @@ module fbp_bp_check_tree #(
     end else begin : g_inner
       assign total[l] = tail_q[l] ? prefix_q[l] : combine(prefix_q[l], suffix_q[l+1]);
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int l = 0; l < Lanes; l++) begin
+      total_q[l] <= total[l];
+    end
+  end
+
+  // Segment bounds of the split check. A segment is no longer than the scan reach, so only the
+  // lanes within that reach of either end of the beat can belong to the first or last segment.
+  localparam int unsigned Reach = 1 << Steps;
+  localparam int unsigned MergeLag = 3;
+
+  logic [Reach-1:0] first_segment;
+  logic [Reach-1:0] last_segment;
+  logic [Reach-1:0] first_segment_q[MergeLag];
+  logic [Reach-1:0] last_segment_q[MergeLag];
+  logic [MergeLag-1:0] continued_q;
+  logic [MergeLag-1:0] joined_q;
+
+  assign first_segment[0] = 1'b1;
+  assign last_segment[Reach-1] = 1'b1;
+
+  for (genvar l = 1; l < Reach; l++) begin : g_segment
+    assign first_segment[l] = !(|head[l:1]);
+    assign last_segment[Reach-1-l] = !(|head[Lanes-1:Lanes-l]);
+  end
+
+  always_ff @(posedge clk_i) begin
+    first_segment_q[0] <= first_segment;
+    last_segment_q[0]  <= last_segment;
+    continued_q[0]     <= continued_i;
+    joined_q[0]        <= joined_i;
+    for (int k = 1; k < MergeLag; k++) begin
+      first_segment_q[k] <= first_segment_q[k-1];
+      last_segment_q[k]  <= last_segment_q[k-1];
+      continued_q[k]     <= continued_q[k-1];
+      joined_q[k]        <= joined_q[k-1];
+    end
+  end
+
+  // Merge stage. The beat one stage behind holds its first segment in suffix_q[0], and the
+  // beat one stage ahead left its last segment in open_tail_q, both registers. The part in the
+  // earlier beat goes first, so that a tie on min1 keeps its lane.
+  partial_t open_tail_q;
+  partial_t next_head;
+  partial_t merged[Lanes];
+  logic [Lanes-1:0][MagW-1:0] chosen;
+
+  assign next_head = suffix_q[0];
+
+  always_ff @(posedge clk_i) begin
+    open_tail_q <= total_q[Lanes-1];
+  end
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_merge
+    logic from_previous;
+    logic from_next;
+
+    if (l < Reach) begin : g_first
+      assign from_previous = joined_q[MergeLag-1] && first_segment_q[MergeLag-1][l];
+    end else begin : g_not_first
+      assign from_previous = 1'b0;
+    end
+    if (l >= Lanes - Reach) begin : g_last
+      assign from_next = continued_q[MergeLag-1] && last_segment_q[MergeLag-1][l-(Lanes-Reach)];
+    end else begin : g_not_last
+      assign from_next = 1'b0;
+    end
+
     always_comb begin
-      if (total[l].index == LaneW'(l)) begin
-        chosen[l] = (total[l].min2 > MagMax) ? MagMax : total[l].min2;
+      if (from_previous) begin
+        merged[l] = combine(open_tail_q, total_q[l]);
+      end else if (from_next) begin
+        merged[l] = combine(total_q[l], next_head);
       end else begin
-        chosen[l] = total[l].min1;
+        merged[l] = total_q[l];
+      end
+    end
+    always_comb begin
+      if (merged[l].index == LaneW'(l)) begin
+        chosen[l] = (merged[l].min2 > MagMax) ? MagMax : merged[l].min2;
+      end else begin
+        chosen[l] = merged[l].min1;
       end
     end
   end
@@ -211,10 +293,18 @@ module fbp_bp_check_tree #(
   always_ff @(posedge clk_i) begin
     for (int l = 0; l < Lanes; l++) begin
       magnitude_o[l]       <= chosen[l];
-      message_parity_o[l]  <= total[l].message_parity;
-      decision_parity_o[l] <= total[l].decision_parity;
-      enable_o[l]          <= total[l].enable;
+      message_parity_o[l]  <= merged[l].message_parity;
+      decision_parity_o[l] <= merged[l].decision_parity;
+      enable_o[l]          <= merged[l].enable;
     end
   end
+
+`ifndef SYNTHESIS
+  initial begin
+    if (Lanes < 2 * Reach) begin
+      $fatal(1, "fbp_bp_check_tree: fewer lanes than two scan reaches");
+    end
+  end
+`endif
 
 endmodule

@@ -21,6 +21,7 @@ module fbp_bp_engine #(
     input logic                                    beat_parity_i,
     input logic                                    beat_leg_first_i,
     input logic                                    beat_leg_end_i,
+    input logic                                    beat_continued_i,
     input logic [           Lanes-1:0]             lane_valid_i,
     input logic [           Lanes-1:0]             lane_first_i,
     input logic [           Lanes-1:0]             lane_active_i,
@@ -33,7 +34,7 @@ module fbp_bp_engine #(
     input logic squash_i,
 
     // posterior initialisation, one window slot per cycle, requested with its
-    // mechanism count a cycle ahead of its priors
+    // mechanism count and blend a cycle ahead of its priors
     input logic                                               init_request_i,
     input logic [fbp_pkg::WINDOW_W-2:0]                       init_request_slot_i,
     input logic [                 15:0]                       init_request_mechs_i,
@@ -55,7 +56,7 @@ module fbp_bp_engine #(
     output logic write_parity_o,
     output logic flip_o,
 
-    // decisions of the last completed iteration
+    // decisions of the last completed iteration, one row a cycle after its address
     input  logic              snapshot_i,
     input  logic [EntryW-1:0] decision_row_i,
     output logic [ Lanes-1:0] decision_o
@@ -67,19 +68,24 @@ module fbp_bp_engine #(
   localparam int unsigned MagW = MsgW;
   localparam int unsigned Depth = fbp_pkg::PIPE_DEPTH;
   localparam int unsigned WriteStage = Depth - 1;
-  localparam int unsigned TreeStages = 3;
+  // scans, whole segment, merge of split checks
+  localparam int unsigned TreeStages = 4;
   localparam int unsigned CheckStage = 3 + TreeStages;
   localparam int unsigned CrossStage = CheckStage + 1;
   // the bank holds the last delay register, as its decoded write select
   localparam int unsigned PadStages = WriteStage - CrossStage - 1;
   // memories sized from the longest window of the build; the history keeps the layout of
-  // the package's window, as slots 2 to 7 of a window eight slots earlier
+  // the package's window, as slots 2 to 7 of a window eight slots earlier, moved down to a
+  // whole bank row
   localparam int unsigned Slots = CFG.window_rounds;
+  localparam int unsigned Stride = fbp_pkg::SLOT_STRIDE;
   localparam int unsigned Rows = Slots * fbp_pkg::BEATS_PER_SLICE;
   localparam int unsigned MessageRowW = $clog2(Rows);
   localparam int unsigned Entries = fbp_pkg::bank_entries(Slots, Lanes);
   localparam int unsigned HistoryEntries = fbp_pkg::bank_entries(fbp_pkg::MAX_WINDOW, Lanes);
-  localparam int unsigned HistoryBase = (fbp_pkg::MAX_WINDOW - fbp_pkg::HISTORY_ROUNDS) * Mechs;
+  localparam int unsigned HistoryShift = (fbp_pkg::MAX_WINDOW * Stride) % Lanes;
+  localparam int unsigned HistoryBase =
+      (fbp_pkg::MAX_WINDOW - fbp_pkg::HISTORY_ROUNDS) * Stride - HistoryShift;
   localparam logic signed [PostW:0] MsgMax = (PostW + 1)'((1 << (MsgW - 1)) - 1);
 
   typedef struct packed {
@@ -91,6 +97,8 @@ module fbp_bp_engine #(
     logic                        parity;
     logic                        leg_first;
     logic                        leg_end;
+    logic                        continued;
+    logic                        joined;
   } flags_t;
 
   typedef struct packed {
@@ -115,6 +123,8 @@ module fbp_bp_engine #(
     flags_d.parity = beat_parity_i;
     flags_d.leg_first = beat_leg_first_i;
     flags_d.leg_end = beat_leg_end_i;
+    flags_d.continued = beat_continued_i;
+    flags_d.joined = flags_d.beat_valid && flags_q[0].beat_valid && flags_q[0].continued;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -215,17 +225,18 @@ module fbp_bp_engine #(
   logic [Lanes-1:0][EntryW-1:0] write_pad_entry_q[PadStages];
   logic signed [DeltaW-1:0] write_pad_delta_q[PadStages][Lanes];
 
-  // Initialisation: the slot and the mechanisms below its count are decoded from the
-  // request, and the priors are masked with the mechanisms as they enter. The priors come
-  // from the walker's prior RAMs across the engine, so they are registered here before
-  // they fan out to the banks. The banks select a cycle later with the registered slot
-  // one-hot, and write the slot a cycle after that, at the blend units' registers.
+  // Initialisation: the request is registered as it enters, and the priors are masked with
+  // the mechanisms below its count as they arrive a cycle later. The priors come from the
+  // walker's prior RAMs across the engine, so they are registered here before they fan out
+  // to the banks. The banks select a cycle later with the registered slot one-hot, and
+  // write the slot a cycle after that, at the blend units' registers.
   logic [Slots-1:0] init_slot_q;
   logic [Slots-1:0] init_select_q;
   logic [Slots-1:0] init_write_q;
-  logic [Mechs-1:0] init_mech_q;
+  logic [15:0] init_count_q;
   logic [Mechs-1:0][fbp_pkg::PRIOR_W-1:0] init_prior_q;
   logic blend_q;
+  logic blend_select_q;
   logic blend_write_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -243,17 +254,23 @@ module fbp_bp_engine #(
   end
 
   always_ff @(posedge clk_i) begin
+    init_count_q <= init_request_mechs_i;
     for (int m = 0; m < Mechs; m++) begin
-      init_mech_q[m]  <= 32'(init_request_mechs_i) > m;
-      init_prior_q[m] <= init_mech_q[m] ? init_priors_i[m] : '0;
+      init_prior_q[m] <= (32'(init_count_q) > m) ? init_priors_i[m] : '0;
     end
     blend_q <= blend_i;
-    blend_write_q <= blend_q;
+    blend_select_q <= blend_q;
+    blend_write_q <= blend_select_q;
   end
 
-  // the banks decode the write a cycle ahead, and the beat's valid, which a squash
-  // clears, gates it in the cycle of the update
+  // The banks decode the write a cycle ahead, and the beat's valid gates it in the cycle of
+  // the update. A squash also holds back the beat at the update stage. The squash comes a
+  // cycle after the job ends, so the update of that cycle still lands, which is harmless
+  // because the decisions are already taken and the next job initialises every posterior.
   logic [Lanes-1:0] bank_write;
+  logic bank_write_valid;
+
+  assign bank_write_valid = flags_q[WriteStage].beat_valid && !squash_i;
 
   assign bank_write = write_pad_valid_q[PadStages-1] & {Lanes{flags_q[WriteStage-1].beat_valid}};
 
@@ -266,8 +283,11 @@ module fbp_bp_engine #(
     for (genvar e = 0; e < HistoryEntries; e++) begin : g_history_entry
       localparam int unsigned Linear = e * Lanes + b;
 
-      if (Linear >= HistoryBase && Linear < HistoryBase + HistoryBits) begin : g_history
-        assign history[e] = history_i[Linear-HistoryBase];
+      localparam int unsigned Round = (Linear - HistoryBase) / Stride;
+      localparam int unsigned Mech = (Linear - HistoryBase) % Stride;
+
+      if (Linear >= HistoryBase && Round < fbp_pkg::HISTORY_ROUNDS && Mech < Mechs) begin : g_history
+        assign history[e] = history_i[Round*Mechs+Mech];
       end else begin : g_no_history
         assign history[e] = 1'b0;
       end
@@ -275,8 +295,8 @@ module fbp_bp_engine #(
 
     for (genvar e = 0; e < Entries; e++) begin : g_entry
       localparam int unsigned Linear = e * Lanes + b;
-      localparam int unsigned Slot = Linear / Mechs;
-      localparam int unsigned Mech = Linear % Mechs;
+      localparam int unsigned Slot = Linear / Stride;
+      localparam int unsigned Mech = Linear % Stride;
 
       // the last entry of a short window can run past its last slot
       if (Slot < Slots) begin : g_slot
@@ -286,7 +306,11 @@ module fbp_bp_engine #(
         assign init[e] = 1'b0;
         assign init_write[e] = 1'b0;
       end
-      assign init_post[e] = PostW'(init_prior_q[Mech]);
+      if (Mech < Mechs) begin : g_mech
+        assign init_post[e] = PostW'(init_prior_q[Mech]);
+      end else begin : g_unused
+        assign init_post[e] = '0;
+      end
     end
 
     fbp_bp_bank #(
@@ -302,7 +326,7 @@ module fbp_bp_engine #(
         .write_i       (bank_write[b]),
         .write_entry_i (write_pad_entry_q[PadStages-1][b]),
         .write_delta_i (write_pad_delta_q[PadStages-1][b]),
-        .write_valid_i (flags_q[WriteStage].beat_valid),
+        .write_valid_i (bank_write_valid),
         .flip_o        (bank_flip[b]),
         .init_i        (init),
         .init_post_i   (init_post),
@@ -312,11 +336,26 @@ module fbp_bp_engine #(
         .snapshot_i    (snapshot_i),
         .decision_o    (bank_decision[b])
     );
+  end
 
-    logic [DecisionRows-1:0] decision_rows;
+  // decision rows in packet order, 288 bits a slot, from the banks' slot stride
+  for (genvar i = 0; i < Lanes; i++) begin : g_decision
+    logic [DecisionRows-1:0] column;
 
-    assign decision_rows = DecisionRows'(bank_decision[b]);
-    assign decision_o[b] = decision_rows[decision_row_i];
+    for (genvar k = 0; k < DecisionRows; k++) begin : g_row
+      localparam int unsigned Bit = k * Lanes + i;
+      localparam int unsigned Linear = (Bit / Mechs) * Stride + Bit % Mechs;
+
+      if (Linear / Lanes < Entries) begin : g_held
+        assign column[k] = bank_decision[Linear%Lanes][Linear/Lanes];
+      end else begin : g_past
+        assign column[k] = 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      decision_o[i] <= column[decision_row_i];
+    end
   end
 
   // read crossbar
@@ -452,11 +491,24 @@ module fbp_bp_engine #(
       .message_parity_i (tree_message_parity_q),
       .decision_parity_i(tree_decision_parity_q),
       .enable_i         (tree_enable_q),
+      .continued_i      (flags_q[3].beat_valid && flags_q[3].continued),
+      .joined_i         (flags_q[3].beat_valid && flags_q[3].joined),
       .magnitude_o      (check_magnitude),
       .message_parity_o (check_message_parity),
       .decision_parity_o(check_decision_parity),
       .enable_o         (check_enable)
   );
+
+  // A check is counted at its last lane, so a split check is counted once, by the beat that
+  // closes it.
+  logic [Lanes-1:0] lane_closes;
+
+  always_comb begin
+    for (int l = 0; l < Lanes - 1; l++) begin
+      lane_closes[l] = lane_first_q[TreeStages][l+1] || !lane_valid_q[TreeStages][l+1];
+    end
+    lane_closes[Lanes-1] = !flags_q[CheckStage].continued;
+  end
 
   // new messages and posterior deltas
   logic signed [DeltaW-1:0] lane_delta_d[Lanes];
@@ -479,7 +531,7 @@ module fbp_bp_engine #(
       end
       message_write_d[l] = c2v;
       lane_delta_d[l] = DeltaW'(c2v) - DeltaW'(lane_old_q[TreeStages][l]);
-      lane_unsatisfied[l] = lane_first_q[TreeStages][l] && lane_valid_q[TreeStages][l]
+      lane_unsatisfied[l] = lane_closes[l] && lane_valid_q[TreeStages][l]
           && check_enable[l] && check_decision_parity[l];
     end
   end
@@ -509,7 +561,7 @@ module fbp_bp_engine #(
 
   // Observations for the convergence test. The sign changes of the banks are registered
   // before they leave, so the read mark that restarts their flags goes a stage late with them.
-  // The leg end goes a stage early, to be registered beside the write mark.
+  // The write-stage flags go a stage early, to be registered in the control.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flip_q <= 1'b0;
@@ -524,10 +576,10 @@ module fbp_bp_engine #(
   assign check_mark_o = flags_q[CheckStage].slot_valid && flags_q[CheckStage].iter_start;
   assign check_parity_o = flags_q[CheckStage].parity;
   assign check_fail_o = flags_q[CheckStage].beat_valid && |lane_unsatisfied;
-  assign write_mark_o = flags_q[WriteStage].slot_valid && flags_q[WriteStage].iter_start;
-  assign write_leg_first_o = flags_q[WriteStage].leg_first;
+  assign write_mark_o = flags_q[WriteStage-1].slot_valid && flags_q[WriteStage-1].iter_start;
+  assign write_leg_first_o = flags_q[WriteStage-1].leg_first;
   assign write_leg_end_o = flags_q[WriteStage-1].leg_end;
-  assign write_parity_o = flags_q[WriteStage].parity;
+  assign write_parity_o = flags_q[WriteStage-1].parity;
   assign flip_o = flip_q;
 
 `ifndef SYNTHESIS
@@ -544,6 +596,14 @@ module fbp_bp_engine #(
   init_before_read_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       init_select_q != '0 || init_write_q != '0 |-> !flags_q[0].slot_valid);
+  // both beats of a split check are in flight together, next to each other, so that the end
+  // of an iteration never falls between them
+  split_pair_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flags_q[1].beat_valid && flags_q[1].continued |-> flags_q[0].beat_valid);
+  split_iteration_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flags_q[0].joined |-> flags_q[0].beat_valid && !flags_q[0].iter_start && !flags_q[0].leg_end);
   // the message memory holds the rows of the longest window of the build
   message_row_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

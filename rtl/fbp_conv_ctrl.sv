@@ -27,23 +27,19 @@ module fbp_conv_ctrl #(
     output result_flit_t result_flit_o,
 
     // window to the walker
-    output logic                                          load_o,
-    output fbp_pkg::fbp_slot_tag_t [  MaxSlots-1:0]       tags_o,
-    output fbp_pkg::window_t                              window_rounds_o,
-    output logic                   [WindowDets-1:0]       syndrome_o,
-    output logic                   [WindowDets-1:0]       enable_o,
-    input  logic                   [  MaxSlots-1:0][15:0] slot_mechs_i,
-    output logic                                          prior_read_o,
-    output logic                   [     SlotW-1:0]       prior_slot_o,
-    output logic                                          start_o,
-    output logic                                          stop_o,
-    output fbp_pkg::iter_t                                guaranteed_o,
-    output logic                                          resume_o,
+    output logic                                    load_o,
+    output fbp_pkg::fbp_slot_tag_t [  MaxSlots-1:0] tags_o,
+    output fbp_pkg::window_t                        window_rounds_o,
+    output logic                   [WindowDets-1:0] syndrome_o,
+    output logic                   [WindowDets-1:0] enable_o,
+    output logic                                    prior_read_o,
+    output logic                   [     SlotW-1:0] prior_slot_o,
+    output logic                                    start_o,
+    output logic                                    stop_o,
+    output fbp_pkg::iter_t                          guaranteed_o,
+    output logic                                    resume_o,
 
     // posterior initialisation
-    output logic                   init_o,
-    output logic [      SlotW-1:0] init_slot_o,
-    output logic [           15:0] init_mechs_o,
     output logic                   blend_o,
     output logic [HistoryBits-1:0] history_o,
 
@@ -178,19 +174,22 @@ module fbp_conv_ctrl #(
   assign enable_o = WindowDets'(enable_q);
   assign history_o = HistoryBits'(history_q);
 
-  // posterior initialisation from the priors, one slot per cycle after the tags,
-  // and the restart of a leg, which blends every posterior with its prior
+  // Posterior initialisation from the priors, one slot per cycle, and the restart of a leg,
+  // which blends every posterior with its prior. The walker registers each prior read and
+  // passes it on to the datapath, so a job's reads are issued with the load, a cycle ahead.
+  logic tags_fire;
   logic load_q;
   logic init_busy_q;
   logic [SlotW-1:0] init_left_q;
   logic [SlotW-1:0] prior_slot_q;
   logic init_q;
-  logic [SlotW-1:0] init_slot_q;
   logic blend_q;
   logic blend_busy_q;
   logic resume_q;
   logic init_done;
   logic leg_restart;
+
+  assign tags_fire = job_fire && flit_index == 1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -199,20 +198,19 @@ module fbp_conv_ctrl #(
       init_left_q  <= '0;
       prior_slot_q <= '0;
       init_q       <= 1'b0;
-      init_slot_q  <= '0;
       blend_q      <= 1'b0;
       blend_busy_q <= 1'b0;
       resume_q     <= 1'b0;
     end else begin
-      load_q <= job_fire && flit_index == 1;
-      init_q <= init_busy_q;
-      init_slot_q <= prior_slot_q;
-      blend_q <= blend_busy_q;
-      resume_q <= blend_q && !blend_busy_q && decoding && !stop;
+      load_q   <= tags_fire;
+      init_q   <= init_busy_q;
+      blend_q  <= blend_busy_q;
+      // the walker registers the resume, so it leaves with the last blend read
+      resume_q <= blend_busy_q && init_left_q == '0 && decoding && !stop;
       // The prior slot counts up and drives the prior reads. The end of the initialisation
       // has a count of its own that stops at zero, so that synthesis cannot merge the two
       // and the prior slot keeps its own increment as its only load in here.
-      if (load_q || leg_restart) begin
+      if (tags_fire || leg_restart) begin
         init_busy_q  <= 1'b1;
         blend_busy_q <= leg_restart;
         init_left_q  <= SlotW'(Slots - 1);
@@ -232,9 +230,6 @@ module fbp_conv_ctrl #(
   assign load_o = load_q;
   assign prior_read_o = init_busy_q;
   assign prior_slot_o = prior_slot_q;
-  assign init_o = init_q;
-  assign init_slot_o = init_slot_q;
-  assign init_mechs_o = slot_mechs_i[init_slot_q];
   assign blend_o = blend_q;
   assign resume_o = resume_q;
   assign init_done = !load_q && !init_busy_q && !init_q;
@@ -324,7 +319,10 @@ module fbp_conv_ctrl #(
   // convergence test
   logic [1:0] flip_seen_q;
   logic [1:0] unsatisfied_q;
+  logic write_mark_q;
+  logic write_leg_first_q;
   logic write_leg_end_q;
+  logic write_parity_q;
   iter_t completed_q;
   logic complete;
   logic finished_parity;
@@ -339,11 +337,17 @@ module fbp_conv_ctrl #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flip_seen_q     <= '0;
-      unsatisfied_q   <= '0;
-      write_leg_end_q <= 1'b0;
+      flip_seen_q       <= '0;
+      unsatisfied_q     <= '0;
+      write_mark_q      <= 1'b0;
+      write_leg_first_q <= 1'b0;
+      write_leg_end_q   <= 1'b0;
+      write_parity_q    <= 1'b0;
     end else begin
-      write_leg_end_q <= write_leg_end_i;
+      write_mark_q      <= write_mark_i;
+      write_leg_first_q <= write_leg_first_i;
+      write_leg_end_q   <= write_leg_end_i;
+      write_parity_q    <= write_parity_i;
       for (int p = 0; p < 2; p++) begin
         if (read_mark_i && read_parity_i == p[0]) begin
           flip_seen_q[p] <= flip_i;
@@ -359,8 +363,10 @@ module fbp_conv_ctrl #(
     end
   end
 
-  assign complete = decoding && write_mark_i && !write_leg_first_i;
-  assign finished_parity = !write_parity_i;
+  // The write-stage flags leave the datapath a stage early and are registered here, so the
+  // snapshot leaves flops. A stop in between ends decoding, which masks the stale mark.
+  assign complete = decoding && write_mark_q && !write_leg_first_q;
+  assign finished_parity = !write_parity_q;
   // The core registers its sign changes and sends the read mark a stage late to match, so the
   // change of the cycle before the write mark is still on flip_i and is added here.
   assign converged = !(flip_seen_q[finished_parity] || flip_i) && !unsatisfied_q[finished_parity];
@@ -386,12 +392,24 @@ module fbp_conv_ctrl #(
     end
   end
 
-  // the leg end is taken a stage early and registered here, where it meets the write mark
   assign leg_restart = complete && !stop && write_leg_end_q;
   assign guaranteed_o = stored_guaranteed_q;
   assign snapshot_o = complete;
   assign start_o = start;
-  assign stop_o = stop;
+
+  // The walker and the datapath take the stop a cycle late, from a register. The update that
+  // lands in that cycle is never snapshot, and the slot the walker issues is squashed.
+  logic stop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_q <= 1'b0;
+    end else begin
+      stop_q <= stop;
+    end
+  end
+
+  assign stop_o = stop_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -466,17 +484,24 @@ module fbp_conv_ctrl #(
   // unload: header flit, then the committed decision rows
   logic [RowsW:0] unload_flit_q;
   logic out_free;
+  logic unload_take;
   logic unload_last;
+  logic [RowsW-1:0] unload_row;
   logic [FlitW-1:0] row_data;
 
   assign out_free = !result_valid_o || result_ready_i;
+  assign unload_take = unload_state_q == UNLOAD_BUSY && out_free;
   assign unload_last = unload_flit_q == (RowsW + 1)'(result_row_count_q);
-  assign decision_row_o = RowsW'(unload_flit_q - 1'b1);
+  assign unload_row = RowsW'(unload_flit_q - 1'b1);
+
+  // The datapath registers the row it is given, so the row of the next flit is addressed:
+  // one on when a flit is taken in this cycle, the same row otherwise.
+  assign decision_row_o = unload_take ? RowsW'(unload_flit_q) : unload_row;
 
   always_comb begin
     for (int i = 0; i < FlitW; i++) begin
       row_data[i] = decision_i[i]
-          && (LinearW'(decision_row_o) * LinearW'(FlitW) + LinearW'(i)) < result_bits_q;
+          && (LinearW'(unload_row) * LinearW'(FlitW) + LinearW'(i)) < result_bits_q;
     end
   end
 
@@ -497,7 +522,7 @@ module fbp_conv_ctrl #(
           end
         end
         UNLOAD_BUSY: begin
-          if (out_free) begin
+          if (unload_take) begin
             result_valid_o <= 1'b1;
             unload_flit_q  <= unload_flit_q + 1'b1;
             if (unload_last) begin
@@ -511,7 +536,7 @@ module fbp_conv_ctrl #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (unload_state_q == UNLOAD_BUSY && out_free) begin
+    if (unload_take) begin
       result_flit_o.source <= engine_t'(ENGINE_ID);
       result_flit_o.last   <= unload_last;
       result_flit_o.data   <= (unload_flit_q == '0) ? FlitW'(result_header_q) : row_data;

@@ -60,6 +60,7 @@ module fbp_engine #(
   logic beat_parity;
   logic beat_leg_first;
   logic beat_leg_end;
+  logic beat_continued;
   logic [Lanes-1:0] lane_valid;
   logic [Lanes-1:0] lane_first;
   logic [Lanes-1:0] lane_active;
@@ -73,7 +74,6 @@ module fbp_engine #(
   logic init;
   logic [SlotW-1:0] init_slot;
   logic [15:0] init_mechs;
-  logic [15:0] init_request_mechs;
   logic [HistoryBits-1:0] history;
   logic read_mark;
   logic read_parity;
@@ -108,6 +108,9 @@ module fbp_engine #(
       .slot_mechs_o     (slot_mechs),
       .prior_read_i     (prior_read),
       .prior_slot_i     (prior_slot),
+      .init_o           (init),
+      .init_slot_o      (init_slot),
+      .init_mechs_o     (init_mechs),
       .priors_o         (priors),
       .start_i          (start),
       .stop_i           (stop),
@@ -122,6 +125,7 @@ module fbp_engine #(
       .beat_parity_o    (beat_parity),
       .beat_leg_first_o (beat_leg_first),
       .beat_leg_end_o   (beat_leg_end),
+      .beat_continued_o (beat_continued),
       .lane_valid_o     (lane_valid),
       .lane_first_o     (lane_first),
       .lane_active_o    (lane_active),
@@ -145,6 +149,7 @@ module fbp_engine #(
       .beat_parity_i       (beat_parity),
       .beat_leg_first_i    (beat_leg_first),
       .beat_leg_end_i      (beat_leg_end),
+      .beat_continued_i    (beat_continued),
       .lane_valid_i        (lane_valid),
       .lane_first_i        (lane_first),
       .lane_active_i       (lane_active),
@@ -154,9 +159,9 @@ module fbp_engine #(
       .lane_bank_i         (lane_bank),
       .lane_entry_i        (lane_entry),
       .squash_i            (stop),
-      .init_request_i      (prior_read),
-      .init_request_slot_i (prior_slot),
-      .init_request_mechs_i(init_request_mechs),
+      .init_request_i      (init),
+      .init_request_slot_i (init_slot),
+      .init_request_mechs_i(init_mechs),
       .init_priors_i       (priors),
       .blend_i             (blend),
       .gamma_i             (gamma),
@@ -176,9 +181,6 @@ module fbp_engine #(
       .decision_row_i      (decision_row),
       .decision_o          (decision)
   );
-
-  // the datapath takes each slot's initialisation with the prior read, a cycle ahead
-  assign init_request_mechs = slot_mechs[prior_slot];
 
   fbp_conv_ctrl #(
       .CFG          (CFG),
@@ -201,16 +203,12 @@ module fbp_engine #(
       .window_rounds_o  (window_rounds),
       .syndrome_o       (syndrome),
       .enable_o         (enable),
-      .slot_mechs_i     (slot_mechs),
       .prior_read_o     (prior_read),
       .prior_slot_o     (prior_slot),
       .start_o          (start),
       .stop_o           (stop),
       .guaranteed_o     (guaranteed),
       .resume_o         (resume),
-      .init_o           (init),
-      .init_slot_o      (init_slot),
-      .init_mechs_o     (init_mechs),
       .blend_o          (blend),
       .history_o        (history),
       .read_mark_i      (read_mark),
@@ -230,15 +228,18 @@ module fbp_engine #(
   );
 
 `ifndef SYNTHESIS
-  // the initialisation of the control is the prior read of the cycle before
-  init_ahead_a :
+  // the datapath's initialisation request is the control's prior read of the cycle before
+  init_request_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) init == $past(
       prior_read
-  ) && (!init || (init_slot == $past(
+  ) && (!init || init_slot == $past(
       prior_slot
-  ) && init_mechs == $past(
-      init_request_mechs
-  ))));
+  )));
+  // past the first read of a load or restart, the count from the phase tables is the slot's
+  init_mechs_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) init && $past(
+      init
+  ) |-> init_mechs == slot_mechs[init_slot]);
 `endif
 
 endmodule

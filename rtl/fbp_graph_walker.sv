@@ -29,9 +29,13 @@ module fbp_graph_walker #(
     input  logic                   [WindowDets-1:0]       enable_i,
     output logic                   [  MaxSlots-1:0][15:0] slot_mechs_o,
 
-    // priors of one window slot, one cycle after the request
+    // prior reads, registered here and passed on to the datapath as its initialisation
+    // request, a cycle ahead of the priors
     input  logic                                   prior_read_i,
     input  logic [SlotW-1:0]                       prior_slot_i,
+    output logic                                   init_o,
+    output logic [SlotW-1:0]                       init_slot_o,
+    output logic [     15:0]                       init_mechs_o,
     output logic [Mechs-1:0][fbp_pkg::PRIOR_W-1:0] priors_o,
 
     // beat sequence
@@ -49,6 +53,7 @@ module fbp_graph_walker #(
     output logic                                              beat_parity_o,
     output logic                                              beat_leg_first_o,
     output logic                                              beat_leg_end_o,
+    output logic                                              beat_continued_o,
     output logic [           Lanes-1:0]                       lane_valid_o,
     output logic [           Lanes-1:0]                       lane_first_o,
     output logic [           Lanes-1:0]                       lane_active_o,
@@ -77,7 +82,10 @@ module fbp_graph_walker #(
   localparam int unsigned Slots = CFG.window_rounds;
   localparam int unsigned SlotSpan = 1 << SlotW;
   localparam int unsigned WindowBeats = Slots * BEATS_PER_SLICE;
-  localparam int unsigned LinearW = $clog2(MaxSlots * Mechs);
+  localparam int unsigned LinearW = $clog2(MaxSlots * SLOT_STRIDE);
+  // history slots sit a whole number of bank rows below a window eight slots earlier, so
+  // that a history edge keeps the bank of its lookback
+  localparam int unsigned HistoryShift = (MaxSlots * SLOT_STRIDE) % Lanes;
 
   typedef struct packed {
     logic [DET_W-1:0]      det;
@@ -128,20 +136,30 @@ module fbp_graph_walker #(
   assign table_ready_o = ready_q;
   assign fence_ack_o   = fence_q;
 
-  // the engine takes only the mechanism and beat counts of a phase header
+  // the engine takes only the mechanism and beat counts and the continued flags of a phase header
   /* verilator lint_off UNUSEDSIGNAL */
   fbp_phase_header_t table_header;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [BEAT_W:0] header_beats;
+  logic [BEATS_PER_SLICE-1:0] header_continued;
 
   assign table_header = fbp_phase_header_t'(table_flit_i.data);
   assign header_beats = (table_header.beats > 8'(BEATS_PER_SLICE)) ? (BEAT_W + 1)'(BEATS_PER_SLICE)
                                                                    : table_header.beats[BEAT_W:0];
 
+  // The store refuses a continued flag on the last beat of a phase. It is dropped here as
+  // well, so that no check can run into the next slice.
+  always_comb begin
+    for (int b = 0; b < BEATS_PER_SLICE; b++) begin
+      header_continued[b] = table_header.continued[b] && (b + 1) < 32'(header_beats);
+    end
+  end
+
   // the phase tables cover every value of the phase field, so that no read leaves them
   fbp_slot_header_t slot_header_q[Profiles];
   logic [15:0] phase_mechs_q[Profiles][PhaseSlots];
   logic [BEAT_W:0] phase_beats_q[Profiles][PhaseSlots];
+  logic [BEATS_PER_SLICE-1:0] phase_continued_q[Profiles][PhaseSlots];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -150,6 +168,7 @@ module fbp_graph_walker #(
         for (int f = 0; f < PhaseSlots; f++) begin
           phase_mechs_q[p][f] <= '0;
           phase_beats_q[p][f] <= '0;
+          phase_continued_q[p][f] <= '0;
         end
       end
     end else if (table_fire) begin
@@ -159,6 +178,7 @@ module fbp_graph_walker #(
       if (table_kind == TABLE_PHASE_HEADER && phase_ok) begin
         phase_mechs_q[table_flit_i.profile][table_flit_i.phase] <= table_header.mechanisms;
         phase_beats_q[table_flit_i.profile][table_flit_i.phase] <= header_beats;
+        phase_continued_q[table_flit_i.profile][table_flit_i.phase] <= header_continued;
       end
     end
   end
@@ -195,9 +215,39 @@ module fbp_graph_walker #(
     );
   end
 
-  // prior tables, one RAM per word column
-  logic [PriorAddrW-1:0] prior_read_addr;
+  // The job's tags and window are copied here, so that only flops of the walker feed its
+  // tables and slot search. They change only while the walker is idle.
+  fbp_slot_tag_t [MaxSlots-1:0] tags_q;
+  window_t window_rounds_q;
+
+  always_ff @(posedge clk_i) begin
+    tags_q <= tags_i;
+    window_rounds_q <= window_rounds_i;
+  end
+
+  // prior reads, one window slot a cycle
+  logic prior_read_q;
+  logic [SlotW-1:0] prior_slot_q;
+  logic [PriorAddrW-1:0] prior_addr_q;
+  logic prior_in_window_q;
   logic [PRIOR_WORDS-1:0][PriorWordW-1:0] prior_words;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prior_read_q <= 1'b0;
+    end else begin
+      prior_read_q <= prior_read_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    prior_slot_q <= prior_slot_i;
+    prior_addr_q <= {tags_i[prior_slot_i].profile, tags_i[prior_slot_i].phase};
+    prior_in_window_q <= 32'(prior_slot_i) < 32'(window_rounds_i)
+        && 32'(tags_i[prior_slot_i].phase) < Phases;
+  end
+
+  // prior tables, one RAM per word column
 
   for (genvar c = 0; c < PRIOR_WORDS; c++) begin : g_prior_ram
     logic write;
@@ -212,22 +262,30 @@ module fbp_graph_walker #(
         .write_i     (write),
         .write_addr_i({table_flit_i.profile, table_flit_i.phase}),
         .write_data_i(table_flit_i.data[PriorWordW-1:0]),
-        .read_i      (prior_read_i),
-        .read_addr_i (prior_read_addr),
+        .read_i      (prior_read_q),
+        .read_addr_i (prior_addr_q),
         .read_data_o (prior_words[c])
     );
   end
 
-  assign prior_read_addr = {tags_i[prior_slot_i].profile, tags_i[prior_slot_i].phase};
+  // The mechanism count comes from the phase table rather than the slot registers, which
+  // the first prior read of a job overtakes.
+  assign init_o = prior_read_q;
+  assign init_slot_o = prior_slot_q;
+  assign init_mechs_o = prior_in_window_q
+      ? phase_mechs_q[prior_addr_q[PHASE_W+:PROFILE_W]][prior_addr_q[PHASE_W-1:0]] : '0;
   assign priors_o = prior_words;
 
-  // window layout: counts on the load, slot bounds a cycle later, window and iteration
-  // length in the cycle after that
+  // window layout: counts a cycle after the load, slot bounds a cycle later, window and
+  // iteration length in the cycle after that
   logic [Slots-1:0][BEAT_W:0] slot_beats_d;
   logic [Slots-1:0][BEAT_W:0] slot_beats_q;
+  logic load_q;
   logic layout_q;
   logic length_q;
   logic [Slots-1:0][15:0] slot_mechs_d;
+  logic [Slots-1:0][BEATS_PER_SLICE-1:0] slot_continued_d;
+  logic [Slots-1:0][BEATS_PER_SLICE-1:0] slot_continued_q;
   logic [Slots-1:0][RowW:0] slot_end_d;
   logic [Slots-1:0][RowW:0] slot_end_q;
   logic [Slots-1:0][RowW:0] slot_start_q;
@@ -240,30 +298,36 @@ module fbp_graph_walker #(
   logic [SlotSpan-1:0][RowW:0] slot_start;
   logic [SlotSpan-1:0][15:0] slot_mechs;
   logic [SlotSpan-1:0][ALPHA_W-1:0] slot_alpha;
+  logic [SlotSpan-1:0][BEATS_PER_SLICE-1:0] slot_continued;
 
   always_comb begin
     slot_start = '0;
     slot_mechs = '0;
     slot_alpha = '0;
+    slot_continued = '0;
     for (int s = 0; s < Slots; s++) begin
       slot_start[s] = slot_start_q[s];
       slot_mechs[s] = slot_mechs_q[s];
       slot_alpha[s] = slot_alpha_q[s];
+      slot_continued[s] = slot_continued_q[s];
     end
   end
 
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
-      if (32'(s) < 32'(window_rounds_i)) begin
-        slot_beats_d[s] = phase_beats_q[tags_i[s].profile][tags_i[s].phase];
-        slot_mechs_d[s] = phase_mechs_q[tags_i[s].profile][tags_i[s].phase];
+      if (32'(s) < 32'(window_rounds_q)) begin
+        slot_beats_d[s] = phase_beats_q[tags_q[s].profile][tags_q[s].phase];
+        slot_mechs_d[s] = phase_mechs_q[tags_q[s].profile][tags_q[s].phase];
+        slot_continued_d[s] = phase_continued_q[tags_q[s].profile][tags_q[s].phase];
       end else begin
         slot_beats_d[s] = '0;
         slot_mechs_d[s] = '0;
+        slot_continued_d[s] = '0;
       end
-      if (32'(tags_i[s].phase) >= Phases) begin
+      if (32'(tags_q[s].phase) >= Phases) begin
         slot_beats_d[s] = '0;
         slot_mechs_d[s] = '0;
+        slot_continued_d[s] = '0;
       end
     end
   end
@@ -279,20 +343,23 @@ module fbp_graph_walker #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      load_q   <= 1'b0;
       layout_q <= 1'b0;
       length_q <= 1'b0;
     end else begin
-      layout_q <= load_i;
+      load_q   <= load_i;
+      layout_q <= load_q;
       length_q <= layout_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (load_i) begin
+    if (load_q) begin
       for (int s = 0; s < Slots; s++) begin
         slot_beats_q[s] <= slot_beats_d[s];
         slot_mechs_q[s] <= slot_mechs_d[s];
-        slot_alpha_q[s] <= slot_header_q[tags_i[s].profile].alpha;
+        slot_continued_q[s] <= slot_continued_d[s];
+        slot_alpha_q[s] <= slot_header_q[tags_q[s].profile].alpha;
       end
     end
     if (layout_q) begin
@@ -314,6 +381,7 @@ module fbp_graph_walker #(
   localparam int unsigned LegW = $clog2(RESTART_LEGS);
 
   fbp_leg_t [RESTART_LEGS-1:0] legs;
+  logic resume_q;
   logic running_q;
   logic bubble_q;
   logic [RowW:0] position_q;
@@ -327,11 +395,20 @@ module fbp_graph_walker #(
   logic switch_leg;
 
   // leg 0 has no header entry and reads as zero
-  assign legs = {slot_header_q[tags_i[0].profile].legs, fbp_leg_t'('0)};
+  assign legs = {slot_header_q[tags_q[0].profile].legs, fbp_leg_t'('0)};
   assign wrap = running_q && position_q == iteration_last_q;
   assign next_leg = leg_q + 1'b1;
   assign switch_leg = !legs_done_q && leg_left_q == iter_t'(1) && leg_q != LegW'(RESTART_LEGS - 1)
       && legs[next_leg].iterations != '0;
+
+  // the resume comes a cycle ahead from a register of the control and is registered again here
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resume_q <= 1'b0;
+    end else begin
+      resume_q <= resume_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -354,7 +431,7 @@ module fbp_graph_walker #(
       leg_q       <= '0;
       leg_left_q  <= (guaranteed_i == '0) ? iter_t'(1) : guaranteed_i;
       legs_done_q <= 1'b0;
-    end else if (resume_i) begin
+    end else if (resume_q) begin
       running_q   <= 1'b1;
       position_q  <= '0;
       leg_first_q <= 1'b1;
@@ -381,7 +458,14 @@ module fbp_graph_walker #(
     end
   end
 
-  assign gamma_o = legs[leg_q].gamma;
+  // gamma leaves a register, and the banks need it only a slot switch later
+  logic [GAMMA_W-1:0] gamma_q;
+
+  always_ff @(posedge clk_i) begin
+    gamma_q <= legs[leg_q].gamma;
+  end
+
+  assign gamma_o = gamma_q;
 
   // Beat read of the position, registered a cycle ahead from the two positions the counter
   // can take next (zero or one step on), so that the 64 beat RAMs see no slot search.
@@ -412,14 +496,14 @@ module fbp_graph_walker #(
       end
       step_slot[c] = count[SlotW-1:0];
       index = BEAT_W'(step_position[c] - slot_start[step_slot[c]]);
-      step_addr[c] = {tags_i[step_slot[c]].profile, tags_i[step_slot[c]].phase, index};
+      step_addr[c] = {tags_q[step_slot[c]].profile, tags_q[step_slot[c]].phase, index};
       step_in_window[c] = step_position[c] < window_beats_q;
     end
   end
 
   // the same priority as the slot counter
-  assign read_restart = !stop_i && (start_i || resume_i || (!bubble_q && wrap));
-  assign read_advance = !stop_i && !start_i && !resume_i && !bubble_q && running_q && !wrap;
+  assign read_restart = !stop_i && (start_i || resume_q || (!bubble_q && wrap));
+  assign read_advance = !stop_i && !start_i && !resume_q && !bubble_q && running_q && !wrap;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -456,9 +540,20 @@ module fbp_graph_walker #(
     logic             parity;
     logic             leg_first;
     logic             leg_end;
+    logic             continued;
   } issue_t;
 
   issue_t issue_q;
+
+  // The continued flag of the beat being read comes from the slot's own flags and the slot
+  // counter, because the read address register already drives every beat RAM.
+  localparam int unsigned BeatSlots = 1 << BEAT_W;
+
+  logic [BEAT_W-1:0] issue_index;
+  logic [BeatSlots-1:0] issue_continued;
+
+  assign issue_index = BEAT_W'(position_q - slot_start[read_slot_q]);
+  assign issue_continued = BeatSlots'(slot_continued[read_slot_q]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -472,6 +567,7 @@ module fbp_graph_walker #(
       issue_q.parity <= parity_q;
       issue_q.leg_first <= leg_first_q;
       issue_q.leg_end <= bubble_q;
+      issue_q.continued <= issue_beat && issue_continued[issue_index];
     end
   end
 
@@ -490,10 +586,11 @@ module fbp_graph_walker #(
       logic [SlotW-1:0] target;
       target = read_slot_q - SlotW'(k);
       back_before_q[k] <= 32'(k) > 32'(read_slot_q);
-      back_start_q[k]  <= LOOKBACK_W'(k) > tags_i[read_slot_q].since_start;
-      back_swap_q[k]   <= LOOKBACK_W'(k) > tags_i[read_slot_q].since_swap;
+      back_start_q[k]  <= LOOKBACK_W'(k) > tags_q[read_slot_q].since_start;
+      back_swap_q[k]   <= LOOKBACK_W'(k) > tags_q[read_slot_q].since_swap;
       back_mechs_q[k]  <= slot_mechs[target];
-      back_base_q[k]   <= LinearW'(target) * LinearW'(Mechs);
+      back_base_q[k]   <= LinearW'(target) * LinearW'(SLOT_STRIDE)
+          - ((32'(k) > 32'(read_slot_q)) ? LinearW'(HistoryShift) : '0);
     end
   end
 
@@ -505,8 +602,17 @@ module fbp_graph_walker #(
   logic [DetSlots-1:0] slot_syndrome;
   logic [DetSlots-1:0] slot_enable;
 
-  assign slot_syndrome = DetSlots'(syndrome_i[DETS_PER_ROUND*issue_q.slot+:DETS_PER_ROUND]);
-  assign slot_enable   = DetSlots'(enable_i[DETS_PER_ROUND*issue_q.slot+:DETS_PER_ROUND]);
+  // the slot's detector bits are registered with the beat read, beside issue_q.slot
+  logic [DETS_PER_ROUND-1:0] slot_syndrome_q;
+  logic [DETS_PER_ROUND-1:0] slot_enable_q;
+
+  always_ff @(posedge clk_i) begin
+    slot_syndrome_q <= syndrome_i[DETS_PER_ROUND*read_slot_q+:DETS_PER_ROUND];
+    slot_enable_q   <= enable_i[DETS_PER_ROUND*read_slot_q+:DETS_PER_ROUND];
+  end
+
+  assign slot_syndrome = DetSlots'(slot_syndrome_q);
+  assign slot_enable   = DetSlots'(slot_enable_q);
 
   logic [Lanes-1:0] lane_valid_d;
   logic [Lanes-1:0] lane_first_d;
@@ -547,9 +653,11 @@ module fbp_graph_walker #(
     if (!rst_ni) begin
       slot_valid_o <= 1'b0;
       beat_valid_o <= 1'b0;
+      beat_continued_o <= 1'b0;
     end else begin
       slot_valid_o <= issue_q.slot_valid && !stop_i;
       beat_valid_o <= issue_q.beat_valid && !stop_i;
+      beat_continued_o <= issue_q.continued && !stop_i;
     end
   end
 
@@ -586,9 +694,38 @@ module fbp_graph_walker #(
   window_beats_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       running_q |-> window_beats_q <= (RowW + 1)'(WindowBeats));
-  // lane layout of the profile: a valid beat starts a check at lane 0
+  // lane layout of the profile: lane 0 starts a check unless the beat before was continued,
+  // and a continued beat is full and followed by the next beat of its slice
   lane_zero_first_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lane_valid_d[0] |-> lane_first_d[0]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lane_valid_d[0] && !(beat_valid_o && beat_continued_o) |-> lane_first_d[0]);
+  lane_zero_joined_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_q.beat_valid && beat_valid_o && beat_continued_o |-> lane_valid_d[0] && !lane_first_d[0]);
+  // the lanes a joined beat takes over belong to the detector of the continued check
+  /* verilator lint_off UNUSEDSIGNAL */
+  lane_store_t top_lane;
+  lane_store_t bottom_lane;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [DET_W-1:0] top_det_q;
+
+  assign top_lane = lane_store_t'(beat_words[(Lanes-1)/2][LaneStoreW+:LaneStoreW]);
+  assign bottom_lane = lane_store_t'(beat_words[0][0+:LaneStoreW]);
+
+  always_ff @(posedge clk_i) begin
+    top_det_q <= top_lane.det;
+  end
+
+  lane_zero_det_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_q.beat_valid && beat_valid_o && beat_continued_o |-> bottom_lane.det == top_det_q);
+  continued_full_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_q.continued |-> &lane_valid_d);
+  continued_followed_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_q.continued |=> issue_q.beat_valid || $past(
+      stop_i
+  ));
   // the registered beat read follows the slot counter
   logic [SlotW:0] position_slots;
 
@@ -601,6 +738,11 @@ module fbp_graph_walker #(
     end
   end
 
+  slot_detectors_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_q.beat_valid |->
+      slot_syndrome_q == syndrome_i[DETS_PER_ROUND*issue_q.slot+:DETS_PER_ROUND]
+      && slot_enable_q == enable_i[DETS_PER_ROUND*issue_q.slot+:DETS_PER_ROUND]);
   read_follows_position_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       running_q |-> read_slot_q == position_slots[SlotW-1:0]
@@ -609,11 +751,12 @@ module fbp_graph_walker #(
   start_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !running_q && !bubble_q);
   layout_before_start_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !load_i && !layout_q && !length_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_i |-> !load_i && !load_q && !layout_q && !length_q);
   // the registered beat read holds only while the layout and the tags stay put
   layout_when_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      load_i || layout_q || length_q |-> !running_q && !bubble_q);
+      load_i || load_q || layout_q || length_q |-> !running_q && !bubble_q);
 `endif
 
 endmodule

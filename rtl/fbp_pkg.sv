@@ -42,15 +42,19 @@ package fbp_pkg;
   localparam int unsigned BANK_ENTRIES = MAX_WINDOW * MECHS_PER_ROUND / LANES;
   localparam int unsigned ENTRY_W = $clog2(BANK_ENTRIES);
 
+  // Posteriors of consecutive window slots are 289 apart, so that a slot moves the banks by
+  // an odd step. Index 288 of every slot is unused.
+  localparam int unsigned SLOT_STRIDE = MECHS_PER_ROUND + 1;
+
   // entries of a bank that hold the given window, for a build of the given lanes
   function automatic int unsigned bank_entries(int unsigned window, int unsigned lanes);
-    return (window * MECHS_PER_ROUND + lanes - 1) / lanes;
+    return (window * SLOT_STRIDE + lanes - 1) / lanes;
   endfunction
   localparam int unsigned GAMMA_W = 4;
   localparam int unsigned ALPHA_W = 4;
 
   // timing constants of the specification
-  localparam int unsigned PIPE_DEPTH = 16;
+  localparam int unsigned PIPE_DEPTH = 17;
   localparam int unsigned DEADLINE_CYCLES = 2400;
   localparam int unsigned LEG_SWITCH_CYCLES = 32;
 
@@ -348,12 +352,13 @@ package fbp_pkg;
   localparam int unsigned LANES_PER_WORD = AXI_DATA_W / LANE_WORD_W;
   localparam int unsigned LANE_STORE_W = DET_W + 1 + 1 + 1 + LOOKBACK_W + MECH_W;
 
+  // continued[b]: the last check of beat b goes on in lane 0 of beat b + 1
   typedef struct packed {
-    logic [7:0]  reserved;
-    logic [7:0]  beats;
-    logic [15:0] mechanisms;
-    logic [15:0] detectors;
-    logic [15:0] checks;
+    logic [BEATS_PER_SLICE-1:0] continued;
+    logic [7:0]                 beats;
+    logic [15:0]                mechanisms;
+    logic [15:0]                detectors;
+    logic [15:0]                checks;
   } fbp_phase_header_t;
 
   localparam int unsigned PRIORS_PER_WORD = 12;
@@ -406,13 +411,33 @@ package fbp_pkg;
     logic [JOB_LEN_W-1:0] flits;
   } fbp_job_request_t;
 
+  // end-of-experiment round as it leaves the ingress
+  typedef struct packed {
+    logic   valid;
+    patch_t patch;
+    stamp_t stamp;
+  } fbp_round_end_t;
+
   // timetable charge terms of the scheduling chapter
-  localparam int unsigned CHARGE_LOAD = 35;
-  localparam int unsigned CHARGE_UNLOAD = 37;
-  localparam int unsigned WIND_DOWN = 67;
+  localparam int unsigned DISPATCH_CYCLES = 7;
+  localparam int unsigned COMMIT_CYCLES = 10;
+  localparam int unsigned CHARGE_LOAD = DISPATCH_CYCLES + MAX_JOB_FLITS;
+  localparam int unsigned CHARGE_UNLOAD = 2 * MAX_RESULT_FLITS - RESULT_HEADER_FLITS;
+  localparam int unsigned WIND_DOWN = (MAX_ENGINES - 1) * MAX_RESULT_FLITS + COMMIT_CYCLES;
   localparam int unsigned MAX_EXTRA = 32;
   localparam int unsigned FORM_ALLOWANCE = 272;
   localparam int unsigned REVOKE_CYCLES = PIPE_DEPTH + CHARGE_UNLOAD;
+  localparam int unsigned LOAD_OVERLAP =
+      (CHARGE_LOAD < CHARGE_UNLOAD) ? CHARGE_LOAD : CHARGE_UNLOAD;
+
+  // The packet streams share one reader that starts a job every max(W, 6) cycles, so grants at
+  // least this far apart never wait for it and CHARGE_LOAD needs no queue term.
+  localparam int unsigned GRANT_SPACING = (MAX_WINDOW > 6) ? MAX_WINDOW : 6;
+
+  // L_max(W), the slots of one iteration of a window of W rounds
+  function automatic int unsigned iteration_slots(int unsigned window);
+    return (BEATS_PER_SLICE * window > PIPE_DEPTH) ? BEATS_PER_SLICE * window : PIPE_DEPTH;
+  endfunction
 
   typedef struct packed {
     logic    valid;

@@ -11,7 +11,7 @@ coverage=${COVERAGE:-0}
 unit_width=${ENGINE_UNIT_WIDTH:-6}
 unit_build=${ENGINE_UNIT_BUILD:-}
 read -r -a waivers <<<"${WAIVERS:-}"
-read -r -a opt_flags <<<"${ENGINE_OPT:-OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1}"
+read -r -a opt_flags <<<"${ENGINE_OPT:-OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OPT=--param=sccvn-max-alias-queries-per-access=100}"
 
 elapsed() {
   echo $(($(date +%s) - $1))
@@ -60,6 +60,12 @@ vectors() {
       status=1
     fi
   done
+  if ! "$python" dv/model/gen_vectors.py splits --msg-width "$width" --out "$dir/cases" --seed 1 \
+    >"$dir/splits.gen.log" 2>&1 </dev/null; then
+    touch "$dir/vectors.failed"
+    echo "  FAIL  engine vectors m$width splits (see $dir/splits.gen.log)"
+    status=1
+  fi
   return $status
 }
 

@@ -79,7 +79,7 @@ module tb_engine #(
 
   // job watchdog, counted from the job's last flit without the cycles in which the result port
   // holds an offered flit, so that a deliberate hold cannot fire it; the longest job allowed
-  // (63 iterations of 64 beats, three leg switches, the drain and the unload ahead) takes about
+  // (63 iterations of 56 beats, three leg switches, the drain and the unload ahead) takes about
   // 4,400 cycles
   localparam longint unsigned JobCycles = 6000;
   longint unsigned counted_cycles;
@@ -131,6 +131,7 @@ module tb_engine #(
   int ph_mechs[PROFILES][PHASES];
   int ph_dets[PROFILES][PHASES];
   int ph_beats[PROFILES][PHASES];
+  bit ph_continued[PROFILES][PHASES][BEATS_PER_SLICE];
   int ln_mech[PROFILES][PHASES][BEATS_PER_SLICE][LANES];
   int ln_back[PROFILES][PHASES][BEATS_PER_SLICE][LANES];
   int ln_det[PROFILES][PHASES][BEATS_PER_SLICE][LANES];
@@ -140,15 +141,23 @@ module tb_engine #(
   int prior[PROFILES][PHASES][Mechs];
   bit tables_reset;
 
-  // one check of at most 12 lanes, every valid lane in its own bank
+  // one check of at most 12 lanes, every valid lane in its own bank; a full beat can pass its
+  // last check on to lane 0 of the next beat of the phase
+  localparam int CheckLanes = 12;
   bit unique_dets;
+  int split_percent;
+  int forced_beats;
 
   function automatic void make_phase(int p, int f, int fill_percent);
-    int det_order[Dets];
+    int det_order [Dets];
     int next_det;
+    int carry;
+    int carry_det;
     ph_mechs[p][f] = chance(20) ? range(60, 288) : range(250, 288);
-    ph_dets[p][f]  = chance(20) ? range(20, 96) : 96;
-    ph_beats[p][f] = chance(30) ? range(1, 8) : range(6, 8);
+    ph_dets[p][f] = chance(20) ? range(20, 96) : 96;
+    ph_beats[p][f] = chance(30) ? range(1, BEATS_PER_SLICE) :
+        range(BEATS_PER_SLICE - 2, BEATS_PER_SLICE);
+    if (forced_beats != 0) ph_beats[p][f] = forced_beats;
     for (int m = 0; m < Mechs; m++) begin
       prior[p][f][m] = chance(10) ? range(0, 3) : range(0, 31);
     end
@@ -162,10 +171,14 @@ module tb_engine #(
       det_order[other] = swap;
     end
     next_det = 0;
+    carry = 0;
+    carry_det = 0;
     for (int b = 0; b < BEATS_PER_SLICE; b++) begin
-      bit used  [LANES];
+      bit used[LANES];
+      bit want_split;
       int lanes;
       int lane;
+      int last_first;
       for (int l = 0; l < LANES; l++) begin
         used[l] = 0;
         ln_valid[p][f][b][l] = 0;
@@ -175,16 +188,25 @@ module tb_engine #(
         ln_back[p][f][b][l] = 0;
         ln_det[p][f][b][l] = 0;
       end
+      ph_continued[p][f][b] = 0;
+      want_split = b + 1 < ph_beats[p][f] && chance(split_percent);
       lanes = (fill_percent * LANES) / 100;
       lanes = range(lanes / 2, lanes);
       if (lanes < 1) lanes = 1;
+      if (want_split) lanes = LANES;
+      if (lanes < carry) lanes = carry;
       lane = 0;
+      last_first = 0;
       while (lane < lanes) begin
         int size;
         int det;
-        size = chance(15) ? 1 : range(2, 12);
-        if (lane + size > lanes) size = lanes - lane;
-        if (next_det < ph_dets[p][f]) begin
+        bit continues;
+        continues = lane == 0 && carry > 0;
+        size = chance(15) ? 1 : range(2, CheckLanes);
+        if (continues) begin
+          size = carry;
+          det  = carry_det;
+        end else if (next_det < ph_dets[p][f]) begin
           det = det_order[next_det];
           next_det++;
         end else if (unique_dets) begin
@@ -192,6 +214,9 @@ module tb_engine #(
         end else begin
           det = range(0, ph_dets[p][f] - 1);
         end
+        if (want_split && !continues && lanes - lane < CheckLanes) size = lanes - lane;
+        if (lane + size > lanes) size = lanes - lane;
+        if (!continues) last_first = lane;
         for (int k = 0; k < size; k++) begin
           int back;
           int relative;
@@ -201,7 +226,7 @@ module tb_engine #(
             relative = range(0, LANES - 1);
           end while (used[relative]);
           used[relative] = 1;
-          base = (relative + 32 * back) % LANES;
+          base = (relative + (SLOT_STRIDE % LANES) * back) % LANES;
           if (base < 32 && chance(33)) begin
             ln_mech[p][f][b][lane+k] = base + 256;
           end else begin
@@ -209,11 +234,17 @@ module tb_engine #(
           end
           ln_back[p][f][b][lane+k]  = back;
           ln_det[p][f][b][lane+k]   = det;
-          ln_first[p][f][b][lane+k] = (k == 0);
+          ln_first[p][f][b][lane+k] = (k == 0) && !continues;
           ln_keep[p][f][b][lane+k]  = chance(50);
           ln_valid[p][f][b][lane+k] = 1;
         end
         lane = lane + size;
+      end
+      carry = 0;
+      if (want_split && lane == LANES && LANES - last_first < CheckLanes) begin
+        ph_continued[p][f][b] = 1;
+        carry = range(1, CheckLanes - (LANES - last_first));
+        carry_det = ln_det[p][f][b][last_first];
       end
     end
   endfunction
@@ -269,6 +300,7 @@ module tb_engine #(
       header.detectors = 16'(ph_dets[p][f]);
       header.mechanisms = 16'(ph_mechs[p][f]);
       header.beats = 8'(ph_beats[p][f]);
+      for (int b = 0; b < BEATS_PER_SLICE; b++) header.continued[b] = ph_continued[p][f][b];
       send_table(TABLE_PHASE_HEADER, p, f, 0, 64'(header));
       for (int b = 0; b < ph_beats[p][f]; b++) begin
         for (int w = 0; w < LANES / 2; w++) begin
@@ -353,6 +385,20 @@ module tb_engine #(
     int leg_length[RESTART_LEGS];
     int leg_gamma[RESTART_LEGS];
     int base;
+    // the check being gathered, which a continued beat leaves open for the next beat
+    bit split_open;
+    bit check_enabled;
+    bit check_folded;
+    bit check_decision;
+    int check_lanes;
+    int check_edges;
+    int edge_row[2*CheckLanes];
+    int edge_lane[2*CheckLanes];
+    int edge_bucket[2*CheckLanes];
+    int edge_index[2*CheckLanes];
+    int edge_old[2*CheckLanes];
+    int edge_v2c[2*CheckLanes];
+    split_open = 0;
     total = 0;
     for (int s = 0; s < job.w; s++) begin
       for (int b = 0; b < slot_beats(job, s); b++) begin
@@ -452,18 +498,6 @@ module tb_engine #(
           lane = 0;
           while (lane < LANES) begin
             int last;
-            int det;
-            bit enabled;
-            bit folded;
-            bit decision_parity;
-            int min1;
-            int min2;
-            int index;
-            int actives;
-            int edge_class[LANES];
-            int edge_index[LANES];
-            int v2c[LANES];
-            int old[LANES];
             if (!ln_valid[p][f][b][lane]) begin
               lane++;
               continue;
@@ -472,14 +506,17 @@ module tb_engine #(
             while (last + 1 < LANES && ln_valid[p][f][b][last+1] && !ln_first[p][f][b][last+1]) begin
               last++;
             end
-            det = ln_det[p][f][b][lane];
-            enabled = job.enable[Dets*s+det];
-            folded = enabled && job.syndrome[Dets*s+det];
-            decision_parity = 0;
-            min1 = MsgMax + 1;
-            min2 = MsgMax + 1;
-            index = -1;
-            actives = 0;
+            // a check left open by the beat before goes on with this beat's first lanes
+            if (!(lane == 0 && split_open)) begin
+              int det;
+              det = ln_det[p][f][b][lane];
+              check_enabled = job.enable[Dets*s+det];
+              check_folded = check_enabled && job.syndrome[Dets*s+det];
+              check_decision = 0;
+              check_lanes = 0;
+              check_edges = 0;
+            end
+            split_open = 0;
             for (int l = lane; l <= last; l++) begin
               int back;
               int mech;
@@ -487,58 +524,74 @@ module tb_engine #(
               back   = ln_back[p][f][b][l];
               mech   = ln_mech[p][f][b][l];
               target = s - back;
+              check_lanes++;
               if (back > job.since_start[s] || (back > job.since_swap[s] && !ln_keep[p][f][b][l])
                 || (target >= 0 && mech >= slot_mechs(
                       job, target
                   ))) begin
-                edge_class[l] = 0;
+                continue;
               end else if (target < 0) begin
-                edge_class[l] = 1;
-                folded ^= job.history[Mechs*(target+6)+mech];
+                check_folded ^= job.history[Mechs*(target+6)+mech];
               end else begin
+                int e;
+                e = check_edges;
+                edge_row[e] = position;
+                edge_lane[e] = l;
+                edge_bucket[e] = slot % Depth;
+                edge_index[e] = Mechs * target + mech;
+                edge_old[e] = (iteration == 1) ? 0 : message[position][l];
+                edge_v2c[e] = sat(post[edge_index[e]] - edge_old[e], MsgMax);
+                check_decision ^= post[edge_index[e]] < 0;
+                check_edges++;
+              end
+            end
+            if (check_lanes > CheckLanes) $fatal(1, "model: a check of %0d lanes", check_lanes);
+            if (last == LANES - 1 && ph_continued[p][f][b]) begin
+              split_open = 1;
+            end else begin
+              int min1;
+              int min2;
+              int index;
+              min1  = MsgMax + 1;
+              min2  = MsgMax + 1;
+              index = -1;
+              for (int e = 0; e < check_edges; e++) begin
                 int magnitude;
-                edge_class[l] = 2;
-                edge_index[l] = Mechs * target + mech;
-                old[l] = (iteration == 1) ? 0 : message[position][l];
-                v2c[l] = sat(post[edge_index[l]] - old[l], MsgMax);
-                magnitude = v2c[l] < 0 ? -v2c[l] : v2c[l];
-                decision_parity ^= post[edge_index[l]] < 0;
+                magnitude = edge_v2c[e] < 0 ? -edge_v2c[e] : edge_v2c[e];
                 if (magnitude < min1) begin
                   min2  = min1;
                   min1  = magnitude;
-                  index = l;
+                  index = e;
                 end else if (magnitude < min2) begin
                   min2 = magnitude;
                 end
-                actives++;
               end
-            end
-            if (actives == 1) min2 = MsgMax;
-            if (enabled && (decision_parity ^ folded)) unsatisfied[iteration] = 1;
-            if (actives > 0) begin
-              bit parity;
-              parity = folded;
-              for (int l = lane; l <= last; l++) begin
-                if (edge_class[l] == 2) parity ^= v2c[l] < 0;
-              end
-              for (int l = lane; l <= last; l++) begin
-                if (edge_class[l] == 2) begin
+              if (check_edges == 1) min2 = MsgMax;
+              if (check_enabled && (check_decision ^ check_folded)) unsatisfied[iteration] = 1;
+              if (check_edges > 0) begin
+                bit parity;
+                parity = check_folded;
+                for (int e = 0; e < check_edges; e++) parity ^= edge_v2c[e] < 0;
+                for (int e = 0; e < check_edges; e++) begin
                   int magnitude;
                   int c2v;
                   int k;
-                  magnitude = (prof_alpha[job.profile[s]] * ((l == index) ? min2 : min1)) / 16;
-                  c2v = (parity ^ (v2c[l] < 0)) ? -magnitude : magnitude;
-                  if (!enabled) c2v = 0;
-                  message[position][l] = c2v;
-                  k = slot % Depth;
-                  pending_index[k][pending_count[k]] = edge_index[l];
-                  pending_delta[k][pending_count[k]] = c2v - old[l];
+                  magnitude = (prof_alpha[job.profile[s]] * ((e == index) ? min2 : min1)) / 16;
+                  c2v = (parity ^ (edge_v2c[e] < 0)) ? -magnitude : magnitude;
+                  if (!check_enabled) c2v = 0;
+                  message[edge_row[e]][edge_lane[e]] = c2v;
+                  k = edge_bucket[e];
+                  pending_index[k][pending_count[k]] = edge_index[e];
+                  pending_delta[k][pending_count[k]] = c2v - edge_old[e];
                   pending_count[k]++;
                 end
               end
             end
             lane = last + 1;
           end
+        end
+        if (split_open && (position + 1 >= total || beat_index[position+1] == 0)) begin
+          $fatal(1, "model: a check continues past the last beat of slot %0d", beat_slot[position]);
         end
       end
       base += leg_length[leg];
@@ -569,15 +622,17 @@ module tb_engine #(
   // and revokes carry the tag of the latest start
   bit sched_tag;
 
-  task automatic sched_start(int guaranteed, int extra);
+  task automatic sched_start(int guaranteed, int extra, bit revoke = 0);
     sched_tag = !sched_tag;
     sched_to_engine.tag = sched_tag;
     sched_to_engine.start = 1'b1;
     sched_to_engine.guaranteed = iter_t'(guaranteed);
     sched_to_engine.extra = iter_t'(extra);
+    sched_to_engine.revoke = revoke;
     @(posedge clk);
     #1;
-    sched_to_engine.start = 1'b0;
+    sched_to_engine.start  = 1'b0;
+    sched_to_engine.revoke = 1'b0;
   endtask
 
   function automatic logic [FLIT_W-1:0] header_flit(job_c job);
@@ -714,18 +769,20 @@ module tb_engine #(
     for (int s = 0; s < job.n; s++) begin
       int p;
       int f;
+      bit open;
+      bit parity;
+      int det;
+      int first;
       p = job.profile[s];
       f = job.phase[s];
+      open = 0;
+      parity = 0;
+      det = 0;
+      first = 0;
       for (int b = 0; b < slot_beats(job, s); b++) begin
-        bit open;
-        bit parity;
-        int det;
-        int first;
-        open = 0;
-        parity = 0;
-        det = 0;
-        first = 0;
         for (int l = 0; l <= LANES; l++) begin
+          // a continued beat leaves its last check open for the next beat
+          if (l == LANES && ph_continued[p][f][b]) break;
           if (open && (l == LANES || !ln_valid[p][f][b][l] || ln_first[p][f][b][l])) begin
             if (job.enable[Dets*s+det] && parity != job.syndrome[Dets*s+det]) begin
               $fatal(1, "converged result misses slot %0d detector %0d (beat %0d lane %0d)", s,
@@ -1025,10 +1082,8 @@ module tb_engine #(
           for (int l = 0; l < LANES; l++) begin
             if (ln_valid[p][f][b][l] && s - ln_back[p][f][b][l] < 0) begin
               int d;
-              int first;
-              first = l;
-              while (!ln_first[p][f][b][first]) first--;
-              d = Dets * s + ln_det[p][f][b][first];
+              // every lane of a check, split or not, carries its detector
+              d = Dets * s + ln_det[p][f][b][l];
               if (job.enable[d]) begin
                 job.syndrome[d] ^= job.history[Mechs*(s-ln_back[p][f][b][l]+6)+ln_mech[p][f][b][l]];
               end
@@ -1075,7 +1130,8 @@ module tb_engine #(
           int target;
           int linear;
           target = s - ln_back[p][f][b][l];
-          linear = Mechs * ((target < 0) ? target + MAX_WINDOW : target) + ln_mech[p][f][b][l];
+          linear = SLOT_STRIDE * target + ln_mech[p][f][b][l];
+          if (target < 0) linear += MAX_WINDOW * SLOT_STRIDE - (MAX_WINDOW * SLOT_STRIDE) % LANES;
           if (u_dut.u_walker.lane_active_o[l] != (target >= 0)) $fatal(1, "lane %0d class", l);
           if (int'(u_dut.u_walker.lane_bank_o[l]) != linear % LANES
               || int'(u_dut.u_walker.lane_entry_o[l]) != linear / LANES) begin
@@ -1199,49 +1255,165 @@ module tb_engine #(
     test_random(4);
   endtask
 
-  task automatic test_occupancy();
+  // decoding time, from the first posterior read of a job to the completion of its last iteration
+  longint unsigned first_read_cycle;
+  longint unsigned last_complete_cycle;
+  bit read_seen;
+
+  always @(posedge clk) begin
+    if (u_dut.u_conv.start) read_seen <= 0;
+    if (!read_seen && u_dut.u_bp.flags_q[0].slot_valid) begin
+      read_seen <= 1;
+      first_read_cycle <= cycle;
+    end
+    if (u_dut.u_conv.complete) last_complete_cycle <= cycle;
+  end
+
+  // leg switches, from the last slot of a leg to the first slot of the next
+  longint unsigned last_slot_cycle;
+  longint unsigned switch_cycles;
+  int leg_switches;
+  bit switching;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      switching <= 0;
+    end else if (u_dut.u_walker.slot_valid_o) begin
+      if (u_dut.u_walker.beat_leg_end_o) begin
+        switching <= 1;
+      end else begin
+        last_slot_cycle <= cycle;
+        if (switching && u_dut.u_walker.beat_leg_first_o) begin
+          switching <= 0;
+          leg_switches++;
+          if (cycle - last_slot_cycle > switch_cycles) switch_cycles = cycle - last_slot_cycle;
+          if (cycle - last_slot_cycle - 1 > 64'(LEG_SWITCH_CYCLES)) begin
+            $fatal(1, "a leg switch took %0d cycles", cycle - last_slot_cycle);
+          end
+        end
+      end
+    end
+    if (u_dut.u_conv.start) switching <= 0;
+  end
+
+  // a full-size window of the given beats a slot, with split checks, at 12 iterations
+  task automatic run_occupancy(int beats);
     job_c job;
-    longint unsigned begin_cycle;
     longint unsigned first_flit_cycle;
+    longint unsigned decoding;
+    longint unsigned occupancy;
     int total;
+    int length;
     int saved_gap;
     int saved_ready;
+    int saved_split;
+    int p;
     saved_gap = job_gap_percent;
     saved_ready = result_ready_percent;
+    saved_split = split_percent;
     job_gap_percent = 0;
     result_ready_percent = 100;
-    for (int beats = 56; beats <= 64; beats += 8) begin
-      int p;
-      p = 0;
-      prof_phases[p] = PHASES;
-      for (int f = 0; f < PHASES; f++) ph_beats[p][f] = (beats == 64 || f % 2 == 0) ? 8 : 6;
-      load_profile(p);
-      job = random_job(MAX_WINDOW, 45, 30);
-      for (int s = 0; s < MAX_WINDOW; s++) begin
-        job.profile[s] = p;
-        job.phase[s]   = s % prof_phases[p];
-      end
-      job.guaranteed = 12;
-      job.extras = 0;
-      total = 0;
-      for (int s = 0; s < MAX_WINDOW; s++) total += ph_beats[p][job.phase[s]];
-      model_decode(job);
-      expected.push_back(job);
-      iteration_pulses = 0;
-      begin_cycle = cycle;
-      sched_start(job.guaranteed, 0);
-      first_flit_cycle = cycle;
-      send_job(job, 1);
-      wait_results();
-      $display(
-          "occupancy: W 8, %0d beats, L %0d, %0d iterations (%0d pulses), %0d cycles of iterations, %0d cycles from the first job flit to the last result flit (budget: 12 iterations in 650 to 780, about 800 a job)",
-          total, (total > Depth) ? total : Depth, job.iterations, iteration_pulses,
-          job.iterations * ((total > Depth) ? total : Depth),
-          last_result_cycle - first_flit_cycle + 1);
-      if (begin_cycle > cycle) $fatal(1, "time ran backwards");
+    split_percent = 50;
+    p = 0;
+    forced_beats = beats;
+    make_profile(p, 100);
+    forced_beats   = 0;
+    prof_phases[p] = PHASES;
+    load_profile(p);
+    job = random_job(MAX_WINDOW, 45, 30);
+    for (int s = 0; s < MAX_WINDOW; s++) begin
+      job.profile[s] = p;
+      job.phase[s]   = s % prof_phases[p];
+    end
+    job.guaranteed = 12;
+    job.extras = 0;
+    total = 0;
+    for (int s = 0; s < MAX_WINDOW; s++) total += ph_beats[p][job.phase[s]];
+    length = (total > Depth) ? total : Depth;
+    model_decode(job);
+    if (total != MAX_WINDOW * beats) $fatal(1, "occupancy window has %0d beats", total);
+    if (job.iterations != 12) $fatal(1, "occupancy job ends after %0d iterations", job.iterations);
+    expected.push_back(job);
+    iteration_pulses = 0;
+    sched_start(job.guaranteed, 0);
+    first_flit_cycle = cycle;
+    send_job(job, 1);
+    wait_results();
+    decoding  = last_complete_cycle - first_read_cycle + 1;
+    occupancy = last_result_cycle - first_flit_cycle + 1;
+    $display(
+        "occupancy: W 8, %0d beats, L %0d, %0d iterations (%0d pulses), %0d cycles from the first posterior read to the last completion, %0d cycles from the first job flit to the last result flit",
+        total, length, job.iterations, iteration_pulses, decoding, occupancy);
+    if (iteration_pulses != job.iterations) $fatal(1, "%0d iteration pulses", iteration_pulses);
+    if (decoding != 64'(job.iterations * length + Depth)) begin
+      $fatal(1, "%0d iterations took %0d cycles, expected %0d", job.iterations, decoding,
+             job.iterations * length + Depth);
+    end
+    if (decoding > 64'(12 * MAX_WINDOW * beats + Depth)) begin
+      $fatal(1, "12 iterations of a full window took %0d cycles", decoding);
     end
     job_gap_percent = saved_gap;
     result_ready_percent = saved_ready;
+    split_percent = saved_split;
+  endtask
+
+  // seven beats a slot, the aim, and eight, which the shipped 12x18 honeycomb takes
+  task automatic test_occupancy();
+    run_occupancy(7);
+    run_occupancy(BEATS_PER_SLICE);
+  endtask
+
+  // Split checks in every beat that can pass one on, with every beat full. Counts the beats
+  // that went down the pipeline continued, so that the test cannot pass without them.
+  int continued_beats;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_bp.flags_q[0].beat_valid && u_dut.u_bp.flags_q[0].continued) begin
+      continued_beats++;
+    end
+  end
+
+  task automatic test_split_checks();
+    int saved_split;
+    saved_split   = split_percent;
+    split_percent = 100;
+    load_all(100);
+    continued_beats = 0;
+    test_random(8);
+    for (int k = 0; k < 4; k++) begin
+      job_c job;
+      job = random_job(range(2, MAX_WINDOW), 0, 30);
+      run_job(job);
+    end
+    wait_results();
+    if (continued_beats == 0) $fatal(1, "no continued beat was issued");
+
+    // restart legs over split checks, every job past its guaranteed iterations
+    for (int p = 0; p < PROFILES; p++) begin
+      prof_leg_iterations[p][1] = range(1, 3);
+      prof_leg_gamma[p][1] = range(0, 15);
+      prof_leg_iterations[p][2] = range(1, 2);
+      prof_leg_gamma[p][2] = range(0, 15);
+      prof_leg_iterations[p][3] = 0;
+      load_profile(p);
+    end
+    leg_switches = 0;
+    for (int k = 0; k < 6; k++) begin
+      job_c job;
+      job = random_job(range(2, MAX_WINDOW), 45, 30);
+      job.guaranteed = range(1, 3);
+      job.extras = range(3, 6);
+      run_job(job);
+    end
+    wait_results();
+    if (leg_switches == 0) $fatal(1, "no leg switch was seen");
+    for (int p = 0; p < PROFILES; p++) begin
+      for (int k = 1; k < RESTART_LEGS; k++) prof_leg_iterations[p][k] = 0;
+    end
+    $display("split checks: %0d continued beats issued, %0d leg switches, the longest %0d cycles",
+             continued_beats, leg_switches, switch_cycles);
+    split_percent = saved_split;
+    load_all(chance(50) ? 100 : 60);
   endtask
 
   // the image words also fill the testbench's own profile arrays
@@ -1259,6 +1431,7 @@ module tb_engine #(
         ph_dets[p][f]  = int'(word[31:16]);
         ph_mechs[p][f] = int'(word[47:32]);
         ph_beats[p][f] = int'(word[55:48]);
+        for (int b = 0; b < BEATS_PER_SLICE; b++) ph_continued[p][f][b] = word[56+b];
       end
       3: begin
         for (int h = 0; h < 2; h++) begin
@@ -1324,6 +1497,7 @@ module tb_engine #(
     int count;
     int guaranteed;
     int extra;
+    int revoke;
     int jobs;
     int width;
     string line;
@@ -1337,6 +1511,7 @@ module tb_engine #(
     int sent;
     guaranteed = 12;
     extra = 0;
+    revoke = 0;
     jobs = 0;
     width = 0;
     file = $fopen({dir, "/config.txt"}, "r");
@@ -1350,6 +1525,8 @@ module tb_engine #(
           count = $sscanf(line.substr(i + 11, line.len() - 1), "%d", guaranteed);
         if (line.substr(i, i + 5) == "extra ")
           count = $sscanf(line.substr(i + 6, line.len() - 1), "%d", extra);
+        if (line.substr(i, i + 6) == "revoke ")
+          count = $sscanf(line.substr(i + 7, line.len() - 1), "%d", revoke);
         if (line.substr(i, i + 4) == "jobs ")
           count = $sscanf(line.substr(i + 5, line.len() - 1), "%d", jobs);
         if (line.substr(i, i + 9) == "msg_width ")
@@ -1367,6 +1544,8 @@ module tb_engine #(
     ) > 0) begin
       if (line.substr(0, 0) == "#") continue;
       if ($sscanf(line, "%h %h", address, word) != 2) continue;
+      // the schedule store takes the beat words of an eighth beat and never sends them on
+      if (address[16:14] == 3'd3 && int'(address[13:3]) >= BEATS_PER_SLICE * LANES / 2) continue;
       image_word(int'(address[21:20]), int'(address[19:17]), int'(address[16:14]),
                  int'(address[13:3]), word);
       if (address[16:14] == 3'd7) begin
@@ -1406,7 +1585,8 @@ module tb_engine #(
       logic [FLIT_W:0] flit;
       // one job at a time as the scheduler would dispatch it
       wait_eligible();
-      sched_start(guaranteed, extra);
+      // a revoke sent with the start leaves the job its guaranteed iterations
+      sched_start(guaranteed, extra, revoke != 0);
       begin
         logic [FLIT_W:0] packet_flits[$];
         job_c job;
@@ -1419,7 +1599,7 @@ module tb_engine #(
         // cross-check of the testbench model against the reference model
         begin
           job = vector_job(packet_flits, guaranteed);
-          job.extras = extra;
+          job.extras = (revoke != 0) ? 0 : extra;
           vector_jobs.push_back(job);
           model_decode(job);
           index = 0;
@@ -1681,6 +1861,8 @@ module tb_engine #(
     void'(rnd());
     job_gap_percent = 20;
     result_ready_percent = 70;
+    split_percent = 30;
+    forced_beats = 0;
     // an edge on the reset at time zero, whatever its initial value
     rst_n = 1'b1;
     #1;
@@ -1701,12 +1883,18 @@ module tb_engine #(
     if (test_name == "all" || test_name == "extras_revoke") test_extras_revoke();
     if (test_name == "all" || test_name == "stored_budget") test_stored_budget();
     if (test_name == "all" || test_name == "reset_mid_job") test_reset_mid_job();
+    if (test_name == "all" || test_name == "split_checks") test_split_checks();
     if (test_name == "all" || test_name == "occupancy") test_occupancy();
     if ($value$plusargs("vectors=%s", vector_dir)) test_vectors(vector_dir);
 
     if (results_checked == 0) $fatal(1, "no result was checked");
     if (test_name == "all" && syndrome_checks == 0) begin
       $fatal(1, "no check of a converged result was evaluated");
+    end
+    if (leg_switches != 0) begin
+      $display(
+          "%0d leg switches, the longest %0d cycles from the last slot of a leg to the first of the next",
+          leg_switches, switch_cycles);
     end
     $display("%0d converged results reproduce their syndrome, %0d checks", converged_results,
              syndrome_checks);
