@@ -87,7 +87,7 @@ registered, so a new address can be taken every second cycle.
 A started burst takes one beat per cycle. A refused burst takes its beats and
 writes nothing. In an accepted burst a beat with ``wstrb`` all ones is written
 and sent as one table flit, and any other beat is dropped and marks the
-response ``SLVERR``. The burst length comes from ``awlen``, and ``wlast`` is
+response ``SLVERR``. The beat table holds the 8 beats a phase may have. The burst length comes from ``awlen``, and ``wlast`` is
 only checked by an assertion. Table flits leave through a two-entry buffer
 whose ready is registered, so ``wready`` does not depend on ``table_ready_i``
 in the same cycle. The first successful table write moves the slot to
@@ -122,9 +122,9 @@ queue their responses behind the activation.
 Load-time checks
 ----------------
 
-The table copy keeps the phase count of each slot and the four counts of each
-phase header in flops. A header that was not written since reset, or since
-the slot was emptied, reads as zero. Beat lanes and detector terms are kept in
+The table copy keeps the phase count of each slot, and the four counts and
+the ``continued`` field of each phase header, in flops. A header that was not
+written since reset, or since the slot was emptied, reads as zero. Beat lanes and detector terms are kept in
 two RAMs behind ``fbp_ram_1r1w``, with only the fields the checks read.
 
 .. list-table::
@@ -137,31 +137,39 @@ two RAMs behind ``fbp_ram_1r1w``, with only the fields the checks read.
    * - detector terms
      - 6,912 rows of four 13-bit terms (4 slots, 6 phases, 288 words)
    * - headers
-     - 24 x 56 and 4 x 4 bits of flops
+     - 24 x 63 and 4 x 4 bits of flops
 
 The scan first reads the phase count. A count of 0 or above 6 ends the scan
-with code 3. Otherwise a beat count of 0 or above 8 in any phase below the
-count gives code 3, and that phase's beats are skipped. Two pipelined scanners
-then run at once. The lane scanner reads one word, that is two lanes, per
-cycle over every beat below the beat count of every phase. The term scanner
-reads one word of four terms per cycle over words 0 to ``3 d - 1`` of every
-phase, with ``d`` the detector count clamped to 96. A full slot takes about
-3,100 cycles.
+with code 3. Otherwise the headers of the phases below the count are judged
+at once from the flops: a beat count of 0 or above 8 gives code 3 and that
+phase's beats are skipped, a check, detector or mechanism count above 288, 96
+or 288 gives code 6, and a ``continued`` bit at or above the beat count minus
+one gives code 5. Two pipelined scanners then run at once. The lane scanner
+reads one word, that is two lanes, per cycle over every beat below the beat
+count of every phase. The term scanner reads one word of four terms per cycle
+over words 0 to ``3 d - 1`` of every phase, with ``d`` the detector count
+clamped to 96. The lane RAM is read at row ``512 g + word`` and the term RAM
+at row ``288 g + word``, with ``g = 6 slot + phase``. A full slot takes about 2,700 cycles.
 
 Only valid lanes and valid terms are checked. A lane or term that reaches more
 than six rounds back gives code 4 and takes no part in the bank and range
 checks. The phase a lane or term reads is found by subtracting its offset
 modulo the phase count. A 128-bit mask per beat records the banks of the
-valid lanes, and a lane whose bank is already set gives code 1. A beat without
-valid lanes is allowed, and code 5 for lane 0 applies when lane 0 is valid
-without ``first``. A 128-bit mask per phase records the detectors of the
-checks begun so far (``det`` of each valid lane with ``first``), and a check
-whose detector is already set gives code 5, because the interface chapter
-allows a detector at most one check segment in its phase. The interface
-chapter names no code for this rule, and code 5 is used as the closest, a
-fault of the lane layout. When several checks fail, the lowest code is reported. The
-counts in the headers are not checked against 288, 96 and 288, because the
-interface chapter defines no code for them.
+valid lanes, and a lane whose bank is already set gives code 1. A 128-bit mask
+per phase records the detectors of the checks begun so far (``det`` of each
+valid lane with ``first``), and a check whose detector is already set gives
+code 5.
+
+The lane scanner carries four values from one word to the next: the gap flag
+(an invalid lane seen in the beat), the run length of the open check, the
+``det`` of the last lane with ``first``, and the count of valid lanes in the
+phase. Above 864 valid lanes gives code 6. At the first word of a beat that
+follows a continued beat, the run length is kept rather than cleared and lane
+0 must be valid, without ``first`` and with the kept ``det``. At the last word
+of a continued beat, lane 127 must be valid, which with the gap rule makes
+the beat full. The flags of the beat and of the beat before it are taken from
+the header flops when the word is read and travel down the pipeline with it.
+A beat without valid lanes is allowed unless it follows a continued beat.
 
 Profile selection
 -----------------
@@ -213,7 +221,7 @@ load-time check is a direct loop over the image.
    * - ``reset_first_cycle``
      - an address offered in the first cycle after reset
    * - ``load_all``
-     - random images that pass, loaded into four slots and activated
+     - random images that pass, some of their full beats continued into the next, loaded into four slots and activated
    * - ``refused_bursts``
      - address bits, byte offset, phase 6, phases that do not fit, table 6, first or last word beyond the table, ``awsize``, FIXED and WRAP
    * - ``partial_strobe``
@@ -221,9 +229,13 @@ load-time check is a direct loop over the image.
    * - ``selection``
      - selection of a slot that is not active and of a patch out of range, slots in use by a pending selection, an active selection and ``slot_busy_i``, ``select_taken_i`` before and after a new selection, activation of an emptied slot
    * - ``r8_bank_collision``
-     - a collision made only by ``back`` (mech 32 back 1 against mech 0 back 0), its near misses, a full beat of 128 lanes
+     - a collision made only by ``back`` (mech 33 back 1 against mech 0 back 0), its near misses, a full beat of 128 lanes
    * - ``check_codes``
      - crafted images for codes 2 to 5, with a near miss for each, one detector in two checks of a phase (in one beat and across beats) and in two phases, and two failing checks at once, each failure followed by an activation that passes and clears the code
+   * - ``split_checks``
+     - a check split over two beats at 11, 12 and 13 lanes in all, ``continued`` on the last beat, past the beat count, on the wrong beat and missing, a continued beat of 127 lanes, and lane 0 after a continued beat with ``first`` set, another ``det`` or invalid
+   * - ``limits``
+     - an image at every limit in two phases (288 checks, 96 detectors, 288 mechanisms, 864 lanes in 7 beats with a split check at every beat boundary), then one more check, detector, mechanism, lane or beat, and nine edges of one bank in 8 beats (code 1) and in 9 beats (code 3)
    * - ``late_ack``
      - one replica acknowledges the fence after the scan has ended, with bursts for another slot and the same slot queued behind
    * - ``race``

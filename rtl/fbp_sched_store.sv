@@ -49,7 +49,11 @@ module fbp_sched_store
   localparam int unsigned CODE_W = 4;
   localparam int unsigned WORD_COUNT_W = TABLE_INDEX_W + 1;
   localparam int unsigned BURST_LEN_W = 8;
-  localparam int unsigned STORE_INDEX_W = $clog2(BEATS_PER_SLICE * LANES / LANES_PER_WORD);
+  localparam int unsigned STORED_BEAT_WORDS = BEATS_PER_SLICE * LANES / LANES_PER_WORD;
+  localparam int unsigned STORE_INDEX_W = $clog2(STORED_BEAT_WORDS);
+  // the port keeps the eight-beat map of the beat table, and words past the stored beats are
+  // accepted and dropped, so that images written for eight beats still load
+  localparam int unsigned BEAT_MAP_WORDS = 8 * LANES / LANES_PER_WORD;
   localparam logic [2:0] TABLE_ACTIVATE = 3'd7;
   localparam phase_t SLOT_PHASE = 3'd7;
   localparam logic [2:0] AXI_SIZE_WORD = 3'd3;
@@ -67,7 +71,7 @@ module fbp_sched_store
     unique case (kind)
       TABLE_SLOT_HEADER, TABLE_PHASE_HEADER, TABLE_ACTIVATE: return WORD_COUNT_W'(1);
       TABLE_DETECTORS: return WORD_COUNT_W'(DETS_PER_ROUND * WORDS_PER_DET);
-      TABLE_BEATS: return WORD_COUNT_W'(BEATS_PER_SLICE * LANES / LANES_PER_WORD);
+      TABLE_BEATS: return WORD_COUNT_W'(BEAT_MAP_WORDS);
       TABLE_PRIORS: return WORD_COUNT_W'(PRIOR_WORDS);
       TABLE_OBSERVABLES: return WORD_COUNT_W'(MASK_WORDS);
       default: return '0;
@@ -140,6 +144,8 @@ module fbp_sched_store
   logic                                beat_write;
   logic                                beat_partial;
   logic                                table_beat;
+  logic                                table_word;
+  logic                                beat_unused;
   logic                                activate_beat;
   logic                                check_start;
   logic                                deactivate;
@@ -258,7 +264,9 @@ module fbp_sched_store
   assign beat_fire = axi_req_i.wvalid && wready;
   assign beat_write = beat_fire && cur_ok_q && &axi_req_i.wstrb;
   assign beat_partial = beat_fire && !(&axi_req_i.wstrb);
-  assign table_beat = beat_write && cur_kind_q != TABLE_ACTIVATE;
+  assign table_word = beat_write && cur_kind_q != TABLE_ACTIVATE;
+  assign beat_unused = cur_kind_q == TABLE_BEATS && cur_index_q >= TABLE_INDEX_W'(STORED_BEAT_WORDS);
+  assign table_beat = table_word && !beat_unused;
   assign activate_beat = beat_write && cur_kind_q == TABLE_ACTIVATE;
   assign check_start = activate_beat && axi_req_i.wdata[0];
   assign deactivate = activate_beat && !axi_req_i.wdata[0];
@@ -383,7 +391,7 @@ module fbp_sched_store
       error_code_q <= '0;
       error_slot_q <= '0;
     end else begin
-      if (table_beat) begin
+      if (table_word) begin
         slot_state_q[cur_slot_q] <= SLOT_LOADING;
       end
       if (check_start) begin

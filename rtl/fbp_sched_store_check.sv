@@ -48,6 +48,9 @@ module fbp_sched_store_check
   localparam int unsigned MAX_CHECK_LANES = 12;
   localparam int unsigned RUN_W = 4;
   localparam int unsigned PHASE_SLOTS = 1 << PHASE_W;
+  localparam int unsigned BANK_SHIFT = SLOT_STRIDE % LANES;
+  localparam int unsigned LANE_COUNT_W = $clog2(BEATS_PER_SLICE * LANES + 1);
+  localparam int unsigned BEAT_SLOTS = 1 << BEAT_W;
 
   localparam logic [CODE_W-1:0] CODE_NONE = 4'd0;
   localparam logic [CODE_W-1:0] CODE_BANK = 4'd1;
@@ -55,6 +58,7 @@ module fbp_sched_store_check
   localparam logic [CODE_W-1:0] CODE_COUNT = 4'd3;
   localparam logic [CODE_W-1:0] CODE_LOOKBACK = 4'd4;
   localparam logic [CODE_W-1:0] CODE_LAYOUT = 4'd5;
+  localparam logic [CODE_W-1:0] CODE_LIMIT = 4'd6;
 
   typedef struct packed {
     logic [DET_W-1:0]      det;
@@ -71,6 +75,7 @@ module fbp_sched_store_check
   } term_entry_t;
 
   typedef struct packed {
+    logic limit;
     logic layout;
     logic lookback;
     logic count;
@@ -150,7 +155,8 @@ module fbp_sched_store_check
   end
 
   always_ff @(posedge clk_i) begin
-    lane_write_addr_q <= {write_group, write_index_i};
+    lane_write_addr_q <= LANE_RAM_ADDR_W'(write_group) * LANE_RAM_ADDR_W'(LANE_WORDS)
+        + LANE_RAM_ADDR_W'(write_index_i);
     lane_write_data_q <= write_lane_entries;
     term_write_addr_q <= TERM_RAM_ADDR_W'(write_group) * TERM_RAM_ADDR_W'(TERM_WORDS)
         + TERM_RAM_ADDR_W'(write_index_i);
@@ -158,18 +164,19 @@ module fbp_sched_store_check
   end
 
   // headers in flops, unwritten ones read as zero
-  logic              [     PROFILES-1:0] slot_written_q;
-  logic              [PHASE_COUNT_W-1:0] slot_phases_q      [PROFILES];
-  logic              [       PHASES-1:0] phase_written_q    [PROFILES];
-  logic              [      COUNT_W-1:0] checks_q           [PROFILES] [PHASES];
-  logic              [      COUNT_W-1:0] dets_q             [PROFILES] [PHASES];
-  logic              [      COUNT_W-1:0] mechs_q            [PROFILES] [PHASES];
-  logic              [ BEAT_COUNT_W-1:0] beats_q            [PROFILES] [PHASES];
+  logic              [       PROFILES-1:0] slot_written_q;
+  logic              [  PHASE_COUNT_W-1:0] slot_phases_q      [PROFILES];
+  logic              [         PHASES-1:0] phase_written_q    [PROFILES];
+  logic              [        COUNT_W-1:0] checks_q           [PROFILES] [PHASES];
+  logic              [        COUNT_W-1:0] dets_q             [PROFILES] [PHASES];
+  logic              [        COUNT_W-1:0] mechs_q            [PROFILES] [PHASES];
+  logic              [   BEAT_COUNT_W-1:0] beats_q            [PROFILES] [PHASES];
+  logic              [BEATS_PER_SLICE-1:0] continued_q        [PROFILES] [PHASES];
 
   // verilator lint_off UNUSEDSIGNAL
   // only the phase count of the slot header is checked here
-  fbp_slot_header_t                      write_slot_header;
-  fbp_phase_header_t                     write_phase_header;
+  fbp_slot_header_t                        write_slot_header;
+  fbp_phase_header_t                       write_phase_header;
   // verilator lint_on UNUSEDSIGNAL
 
   assign write_slot_header  = write_data_i;
@@ -201,9 +208,10 @@ module fbp_sched_store_check
     end
     if (write_valid_i && write_kind_i == TABLE_PHASE_HEADER) begin
       checks_q[write_slot_i][write_phase_i] <= write_phase_header.checks;
-      dets_q[write_slot_i][write_phase_i]   <= write_phase_header.detectors;
-      mechs_q[write_slot_i][write_phase_i]  <= write_phase_header.mechanisms;
-      beats_q[write_slot_i][write_phase_i]  <= write_phase_header.beats;
+      dets_q[write_slot_i][write_phase_i] <= write_phase_header.detectors;
+      mechs_q[write_slot_i][write_phase_i] <= write_phase_header.mechanisms;
+      beats_q[write_slot_i][write_phase_i] <= write_phase_header.beats;
+      continued_q[write_slot_i][write_phase_i] <= write_phase_header.continued;
     end
   end
 
@@ -219,7 +227,7 @@ module fbp_sched_store_check
   profile_t                        scan_slot_q;
   phase_t                          scan_last_phase_q;
   faults_t                         faults_q;
-  phase_t                          earlier_q         [PHASES] [1<<LOOKBACK_W];
+  phase_t                          earlier_q         [     PHASES] [1<<LOOKBACK_W];
   phase_t                          earlier           [PHASE_SLOTS] [1<<LOOKBACK_W];
   faults_t                         lane_faults;
   faults_t                         term_faults;
@@ -232,37 +240,56 @@ module fbp_sched_store_check
   logic        [      COUNT_W-1:0] view_mechs        [PHASE_SLOTS];
   logic        [  PHASE_SLOTS-1:0] view_beats_ok;
   logic        [       BEAT_W-1:0] view_last_beat    [PHASE_SLOTS];
+  logic        [   BEAT_SLOTS-1:0] view_continued    [PHASE_SLOTS];
   logic        [ TERM_INDEX_W-1:0] view_term_words   [PHASE_SLOTS];
   logic                            view_count_fault;
+  logic                            view_layout_fault;
+  logic                            view_limit_fault;
 
   always_comb begin
     view_phases = slot_written_q[scan_slot_q] ? slot_phases_q[scan_slot_q] : '0;
     view_phases_ok = view_phases != '0 && view_phases <= PHASE_COUNT_W'(PHASES);
     view_count_fault = !view_phases_ok;
+    view_layout_fault = 1'b0;
+    view_limit_fault = 1'b0;
     view_beats_ok = '0;
     for (int p = 0; p < PHASE_SLOTS; p++) begin
       view_checks[p] = '0;
       view_dets[p] = '0;
       view_mechs[p] = '0;
       view_last_beat[p] = '0;
+      view_continued[p] = '0;
       view_term_words[p] = '0;
     end
     for (int p = 0; p < PHASES; p++) begin
       logic written;
+      logic used;
       logic [BEAT_COUNT_W-1:0] beats;
       written = phase_written_q[scan_slot_q][p];
+      used = PHASE_COUNT_W'(p) < view_phases;
       view_checks[p] = written ? checks_q[scan_slot_q][p] : '0;
       view_dets[p] = written ? dets_q[scan_slot_q][p] : '0;
       view_mechs[p] = written ? mechs_q[scan_slot_q][p] : '0;
+      view_continued[p] = written ? BEAT_SLOTS'(continued_q[scan_slot_q][p]) : '0;
       beats = written ? beats_q[scan_slot_q][p] : '0;
       view_beats_ok[p] = beats != '0 && beats <= BEAT_COUNT_W'(BEATS_PER_SLICE);
       view_last_beat[p] = BEAT_W'(beats - 1'b1);
+
+      // the last beat has no beat to continue into, and flags past it are not allowed either
+      if (used && view_beats_ok[p] && (view_continued[p] >> view_last_beat[p]) != '0) begin
+        view_layout_fault = 1'b1;
+      end
+      if (used && (view_checks[p] > COUNT_W'(CHECKS_PER_ROUND) ||
+                   view_dets[p] > COUNT_W'(DETS_PER_ROUND) ||
+                   view_mechs[p] > COUNT_W'(MECHS_PER_ROUND))) begin
+        view_limit_fault = 1'b1;
+      end
       if (view_dets[p] >= COUNT_W'(DETS_PER_ROUND)) begin
         view_term_words[p] = TERM_INDEX_W'(TERM_WORDS);
       end else begin
         view_term_words[p] = TERM_INDEX_W'(view_dets[p]) * TERM_INDEX_W'(WORDS_PER_DET);
       end
-      if (PHASE_COUNT_W'(p) < view_phases && !view_beats_ok[p]) begin
+      if (used && !view_beats_ok[p]) begin
         view_count_fault = 1'b1;
       end
     end
@@ -300,7 +327,9 @@ module fbp_sched_store_check
   assign lane_read = scan_state_q == SCAN_RUN && lane_run_q && !lane_skip;
   assign lane_phase_end = lane_skip ||
       lane_word_q == {view_last_beat[lane_phase_q], {BEAT_WORD_W{1'b1}}};
-  assign lane_read_addr = {group_of(scan_slot_q, lane_phase_q), lane_word_q};
+  assign lane_read_addr = LANE_RAM_ADDR_W'(group_of(
+      scan_slot_q, lane_phase_q
+  )) * LANE_RAM_ADDR_W'(LANE_WORDS) + LANE_RAM_ADDR_W'(lane_word_q);
 
   // term address generator
   logic                         term_run_q;
@@ -358,7 +387,12 @@ module fbp_sched_store_check
           end
         end
         SCAN_SETUP: begin
-          faults_q <= '{count: view_count_fault, default: 1'b0};
+          faults_q <= '{
+              count: view_count_fault,
+              layout: view_phases_ok && view_layout_fault,
+              limit: view_phases_ok && view_limit_fault,
+              default: 1'b0
+          };
           scan_last_phase_q <= phase_t'(view_phases - 1'b1);
           lane_phase_q <= '0;
           lane_word_q <= '0;
@@ -443,63 +477,103 @@ module fbp_sched_store_check
   );
 
   // lane stage 1: banks and the phases the lanes read
+  logic [BEAT_W-1:0] lane_beat;
+  logic              lane_continued;
+  logic              lane_follows;
+
+  assign lane_beat = lane_word_q[LANE_INDEX_W-1:BEAT_WORD_W];
+  assign lane_continued = view_continued[lane_phase_q][lane_beat];
+  assign lane_follows = lane_beat != '0 && view_continued[lane_phase_q][lane_beat-1'b1];
+
   phase_t                           lane_s1_phase_q;
   logic                             lane_s1_first_word_q;
+  logic                             lane_s1_last_word_q;
   logic                             lane_s1_phase_start_q;
+  logic                             lane_s1_continued_q;
+  logic                             lane_s1_follows_q;
   lane_entry_t [LANES_PER_WORD-1:0] lane_s2_q;
-  logic        [        BANK_W-1:0] lane_s2_bank_q       [LANES_PER_WORD];
+  logic        [        BANK_W-1:0] lane_s2_bank_q        [LANES_PER_WORD];
   phase_t      [LANES_PER_WORD-1:0] lane_s2_read_phase_q;
   phase_t                           lane_s2_phase_q;
   logic                             lane_s2_first_word_q;
+  logic                             lane_s2_last_word_q;
   logic                             lane_s2_phase_start_q;
+  logic                             lane_s2_continued_q;
+  logic                             lane_s2_follows_q;
 
   always_ff @(posedge clk_i) begin
     if (lane_read) begin
       lane_s1_phase_q <= lane_phase_q;
       lane_s1_first_word_q <= lane_word_q[BEAT_WORD_W-1:0] == '0;
+      lane_s1_last_word_q <= lane_word_q[BEAT_WORD_W-1:0] == '1;
       lane_s1_phase_start_q <= lane_word_q == '0;
+      lane_s1_continued_q <= lane_continued;
+      lane_s1_follows_q <= lane_follows;
     end
     if (lane_s1_valid_q) begin
       lane_s2_q <= lane_read_data;
       lane_s2_phase_q <= lane_s1_phase_q;
       lane_s2_first_word_q <= lane_s1_first_word_q;
+      lane_s2_last_word_q <= lane_s1_last_word_q;
       lane_s2_phase_start_q <= lane_s1_phase_start_q;
+      lane_s2_continued_q <= lane_s1_continued_q;
+      lane_s2_follows_q <= lane_s1_follows_q;
       for (int k = 0; k < LANES_PER_WORD; k++) begin
-        // bank (mech - 32 back) mod 128
+        // bank (mech - 33 back) mod 128
         lane_s2_bank_q[k] <= lane_read_data[k].mech[BANK_W-1:0] -
-            {lane_read_data[k].back[1:0], 5'b0};
+            BANK_W'(BANK_SHIFT * lane_read_data[k].back);
         lane_s2_read_phase_q[k] <= earlier[lane_s1_phase_q][lane_read_data[k].back];
       end
     end
   end
 
   // lane stage 2: ranges, layout and bank use within the beat
-  logic [     LANES-1:0] bank_used_q;
-  logic [     RUN_W-1:0] run_q;
-  logic                  gap_q;
-  logic [(1<<DET_W)-1:0] det_seen_q;
-  logic [     LANES-1:0] bank_used;
-  logic [     RUN_W-1:0] run;
-  logic                  gap;
-  logic [(1<<DET_W)-1:0] det_seen;
+  logic [       LANES-1:0] bank_used_q;
+  logic [       RUN_W-1:0] run_q;
+  logic                    gap_q;
+  logic [  (1<<DET_W)-1:0] det_seen_q;
+  logic [       DET_W-1:0] check_det_q;
+  logic [LANE_COUNT_W-1:0] lane_count_q;
+  logic [       LANES-1:0] bank_used;
+  logic [       RUN_W-1:0] run;
+  logic                    gap;
+  logic [  (1<<DET_W)-1:0] det_seen;
+  logic [       DET_W-1:0] check_det;
+  logic [LANE_COUNT_W-1:0] lane_count;
+  logic                    split;
 
   always_comb begin
     lane_faults = '0;
+    split = lane_s2_first_word_q && lane_s2_follows_q;
     bank_used = lane_s2_first_word_q ? '0 : bank_used_q;
-    run = lane_s2_first_word_q ? '0 : run_q;
+    run = lane_s2_first_word_q && !lane_s2_follows_q ? '0 : run_q;
     gap = lane_s2_first_word_q ? 1'b0 : gap_q;
     det_seen = lane_s2_phase_start_q ? '0 : det_seen_q;
+    check_det = check_det_q;
+    lane_count = lane_s2_phase_start_q ? '0 : lane_count_q;
+
+    // lane 0 after a continued beat carries on the open check
+    if (split && !(lane_s2_q[0].valid && !lane_s2_q[0].first && lane_s2_q[0].det == check_det_q))
+    begin
+      lane_faults.layout = 1'b1;
+    end
+    if (lane_s2_last_word_q && lane_s2_continued_q && !lane_s2_q[LANES_PER_WORD-1].valid) begin
+      lane_faults.layout = 1'b1;
+    end
+
     for (int k = 0; k < LANES_PER_WORD; k++) begin
       lane_entry_t lane;
       logic eligible;
       lane = lane_s2_q[k];
       eligible = lane.valid && lane.back <= LOOKBACK_W'(MAX_LOOKBACK);
       if (lane.valid) begin
-        if (gap || (k == 0 && lane_s2_first_word_q && !lane.first)) begin
+        lane_count = lane_count + 1'b1;
+        if (gap || (k == 0 && lane_s2_first_word_q && !split && !lane.first)) begin
           lane_faults.layout = 1'b1;
         end
         if (lane.first) begin
           run = RUN_W'(1);
+          check_det = lane.det;
 
           // a detector owns at most one check of its phase
           if (det_seen[lane.det]) begin
@@ -531,6 +605,9 @@ module fbp_sched_store_check
         bank_used[lane_s2_bank_q[k]] = 1'b1;
       end
     end
+    if (lane_count > LANE_COUNT_W'(EDGES_PER_ROUND)) begin
+      lane_faults.limit = 1'b1;
+    end
     if (!lane_s2_valid_q) begin
       lane_faults = '0;
     end
@@ -542,11 +619,15 @@ module fbp_sched_store_check
       run_q <= '0;
       gap_q <= 1'b0;
       det_seen_q <= '0;
+      check_det_q <= '0;
+      lane_count_q <= '0;
     end else if (lane_s2_valid_q) begin
       bank_used_q <= bank_used;
       run_q <= run;
       gap_q <= gap;
       det_seen_q <= det_seen;
+      check_det_q <= check_det;
+      lane_count_q <= lane_count;
     end
   end
 
@@ -596,6 +677,8 @@ module fbp_sched_store_check
       code_o = CODE_LOOKBACK;
     end else if (faults_q.layout) begin
       code_o = CODE_LAYOUT;
+    end else if (faults_q.limit) begin
+      code_o = CODE_LIMIT;
     end else begin
       code_o = CODE_NONE;
     end

@@ -1,3 +1,6 @@
+// verilator's gate pass spent over seven minutes of CPU time on this testbench and inlined only a few
+// expressions, so it is left out. The same coverage points are generated without it.
+-fno-gate
 -f dv/macros/sources.f
 rtl/fbp_pkg.sv
 rtl/fbp_ram_1r1w.sv

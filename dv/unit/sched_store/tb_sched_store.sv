@@ -142,7 +142,7 @@ module tb_sched_store;
   int unsigned acks_outstanding;
   int unsigned ack_timer[REPLICAS];
   int unsigned fences_seen;
-  int unsigned codes_seen[6];
+  int unsigned codes_seen[7];
   int unsigned fences_acked;
   int unsigned fences_expected;
   int unsigned bursts_checked;
@@ -707,7 +707,7 @@ module tb_sched_store;
       mechs[p]  = 0;
       beats[p]  = 0;
     end
-    // slot 1 has fixed counts for the crafted checks
+    // slot 1 has fixed counts and no split checks for the crafted checks
     checks[0] = 100;
     dets[0]   = 40;
     mechs[0]  = 288;
@@ -722,7 +722,7 @@ module tb_sched_store;
     beats[2]  = 3;
     for (int s = 0; s < PROFILES; s++) begin
       if (s == 1) begin
-        gen_image(s, 3, checks, dets, mechs, beats);
+        gen_image(s, 3, checks, dets, mechs, beats, 0);
       end else begin
         gen_image(s, 0, zeros, zeros, zeros, zeros);
       end
@@ -763,6 +763,7 @@ module tb_sched_store;
     send(make_burst(0, 3, KIND_PRIORS, 24, 1, DATA_RANDOM));
     send(make_burst(0, 3, KIND_OBSERVABLES, 5, 5, DATA_RANDOM));
     send(make_burst(3, 4, KIND_BEATS, 500, 13, DATA_RANDOM));
+    send(make_burst(3, 4, KIND_BEATS, 449, 64, DATA_RANDOM));
     send(make_burst(3, 4, KIND_DETECTORS, 280, 9, DATA_RANDOM));
     send(make_burst(3, 0, KIND_PHASE_HEADER, 0, 2, DATA_RANDOM));
     send(make_burst(3, 7, KIND_ACTIVATE, 0, 2, DATA_RANDOM));
@@ -901,7 +902,7 @@ module tb_sched_store;
     activate_expect(2, 0, "selection_reloaded");
   endtask
 
-  // review finding R8: one valid lane per bank and beat, the bank shifted by 32 per round back
+  // review finding R8: one valid lane per bank and beat, the bank shifted by 33 per round back
   task automatic test_r8_bank_collision();
     logic [31:0] lanes[LANES];
 
@@ -910,13 +911,13 @@ module tb_sched_store;
     clear_lanes(lanes);
     write_beat(1, 0, 1, lanes);
     lanes[0] = lane_word(0, 0, 1, 0, 1, 0);
-    lanes[1] = lane_word(32, 1, 0, 0, 1, 0);
-    write_beat(1, 0, 0, lanes);
-    activate_expect(1, 1, "code1_back");
     lanes[1] = lane_word(33, 1, 0, 0, 1, 0);
     write_beat(1, 0, 0, lanes);
+    activate_expect(1, 1, "code1_back");
+    lanes[1] = lane_word(32, 1, 0, 0, 1, 0);
+    write_beat(1, 0, 0, lanes);
     activate_expect(1, 0, "code1_back_near");
-    lanes[1] = lane_word(32, 0, 0, 0, 1, 0);
+    lanes[1] = lane_word(33, 0, 0, 0, 1, 0);
     write_beat(1, 0, 0, lanes);
     activate_expect(1, 0, "code1_no_back");
     lanes[1] = lane_word(128, 0, 0, 0, 1, 0);
@@ -935,7 +936,7 @@ module tb_sched_store;
     end
     write_beat(1, 2, 2, lanes);
     activate_expect(1, 0, "code1_full_beat");
-    lanes[127] = lane_word(127 + 32 * 6, 6, 0, 0, 1, 10);
+    lanes[127] = lane_word(127 + BankShift * 6, 6, 0, 0, 1, 10);
     write_beat(1, 2, 2, lanes);
     activate_expect(1, 2, "code2_full_beat_mech");
     lanes[127] = lane_word(126, 0, 0, 0, 1, 10);
@@ -1080,6 +1081,141 @@ module tb_sched_store;
     activate_expect(1, 1, "codes_lowest");
     restore_beat(1, 2, 0);
     activate_expect(1, 0, "codes_restored");
+  endtask
+
+  // phase 2 of slot 1 (3 beats, 20 detectors, 200 mechanisms): ten checks of 12 lanes, then
+  // detector 10 from lane 120 to the end of beat 0 and on into lanes 0 to tail - 1 of beat 1,
+  // then detector 11 of 12 lanes
+  task automatic write_split(int unsigned tail, logic [7:0] continued);
+    logic [31:0] lanes[LANES];
+    clear_lanes(lanes);
+    for (int l = 0; l < LANES; l++) begin
+      lanes[l] = lane_word(l, 0, l % 12 == 0, 0, 1, l / 12);
+    end
+    write_beat(1, 2, 0, lanes);
+    clear_lanes(lanes);
+    for (int l = 0; l < int'(tail); l++) begin
+      lanes[l] = lane_word(l, 0, 0, 0, 1, 10);
+    end
+    for (int l = 0; l < 12; l++) begin
+      lanes[tail+l] = lane_word(tail + l, 0, l == 0, 0, 1, 11);
+    end
+    write_beat(1, 2, 1, lanes);
+    clear_lanes(lanes);
+    write_beat(1, 2, 2, lanes);
+    write_word(1, 2, KIND_PHASE_HEADER, 0, phase_header_word(50, 20, 200, 3, continued));
+  endtask
+
+  task automatic restore_phase(int unsigned slot, int unsigned phase);
+    write_word(slot, phase, KIND_PHASE_HEADER, 0, gold[word_addr(slot, phase, KIND_PHASE_HEADER, 0)]);
+    for (int beat = 0; beat < int'(LIMIT_BEATS); beat++) begin
+      restore_beat(slot, phase, beat);
+    end
+  endtask
+
+  task automatic test_split_checks();
+    logic [31:0] lanes[LANES];
+
+    // a check over two beats, its second part reusing the banks of the first
+    write_split(3, 8'b0000_0001);
+    activate_expect(1, 0, "split");
+    write_split(4, 8'b0000_0001);
+    activate_expect(1, 0, "split_twelve_lanes");
+    write_split(5, 8'b0000_0001);
+    activate_expect(1, 5, "split_thirteen_lanes");
+
+    // flags on the last beat or past it, and a split without its flag
+    write_split(3, 8'b0000_0101);
+    activate_expect(1, 5, "split_flag_last_beat");
+    write_split(3, 8'b0001_0001);
+    activate_expect(1, 5, "split_flag_past_beats");
+    write_split(3, 8'b0000_0000);
+    activate_expect(1, 5, "split_without_flag");
+    write_split(3, 8'b0000_0010);
+    activate_expect(1, 5, "split_flag_on_second_beat");
+
+    // a continued beat that is not full
+    write_split(3, 8'b0000_0001);
+    clear_lanes(lanes);
+    for (int l = 0; l < LANES - 1; l++) begin
+      lanes[l] = lane_word(l, 0, l % 12 == 0, 0, 1, l / 12);
+    end
+    write_beat(1, 2, 0, lanes);
+    activate_expect(1, 5, "split_beat_not_full");
+
+    // lane 0 of the beat after a continued beat: first set, another detector, invalid
+    write_split(3, 8'b0000_0001);
+    clear_lanes(lanes);
+    lanes[0] = lane_word(0, 0, 1, 0, 1, 12);
+    for (int l = 0; l < 12; l++) begin
+      lanes[1+l] = lane_word(1 + l, 0, l == 0, 0, 1, 11);
+    end
+    write_beat(1, 2, 1, lanes);
+    activate_expect(1, 5, "split_lane0_first");
+    lanes[0] = lane_word(0, 0, 0, 0, 1, 12);
+    write_beat(1, 2, 1, lanes);
+    activate_expect(1, 5, "split_lane0_other_detector");
+    lanes[0] = lane_word(0, 0, 0, 0, 1, 10);
+    write_beat(1, 2, 1, lanes);
+    activate_expect(1, 0, "split_lane0_near");
+    clear_lanes(lanes);
+    write_beat(1, 2, 1, lanes);
+    activate_expect(1, 5, "split_lane0_invalid");
+    restore_phase(1, 2);
+    activate_expect(1, 0, "split_restored");
+  endtask
+
+  // a phase at every limit passes, one more check, detector, mechanism or lane fails with code 6;
+  // nine edges on one bank need nine beats, so they fail with code 3 in nine beats and code 1
+  // in eight
+  task automatic test_limits();
+    logic [31:0] lanes[LANES];
+    logic [63:0] header;
+
+    gen_limit_image(3, 2);
+    load_slot(3);
+    activate_expect(3, 0, "limits");
+    if (slot_state[3] != SLOT_ACTIVE) begin
+      $fatal(1, "limits: slot 3 not active");
+    end
+    header = gold[word_addr(3, 1, KIND_PHASE_HEADER, 0)];
+    write_word(3, 1, KIND_PHASE_HEADER, 0, {header[63:16], 16'(LIMIT_CHECKS + 1)});
+    activate_expect(3, 6, "limit_checks");
+    write_word(3, 1, KIND_PHASE_HEADER, 0, {header[63:32], 16'(LIMIT_DETS + 1), header[15:0]});
+    activate_expect(3, 6, "limit_detectors");
+    write_word(3, 1, KIND_PHASE_HEADER, 0, {header[63:48], 16'(LIMIT_MECHS + 1), header[31:0]});
+    activate_expect(3, 6, "limit_mechanisms");
+    write_word(3, 1, KIND_PHASE_HEADER, 0, {header[63:56], 8'(LIMIT_BEATS + 1), header[47:0]});
+    activate_expect(3, 3, "limit_beats");
+    write_word(3, 1, KIND_PHASE_HEADER, 0, header);
+
+    // detector 95 takes a tenth lane, lane 96 of the last beat
+    for (int l = 0; l < LANES; l++) begin
+      logic [63:0] word;
+      word = gold[word_addr(3, 0, KIND_BEATS, WORDS_PER_BEAT * 6 + l / 2)];
+      lanes[l] = l % 2 == 1 ? word[63:32] : word[31:0];
+    end
+    lanes[96] = lane_word(96, 0, 0, 0, 1, 95);
+    write_beat(3, 0, 6, lanes);
+    activate_expect(3, 6, "limit_lanes");
+    restore_beat(3, 0, 6);
+    activate_expect(3, 0, "limits_restored");
+
+    // bank load of nine
+    clear_lanes(lanes);
+    for (int beat = 0; beat < int'(LIMIT_BEATS); beat++) begin
+      lanes[0] = lane_word(beat % 2 == 0 ? 0 : 128, 0, 1, 0, 1, beat);
+      if (beat == LIMIT_BEATS - 1) begin
+        lanes[1] = lane_word(0, 0, 1, 0, 1, beat + 1);
+      end
+      write_beat(1, 2, beat, lanes);
+    end
+    write_word(1, 2, KIND_PHASE_HEADER, 0, phase_header_word(50, 20, 200, LIMIT_BEATS));
+    activate_expect(1, 1, "bank_load_eight_beats");
+    write_word(1, 2, KIND_PHASE_HEADER, 0, phase_header_word(50, 20, 200, LIMIT_BEATS + 1));
+    activate_expect(1, 3, "bank_load_nine_beats");
+    restore_phase(1, 2);
+    activate_expect(1, 0, "bank_load_restored");
   endtask
 
   task automatic test_late_ack();
@@ -1345,7 +1481,7 @@ module tb_sched_store;
     for (int r = 0; r < REPLICAS; r++) begin
       ack_timer[r] = 0;
     end
-    for (int c = 0; c < 6; c++) begin
+    for (int c = 0; c < 7; c++) begin
       codes_seen[c] = 0;
     end
     awvalid = 1'b0;
@@ -1382,6 +1518,10 @@ module tb_sched_store;
     test_r8_bank_collision();
     announce("check_codes");
     test_check_codes();
+    announce("split_checks");
+    test_split_checks();
+    announce("limits");
+    test_limits();
     announce("late_ack");
     test_late_ack();
     announce("race");
@@ -1393,14 +1533,17 @@ module tb_sched_store;
     announce("random");
     test_random(10, 40);
 
-    if (bursts_checked < 500 || flits_checked < 10000 || fences_seen < 20) begin
-      $fatal(1, "too little traffic: %0d bursts, %0d flits, %0d fences", bursts_checked,
-             flits_checked, fences_seen);
+    if (bursts_checked < 500 || flits_checked < 10000 || fences_seen < 20 ||
+        continued_beats == 0) begin
+      $fatal(1, "too little traffic: %0d bursts, %0d flits, %0d fences, %0d continued beats",
+             bursts_checked, flits_checked, fences_seen, continued_beats);
     end
     $display("bursts %0d, flits %0d, fences %0d, race same cycle %0d, cycles %0d", bursts_checked,
              flits_checked, fences_seen, race_same_cycle, cycle);
-    $display("activation codes 0 to 5: %0d %0d %0d %0d %0d %0d", codes_seen[0], codes_seen[1],
-             codes_seen[2], codes_seen[3], codes_seen[4], codes_seen[5]);
+    $display("continued beats in the random images: %0d", continued_beats);
+    $display("activation codes 0 to 6: %0d %0d %0d %0d %0d %0d %0d", codes_seen[0],
+             codes_seen[1], codes_seen[2], codes_seen[3], codes_seen[4], codes_seen[5],
+             codes_seen[6]);
     $display("PASS tb_sched_store");
     $finish;
   end
