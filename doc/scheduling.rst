@@ -17,19 +17,43 @@ where ``x`` is the number of extra iterations reserved for it. The charge is
 the worst case for the window length, so it never depends on the window's
 profile or on how the job converges::
 
-    L_max(W)     = max(8 W, 16)
+    L_max(W)     = max(B W, D)
     charge(W, x) = LOAD + (G + x) * L_max(W) + D + UNLOAD
 
-with ``G`` the guaranteed iterations (``ITER.guaranteed``), ``D = 16`` the
-pipeline depth, ``LOAD = 35`` cycles for dispatch and the job packet, and
-``UNLOAD = 37`` cycles for 18 decision rows and a result packet of 19 flits.
-The engine also records when the guaranteed part of the job ends,
+with ``G`` the guaranteed iterations (``ITER.guaranteed``), ``B = 8`` the
+largest number of beats of a round slice (``BEATS_PER_SLICE``) and ``D = 17``
+the pipeline depth (``PIPE_DEPTH``). An image whose slices pack into fewer
+beats is charged the same. The fixed terms follow from the packet sizes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - term
+     - cycles
+     - covers
+   * - ``LOAD``
+     - 35
+     - dispatch (7) and a job packet of 28 flits, from the grant to the last
+       flit at the engine (see Job load)
+   * - ``UNLOAD``
+     - 37
+     - 18 decision rows and a result packet of 19 flits
+   * - ``WIND_DOWN``
+     - 67
+     - three other engines' result packets of 19 flits and the commit of the
+       record (10)
+   * - ``LOAD_OVERLAP``
+     - 35
+     - the next job's load taken during the unload, the smaller of ``LOAD``
+       and ``UNLOAD``
+
+The package writes ``L_max`` from ``BEATS_PER_SLICE`` and ``PIPE_DEPTH`` and
+these terms from the packet sizes, so they follow a change of either. The
+timetable also records when the guaranteed part of the job ends,
 ``t + LOAD + G * L_max(W) + D``, and the number of extras reserved.
 
 Each patch ``p`` has a job end ``E_p``, which is ``R_e + WIND_DOWN`` of the
-patch's last placed job, where ``WIND_DOWN = 67`` cycles covers the wait behind
-three other engines' result packets of 19 flits and the commit of the record.
-A flush and reset clear ``E_p``.
+patch's last placed job. A flush and reset clear ``E_p``.
 
 Job entry
 ---------
@@ -56,8 +80,13 @@ A job's deadline is the arrival stamp of its window's last round plus 2,400
 cycles. Waiting jobs are dispatched earliest deadline first, with patch
 round-robin between equal deadlines. At most one job is placed per cycle.
 
-An engine is eligible when ``R_e`` has passed, no job is pending for it and
-it reports no stored job. A placed job is pending until the engine reports it
+An engine opens ``LOAD_OVERLAP`` cycles before ``R_e``, because it receives the
+next packet while it unloads the result before (``job_ready`` is high while no
+packet is stored or decoded, and ``ending`` is high during the unload). The
+engine never receives a packet while it decodes, so the charge overlaps only
+the next load with the unload. An engine is eligible when it has opened, no
+job is pending for it, it reports no stored job and it reports ``idle`` or
+``ending``. A placed job is pending until the engine reports it
 stored, or, when the engine was idle at the placement, until the engine leaves
 idle. An engine reports ``stored`` from the start of a job until that job
 begins decoding, which can be long after ``R_e`` when the result ahead of it is
@@ -82,13 +111,37 @@ has no spare time under rule 2 below, so it gets no extras and can revoke.
 
 Among eligible engines the one with the lowest job-channel occupancy wins, and
 the lowest index breaks a tie. A job that finds no eligible engine waits in the
-scheduler, never behind a running job. An engine must accept the next job's
-packet while it unloads, so ``LOAD`` overlaps the previous job's unload in a
-busy engine.
+scheduler, never behind a running job.
+
+An engine still decodes after it has opened only when its job was held up, as
+after a long hold of the frame port, when a stored job begins decoding long
+after its reservation. Such an engine takes no job until it unloads. A packet
+for it would stay in the window manager's grant queue and hold the grants
+behind it, so no packet is sent to an engine that cannot take it.
 
 An engine that finishes early stays idle until ``R_e``. That idle time is the
 price of isolation: whether patch A's job converges after 3 iterations or 12,
 patch E is placed at the same cycle and gets the same extras.
+
+Job load
+--------
+
+The window manager has one packet stream per engine and one reader shared by
+the streams. The reader starts a job every ``max(W, 6)`` cycles, at most 8
+cycles for the longest window (``GRANT_SPACING``). A job whose grant follows
+the previous grant by at least that much has its first flit at its engine 8
+cycles after the grant and its last flit 35 cycles after it, which is
+``LOAD``. A grant that comes sooner waits for the reader and slips by 7 cycles
+for each job ahead of it.
+
+The scheduler takes no decision in the eight cycles after a placement (see
+Pipeline), so grants are at least nine cycles apart and no packet waits for
+the reader. The charge therefore has no queue term, and a packet of an
+aligned wave loads as fast as a packet alone. The scheduler asserts the
+spacing (``grant_spacing_a``), its bound checker checks it on every grant,
+and the ``sched_safety`` proof covers it (``grant_spacing_p``). A settling
+time shorter than ``GRANT_SPACING - 1`` cycles stops the simulation at its
+start.
 
 Occupancy
 ---------
@@ -110,8 +163,8 @@ the largest value for which all of the following hold.
 #. ``x`` is at most the patch's credit after the refill of this placement
    (the credit before it plus ``P_WEIGHT``, capped at 32) and at most
    ``ITER.maximum - ITER.guaranteed``.
-#. ``t + charge(W, x) + WIND_DOWN + M <= deadline``, with the pipeline margin
-   ``M = 8`` cycles.
+#. ``t + charge(W, x) + WIND_DOWN + M <= deadline``, with the pipeline
+   margin ``M = 8`` cycles.
 #. No other job is waiting at ``t``.
 #. ``t + charge(W, x) + M`` is no later than the first uncovered prediction
    (see Arrival prediction). Without an uncovered prediction this rule sets no
@@ -139,10 +192,26 @@ prediction is live while ``pi_p`` lies in the future. It is dropped when the
 patch's next job is placed, when ``pi_p`` passes, and when the patch halts
 (see Halted patches). A final job,
 a patch with ``P_PERIOD`` zero, and a patch whose ``C_p * P_p`` is 32,496
-cycles or more leave no prediction. The last limit keeps ``s + C_p * P_p +
+cycles or more leave no regular prediction. The last limit keeps ``s + C_p * P_p +
 FORM`` within half the stamp range of ``s``, so that a live prediction never
 reads as passed. A revocation that cuts
 ``E_p`` moves ``pi_p`` with it.
+
+Final jobs are predicted from the end-of-experiment round. When that round
+leaves the ingress for the detector former, with stamp ``s_end``, the patch is
+ending and its next job is predicted at::
+
+    pi_p = max(min(r_p, s_end + FORM), E_p)
+
+where ``r_p`` is the round part of a live regular prediction, which is kept
+when it is earlier, because the next job can still be a regular one. Every
+later regular placement of an ending patch predicts its next job the same way,
+whatever ``P_PERIOD`` is, so the prediction follows ``E_p`` up to the final
+job. The placement of the final job, a flush and a halt end the ending state.
+The prediction is live two cycles after the round leaves the ingress, which
+is within ``FORM`` of its stamp. Extras reserved after that never hold an
+engine the final job needs, and extras reserved before it are revoked if they
+must be.
 
 Rule 4 considers the live predictions. They are ranked by time, ties by patch
 index, the earliest with rank 1. A prediction of rank
@@ -159,25 +228,30 @@ Revocation
 
 A job that finds no eligible engine early enough to meet its deadline revokes
 the reserved extras of a running job. Rule 4 makes sure that a job whose
-arrival was predicted never needs it, so the revoking job is a final job, a
-job after a late round or the first job after a flush re-arms a patch.
+arrival was predicted in time never needs it, so the revoking job is a final
+job whose end round was seen after extras were reserved, a job after a late
+round or the first job after a flush re-arms a patch.
 
-The waiting job chosen for dispatch revokes when all of these hold at cycle
-``t``:
+A waiting job is urgent when its spare time,
+``deadline - t - charge(W, 0) - WIND_DOWN - M``, is at most ``REVOKE + M``,
+with ``REVOKE = D + UNLOAD = 54`` cycles. An engine ends soon when its
+``R_e`` ends by ``t + REVOKE`` and it is not held (see Held engines). An engine
+is a candidate when its job has reserved extras, the guaranteed part of that
+job has ended in the timetable, and ``R_e > t + REVOKE``.
 
-#. no engine is eligible and no ``R_e`` ends by ``t + REVOKE``, with
-   ``REVOKE = D + UNLOAD = 53`` cycles,
-#. its spare time, ``deadline - t - charge(W, 0) - WIND_DOWN - M``, is at most
-   ``REVOKE + M``,
-#. some engine is a candidate: its job has reserved extras, the guaranteed part
-   of that job has ended in the timetable, and ``R_e > t + REVOKE``.
-
-Among the candidates the engine with the latest ``R_e`` is revoked, which is
-the job with the most reserved cycles left, and the lowest index breaks a
-tie. Its ``R_e`` is cut to ``t + REVOKE``, ``E_p`` of its patch to
-``t + REVOKE + WIND_DOWN``, and a ``revoke`` pulse goes out on its sideband.
-The patch's credit is not returned. At most one revocation is made per
-settling time (see Pipeline).
+The waiting job chosen for dispatch makes a revocation decision at cycle ``t``
+when it is urgent, no engine is eligible and some engine is a candidate. Let
+``U`` be the number of waiting jobs that are urgent at ``t`` or fall urgent
+within the next 32 cycles (``JOINT_WINDOW``), and ``S`` the number of engines
+that end soon. When ``U > S``, the decision revokes the ``U - S`` candidates
+with the latest ``R_e`` (all candidates if there are fewer), which are the
+jobs with the most reserved cycles left, and the lowest index breaks a tie.
+Unpredicted jobs whose deadlines lie close together therefore get all their
+engines in one decision, rather than one settling time and one placement
+apart. Each revoked ``R_e`` is cut to ``t + REVOKE``, ``E_p`` of its patch to
+``t + REVOKE + WIND_DOWN``, and a ``revoke`` pulse goes out on each revoked
+engine's sideband in the same cycle. The patches' credits are not returned.
+A revoked engine opens ``REVOKE - LOAD_OVERLAP`` cycles after the decision.
 
 The engine ends a revoked job at once if it has completed at least ``G``
 iterations, and otherwise when iteration ``G`` completes, so guaranteed
@@ -234,6 +308,16 @@ flush. Stage 1 reads the predictions seven cycles ahead of the placement, so
 the dropped prediction still limits the extras of placements made up to 7
 cycles after the halt rises, and of none later.
 
+Held engines
+~~~~~~~~~~~~
+
+An engine is held when its job is still pending or reported ``stored`` after
+``R_e``. That happens only when the timetable does not hold, as when a result
+is held by the result network. A held engine neither ends soon in the
+revocation test nor covers a prediction in rule 4, because it cannot take the
+job in time. An engine whose fresh job is stored or pending while ``R_e`` lies
+ahead is not held, so under the timetable no decision depends on the flag.
+
 Isolation
 ---------
 
@@ -247,16 +331,21 @@ placements and revocations, which are themselves such decisions. By induction
 over the cycles, the sequence of decisions is a function of the stamps and
 registers alone.
 
-Four signals of actual progress reach the scheduler: a raised request, the
-pending flags, the engines' ``stored`` flags and the job-channel occupancies.
-None of them changes a decision while the timetable holds:
+Five signals of actual progress reach the scheduler: a raised request, the
+pending flags, the engines' ``stored`` flags, their ``idle`` and ``ending``
+flags, and the job-channel occupancies. The end rounds arrive as they leave
+the ingress, which depends on the rounds of every patch and on nothing an
+engine does. None of the progress signals changes a decision while the
+timetable holds:
 
 * A job's rounds are stored before ``s + FORM``, and its patch's previous job is
   committed before ``E_p``, so the request is raised before the entry time.
-* An engine's previous job is unloaded by ``R_e`` and its packet was taken long
-  before, so the engine has no pending or stored job and an empty channel
-  when ``R_e`` passes. The occupancy choice then always falls to the lowest
-  eligible index.
+* An engine's previous job has ended decoding by ``R_e - UNLOAD`` and its
+  packet was taken long before, so the engine is unloading or idle, has no
+  pending or stored job and an empty channel when it opens. No packet waits
+  for the reader, because grants are at least nine cycles apart. The
+  occupancy choice then always falls to the lowest eligible index, and no
+  engine is held.
 
 The timetable holds whenever the frame port takes every record as it is
 offered. If records are held up, a commit can come after ``E_p`` and the patch
@@ -284,23 +373,25 @@ than one 17-bit addition or comparison.
    * - stage
      - work
    * - 1
-     - entry flags, pairwise deadline order of the requests, engine end flags,
-       live predictions, their pairwise order and the engines that cover each
+     - entry and urgent flags, pairwise deadline order of the requests, engine
+       end flags, live predictions, their pairwise order and the engines that
+       cover each
    * - 2
      - earliest-deadline choice from the order matrix, uncovered predictions,
-       revocation candidates and the latest of them
+       revocation candidates, ``U - S`` and the candidates to revoke
    * - 3
-     - spare time of the chosen job under rule 2, the first uncovered prediction
+     - spare time of the chosen job under rule 2, the first uncovered
+       prediction
    * - 4
-     - fits of ``x * L_max(W)`` against the rule-2 spare time, spare time under
-       rule 4, refilled credit
+     - spare time under rule 4, refilled credit
    * - 5
-     - fits against the rule-4 spare time, credit and headroom masks
+     - fits of ``x * L_max(W)`` against both spare times, credit and headroom
+       masks
    * - 6
      - ``x`` from the thermometer of allowed counts
    * - 7
-     - reservation ends, job ends and guaranteed end for the next cycle's
-       stamp, the prediction of the chosen job, the comparison of its request
+     - reservation ends, job ends and guaranteed end of a placement in the next
+       cycle, the prediction of the chosen job, the comparison of its request
 
 The placement or revocation is decided in the cycle after stage 7, from the
 registered stages and the engines' eligibility in that cycle. Stage 7 adds
@@ -348,9 +439,9 @@ registers.
      - stages 3 to 7, the products ``G * L_max(W)`` and ``C_p * P_p``
    * - ``fbp_fair_sched_timetable``
      - ``R_e``, guaranteed ends, reserved extras, pending flags, occupancies
-       and the drain pipes of the engines, ``E_p``, predictions, credits and
-       the round-robin pointer of the patches, eligibility and the engine
-       choice, and the candidates of a halted patch's revocation
+       and the drain pipes of the engines, ``E_p``, predictions, ending states,
+       credits and the round-robin pointer of the patches, eligibility and the
+       engine choice, and the candidates of a halted patch's revocation
 
 Budget
 ------
@@ -368,25 +459,53 @@ Budget
      - 272 from the stamp
    * - dispatch and job packet of 28 flits (``LOAD``)
      - 35
-   * - 12 iterations of 64 beats and the pipeline drain
-     - 784
+   * - 12 iterations of 64 beats and the pipeline drain (``12 L_max(8) + D``)
+     - 785
    * - unload of up to 18 rows and a result packet of up to 19 flits (``UNLOAD``)
      - 37
+   * - next job's load during the unload (``LOAD_OVERLAP``)
+     - -35
    * - wait behind three result packets, commit and record (``WIND_DOWN``)
      - 67
 
-A regular job of W = 8 is charged 856 cycles. When all eight patches finish
-a window in the same round, every job enters 272 cycles after the stamp, the
-first four are placed 7, 16, 25 and 34 cycles later, and the second wave is placed as the first wave's reservations end, at
-about 1,150 cycles. Its records come at about 2,060 cycles, which leaves about
-340 cycles under the deadline.
+A regular job of W = 8 is charged ``35 + 12 * 64 + 17 + 37 = 857`` cycles.
+When all eight patches finish a window in the same round, every job enters 272
+cycles after the stamp and the first four are placed 279, 288, 297 and 306
+cycles after it, so their reservations end at 1,136, 1,145, 1,154 and 1,163
+cycles. The second wave is placed as those engines open, 35 cycles earlier, at
+1,101, 1,110, 1,119 and 1,128 cycles. Its job ends come by 2,052 cycles, which
+leaves 348 cycles under the deadline.
 
 The harder case ends every experiment one round after such a window. Each
 patch then needs a final job of five rounds after its regular job, with a
 deadline 3,000 cycles after the aligned round (its own last round arrives 600
 cycles later). A final job of five rounds is charged
-``35 + 12 * 40 + 16 + 37 = 568`` cycles and never gets extras while other jobs
-wait. The top-level test ``aligned_final_flush`` measures this case.
+``35 + 12 * 40 + 17 + 37 = 569`` cycles and never gets extras while other jobs
+wait. The end rounds leave the ingress from 605 cycles on, so every final job
+is predicted before the second wave is placed and the second wave gets no
+extras. The first wave's final jobs are placed as the second wave's engines
+open (1,923 to 1,950 cycles) and the second wave's final jobs as those engines
+open (2,457 to 2,484 cycles). Their job ends come by 3,120 cycles, which is
+120 cycles after their deadline.
+
+The shipped configuration therefore does not meet this case with ``G = 12``.
+The job ends come by ``268 + 2 charge(8, 0) + 2 charge(5, 0)`` cycles, which is
+2,912 with ``G = 11``, so at most 11 guaranteed iterations fit at eight beats.
+With seven-beat slices, the architecture's aim, the same sum is 2,808 with
+``G = 12``. Once the final jobs are placed, the last of them can take extras up
+to rule 2.
+
+The scheduler's unit test (``make test-fair_sched``) plays the case and fails
+on any late final record. At eight beats it runs ``G = 10``, and on tree
+ffe54fd, whose package still had ``D = 16``, the last final record came by
+2,980 cycles. With the package set to seven beats and ``D = 17`` on a copy of
+that tree, outside make, it ran ``G = 12``, placed the last regular job 1,032
+cycles after the aligned round and gave the last final record by 2,983 cycles.
+The top-level tests ``aligned_final_flush`` (9x12 profile) and
+``full_aligned_final_flush`` (12x18 profile) of ``make test-top`` run the
+case through the whole block. The full-size test gives no late record (the
+latest 2,396 cycles after its last round), because the engines finish their
+jobs before their charges end, but the sum above does not promise that margin.
 
 Loads above the budget
 ----------------------
@@ -394,16 +513,17 @@ Loads above the budget
 A patch's jobs follow one another no faster than its charge, ``WIND_DOWN`` and
 the seven cycles of the pipeline, because each job enters at ``E_p`` of the
 one before. With ``W = 2``, ``C = 1`` and ``G = 12`` that is
-``280 + 67 + 7 = 354`` cycles for one committed round. Rounds that arrive
+``293 + 67 + 7 = 367`` cycles for one committed round. Rounds that arrive
 faster than that build a backlog in the detector memory, and each later job
 of the experiment is placed longer after its last round than the one before.
 The deadline is only promised at the load of the interface chapter, so such a
 patch can deliver late records.
 
-Patch 0 of the top-level test ``final_flush`` sends a round every 150 cycles.
-Its requests rise before ``E_p`` every time, so the frame port's backpressure
-does not delay them, and its eleven jobs are placed exactly 354 cycles apart.
-The gap between a job's last round and its placement grows by 204 cycles per
-job, from 279 cycles for the first job to 2,319 for the final job, whose
-record comes 2,575 cycles after its last round. The regular job before it
-stays under the deadline, so the final record is the only late one.
+Patch 0 of the top-level test ``final_flush`` (``make test-top``) sends a round
+every 150 cycles. Its requests rise before ``E_p`` every time, so the frame port's backpressure
+does not delay them, and its eleven jobs are placed one such interval apart.
+Measured with eight-beat slices and ``D = 16``, where the interval is 354
+cycles, the gap between a job's last round and its placement grows by 204
+cycles per job, from 279 cycles for the first job to 2,319 for the final job,
+whose record comes 2,575 cycles after its last round. The regular job before
+it stays under the deadline, so the final record is the only late one.

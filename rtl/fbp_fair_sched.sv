@@ -15,13 +15,14 @@ module fbp_fair_sched
     input  fbp_engine_to_sched_t [CFG.engines-1:0] engine_i,
     output fbp_sched_to_engine_t [CFG.engines-1:0] engine_o,
 
-    input iter_t                           guaranteed_i,
-    input iter_t                           maximum_i,
-    input iter_t   [CFG.patches-1:0]       weight_i,
-    input window_t [CFG.patches-1:0]       commit_i,
-    input logic    [CFG.patches-1:0][15:0] period_i,
-    input logic    [CFG.patches-1:0]       flush_i,
-    input logic    [CFG.patches-1:0]       halt_i,
+    input iter_t                                  guaranteed_i,
+    input iter_t                                  maximum_i,
+    input iter_t          [CFG.patches-1:0]       weight_i,
+    input window_t        [CFG.patches-1:0]       commit_i,
+    input logic           [CFG.patches-1:0][15:0] period_i,
+    input logic           [CFG.patches-1:0]       flush_i,
+    input logic           [CFG.patches-1:0]       halt_i,
+    input fbp_round_end_t                         round_end_i,
 
     output logic [CFG.engines-1:0][JOB_LEN_W+1:0] occupancy_o,
     output logic [CFG.patches-1:0]                due_o
@@ -43,6 +44,7 @@ module fbp_fair_sched
   logic [PATCHES-1:0] request_valid;
   logic [ENGINES-1:0] engine_idle;
   logic [ENGINES-1:0] engine_stored;
+  logic [ENGINES-1:0] engine_ending;
   logic [ENGINES-1:0] eligible;
   logic engine_found;
   engine_index_t engine_pick;
@@ -68,7 +70,7 @@ module fbp_fair_sched
   logic revoke;
   logic halted_revoke;
   logic cut;
-  engine_index_t cut_engine;
+  logic [ENGINES-1:0] cut_mask;
   iter_t grant_extra;
   stamp_t grant_reserved;
   stamp_t grant_job_end;
@@ -85,6 +87,7 @@ module fbp_fair_sched
     for (int engine = 0; engine < ENGINES; engine++) begin
       engine_idle[engine]   = engine_i[engine].idle;
       engine_stored[engine] = engine_i[engine].stored;
+      engine_ending[engine] = engine_i[engine].ending;
     end
   end
 
@@ -100,9 +103,9 @@ module fbp_fair_sched
   logic chosen_final;
   logic chosen_overdue;
   logic [PATCHES-1:0] uncovered;
-  logic chosen_candidate;
-  engine_index_t chosen_revoke_engine;
-  logic chosen_none_soon;
+  logic [ENGINES-1:0] chosen_revoke_mask;
+  logic chosen_revoke_need;
+  logic [12:0] guaranteed_time[MAX_WINDOW+1];
 
   fbp_fair_sched_order #(
       .CFG(CFG)
@@ -121,6 +124,9 @@ module fbp_fair_sched
       .ended_i           (ended),
       .has_extra_i       (has_extra),
       .guaranteed_end_i  (guaranteed_end),
+      .stored_i          (engine_stored),
+      .pending_i         (pending),
+      .guaranteed_time_i (guaranteed_time),
       .entered_o         (entered),
       .predicted_before_o(predicted_before),
       .chosen_valid_o    (chosen_valid),
@@ -132,9 +138,8 @@ module fbp_fair_sched
       .chosen_final_o    (chosen_final),
       .chosen_overdue_o  (chosen_overdue),
       .uncovered_o       (uncovered),
-      .candidate_o       (chosen_candidate),
-      .revoke_engine_o   (chosen_revoke_engine),
-      .none_soon_o       (chosen_none_soon)
+      .revoke_mask_o     (chosen_revoke_mask),
+      .revoke_need_o     (chosen_revoke_need)
   );
 
   // stages 3 to 7
@@ -148,6 +153,7 @@ module fbp_fair_sched
   iter_t staged_maximum;
   logic [PATCHES-1:0] staged_chosen;
   logic staged_match;
+  logic staged_final;
   stamp_t base_reserved;
   stamp_t full_reserved;
   stamp_t base_job_end;
@@ -157,9 +163,8 @@ module fbp_fair_sched
   logic predict;
   stamp_t predicted_round;
   logic urgent;
-  logic candidate;
-  engine_index_t revoke_engine;
-  logic none_soon;
+  logic [ENGINES-1:0] revoke_mask;
+  logic revoke_need;
 
   fbp_fair_sched_choice #(
       .CFG(CFG)
@@ -185,9 +190,8 @@ module fbp_fair_sched
       .chosen_final_i     (chosen_final),
       .chosen_overdue_i   (chosen_overdue),
       .uncovered_i        (uncovered),
-      .candidate_i        (chosen_candidate),
-      .revoke_engine_i    (chosen_revoke_engine),
-      .none_soon_i        (chosen_none_soon),
+      .revoke_mask_i      (chosen_revoke_mask),
+      .revoke_need_i      (chosen_revoke_need),
       .staged_valid_o     (staged_valid),
       .staged_patch_o     (staged_patch),
       .staged_deadline_o  (staged_deadline),
@@ -198,6 +202,7 @@ module fbp_fair_sched
       .staged_maximum_o   (staged_maximum),
       .staged_chosen_o    (staged_chosen),
       .staged_match_o     (staged_match),
+      .staged_final_o     (staged_final),
       .base_reserved_o    (base_reserved),
       .full_reserved_o    (full_reserved),
       .base_job_end_o     (base_job_end),
@@ -207,9 +212,9 @@ module fbp_fair_sched
       .predict_o          (predict),
       .predicted_round_o  (predicted_round),
       .urgent_o           (urgent),
-      .candidate_o        (candidate),
-      .revoke_engine_o    (revoke_engine),
-      .none_soon_o        (none_soon)
+      .revoke_mask_o      (revoke_mask),
+      .revoke_need_o      (revoke_need),
+      .guaranteed_time_o  (guaranteed_time)
   );
 
   fbp_fair_sched_timetable #(
@@ -221,15 +226,18 @@ module fbp_fair_sched
       .request_valid_i        (request_valid),
       .flush_i                (flush_i),
       .halt_i                 (halt_i),
+      .round_end_i            (round_end_i),
       .drain_i                (drain_i),
       .idle_i                 (engine_idle),
       .stored_i               (engine_stored),
+      .ending_i               (engine_ending),
       .settled_i              (settled),
       .grant_i                (grant),
       .grant_patch_i          (staged_patch),
       .grant_flits_i          (staged_flits),
       .grant_extra_i          (grant_extra),
       .grant_chosen_i         (staged_chosen),
+      .grant_final_i          (staged_final),
       .grant_reserved_i       (grant_reserved),
       .grant_job_end_i        (grant_job_end),
       .grant_guaranteed_end_i (staged_guaranteed_end),
@@ -237,7 +245,7 @@ module fbp_fair_sched
       .grant_predict_i        (predict),
       .grant_predicted_round_i(predicted_round),
       .revoke_i               (cut),
-      .revoke_engine_i        (cut_engine),
+      .revoke_mask_i          (cut_mask),
       .revoke_reserved_i      (cut_reserved),
       .revoke_job_end_i       (cut_job_end),
       .eligible_o             (eligible),
@@ -276,7 +284,7 @@ module fbp_fair_sched
   // a halted patch's revocation goes first, so that it follows the halt within a settling time
   assign grant = settled && !halted_found && staged_valid && staged_current && engine_found;
   assign revoke = settled && !halted_found && staged_valid && staged_current && !engine_found &&
-      urgent && none_soon && candidate;
+      urgent && revoke_need && (revoke_mask != '0);
 
   assign others_waiting = |(entered & ~staged_chosen);
   assign grant_extra = others_waiting ? '0 : staged_extra;
@@ -297,7 +305,7 @@ module fbp_fair_sched
   // The engine still runs a halted job's guaranteed iterations, so the cut never ends before them.
   assign halted_revoke = settled && halted_found;
   assign cut = revoke || halted_revoke;
-  assign cut_engine = halted_revoke ? halted_engine : revoke_engine;
+  assign cut_mask = halted_revoke ? ENGINES'(1) << halted_engine : revoke_mask;
   assign cut_reserved = (revoke || halted_late) ? revoke_reserved_q : halted_floor;
   assign cut_job_end = (revoke || halted_late) ? revoke_job_end_q : halted_job_end;
 
@@ -337,25 +345,30 @@ module fbp_fair_sched
         engine_o[engine].tag        <= tag_q[engine] ^ engine_start;
         engine_o[engine].guaranteed <= staged_guaranteed;
         engine_o[engine].extra      <= grant_extra;
-        engine_o[engine].revoke     <= cut && (cut_engine == engine_index_t'(engine));
+        engine_o[engine].revoke     <= cut && cut_mask[engine];
       end
     end
   end
 
   assign due_o = job_end_passed;
 
-  // progress reports are not used, so that no decision follows an engine's actual progress
+  // the other progress reports stay unused, so no decision follows an engine's actual progress
   logic unused_engine;
 
   always_comb begin
     unused_engine = 1'b0;
     for (int engine = 0; engine < ENGINES; engine++) begin
-      unused_engine ^= engine_i[engine].ending ^ engine_i[engine].iteration_done ^
+      unused_engine ^= engine_i[engine].iteration_done ^
           (^engine_i[engine].iterations) ^ (^engine_i[engine].patch);
     end
   end
 
 `ifndef SYNTHESIS
+  initial begin
+    assert (SETTLE + 1 >= GRANT_SPACING)
+    else $fatal(1, "settling time shorter than the packet reader's job time");
+  end
+
   iter_t headroom;
 
   assign headroom = (staged_maximum > staged_guaranteed) ? staged_maximum - staged_guaranteed : '0;
@@ -386,7 +399,9 @@ module fbp_fair_sched
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       grant |-> (grant_job_end == grant_reserved + stamp_t'(WIND_DOWN)) &&
       (grant_reserved - staged_guaranteed_end == stamp_t'(CHARGE_UNLOAD) + stamp_t'(grant_extra) *
-       ((staged_window < window_t'(2)) ? stamp_t'(PIPE_DEPTH) : stamp_t'({staged_window, 3'b000}))));
+       stamp_t'(iteration_slots(
+      32'(staged_window)
+  ))));
 
   revoke_ends_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -433,20 +448,32 @@ module fbp_fair_sched
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (grant || cut) |=> !(grant || cut) [* SETTLE]);
 
+  // the load term holds only while no grant waits for the packet streams' shared reader
+  grant_spacing_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_o.valid |=> !grant_o.valid [* GRANT_SPACING - 1]);
+
   grant_or_revoke_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(grant && cut));
 
-  logic revoked_past_guaranteed;
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_revoke_check
+    logic revoked_past_guaranteed;
 
-  assign revoked_past_guaranteed = distance_t'(stamp_i - guaranteed_end[revoke_engine]) >= 0;
+    assign revoked_past_guaranteed = distance_t'(stamp_i - guaranteed_end[engine]) >= 0;
 
-  revoke_candidate_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      revoke |-> !ended[revoke_engine] && has_extra[revoke_engine] && revoked_past_guaranteed);
+    revoke_candidate_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        revoke && revoke_mask[engine] |->
+        !ended[engine] && has_extra[engine] && revoked_past_guaranteed);
 
-  // under the timetable an engine has taken its job's packet before its reservation ends
-  revoke_to_started_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) revoke |-> !pending[revoke_engine]);
+    // under the timetable an engine has taken its job's packet before its reservation ends
+    revoke_to_started_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        revoke && revoke_mask[engine] |-> !pending[engine]);
+  end
+
+  halted_revoke_single_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) halted_revoke |-> $onehot(cut_mask));
 
   no_extras_while_others_wait_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -5,7 +5,6 @@ module fbp_fair_sched_choice
     localparam int unsigned PATCHES = CFG.patches,
     localparam int unsigned ENGINES = CFG.engines,
     localparam int unsigned PATCH_INDEX_W = (PATCHES > 1) ? $clog2(PATCHES) : 1,
-    localparam int unsigned ENGINE_INDEX_W = (ENGINES > 1) ? $clog2(ENGINES) : 1,
     localparam int unsigned CREDIT_W = $clog2(MAX_EXTRA + 1),
     localparam int unsigned CHARGE_W = 13
 ) (
@@ -23,41 +22,41 @@ module fbp_fair_sched_choice
     input logic             [PATCHES-1:0][ PATCHES-1:0] predicted_before_i,
     input fbp_job_request_t [PATCHES-1:0]               request_i,
 
-    input logic                         chosen_valid_i,
-    input logic    [       PATCHES-1:0] chosen_i,
-    input logic    [ PATCH_INDEX_W-1:0] chosen_patch_i,
-    input stamp_t                       chosen_deadline_i,
-    input window_t                      chosen_window_i,
-    input logic    [     JOB_LEN_W-1:0] chosen_flits_i,
-    input logic                         chosen_final_i,
-    input logic                         chosen_overdue_i,
-    input logic    [       PATCHES-1:0] uncovered_i,
-    input logic                         candidate_i,
-    input logic    [ENGINE_INDEX_W-1:0] revoke_engine_i,
-    input logic                         none_soon_i,
+    input logic                        chosen_valid_i,
+    input logic    [      PATCHES-1:0] chosen_i,
+    input logic    [PATCH_INDEX_W-1:0] chosen_patch_i,
+    input stamp_t                      chosen_deadline_i,
+    input window_t                     chosen_window_i,
+    input logic    [    JOB_LEN_W-1:0] chosen_flits_i,
+    input logic                        chosen_final_i,
+    input logic                        chosen_overdue_i,
+    input logic    [      PATCHES-1:0] uncovered_i,
+    input logic    [      ENGINES-1:0] revoke_mask_i,
+    input logic                        revoke_need_i,
 
-    output logic                         staged_valid_o,
-    output logic    [ PATCH_INDEX_W-1:0] staged_patch_o,
-    output stamp_t                       staged_deadline_o,
-    output window_t                      staged_window_o,
-    output logic    [     JOB_LEN_W-1:0] staged_flits_o,
-    output iter_t                        staged_extra_o,
-    output iter_t                        staged_guaranteed_o,
-    output iter_t                        staged_maximum_o,
-    output logic    [       PATCHES-1:0] staged_chosen_o,
-    output logic                         staged_match_o,
-    output stamp_t                       base_reserved_o,
-    output stamp_t                       full_reserved_o,
-    output stamp_t                       base_job_end_o,
-    output stamp_t                       full_job_end_o,
-    output stamp_t                       guaranteed_end_o,
-    output logic    [      CREDIT_W-1:0] available_o,
-    output logic                         predict_o,
-    output stamp_t                       predicted_round_o,
-    output logic                         urgent_o,
-    output logic                         candidate_o,
-    output logic    [ENGINE_INDEX_W-1:0] revoke_engine_o,
-    output logic                         none_soon_o
+    output logic                        staged_valid_o,
+    output logic    [PATCH_INDEX_W-1:0] staged_patch_o,
+    output stamp_t                      staged_deadline_o,
+    output window_t                     staged_window_o,
+    output logic    [    JOB_LEN_W-1:0] staged_flits_o,
+    output iter_t                       staged_extra_o,
+    output iter_t                       staged_guaranteed_o,
+    output iter_t                       staged_maximum_o,
+    output logic    [      PATCHES-1:0] staged_chosen_o,
+    output logic                        staged_match_o,
+    output logic                        staged_final_o,
+    output stamp_t                      base_reserved_o,
+    output stamp_t                      full_reserved_o,
+    output stamp_t                      base_job_end_o,
+    output stamp_t                      full_job_end_o,
+    output stamp_t                      guaranteed_end_o,
+    output logic    [     CREDIT_W-1:0] available_o,
+    output logic                        predict_o,
+    output stamp_t                      predicted_round_o,
+    output logic                        urgent_o,
+    output logic    [      ENGINES-1:0] revoke_mask_o,
+    output logic                        revoke_need_o,
+    output logic    [     CHARGE_W-1:0] guaranteed_time_o  [MAX_WINDOW+1]
 );
 
   localparam int unsigned SLOTS_W = 7;
@@ -76,11 +75,10 @@ module fbp_fair_sched_choice
   typedef logic signed [STAMP_W-1:0] distance_t;
   typedef logic signed [ROOM_W-1:0] room_t;
   typedef logic [PATCH_INDEX_W-1:0] patch_index_t;
-  typedef logic [ENGINE_INDEX_W-1:0] engine_index_t;
   typedef logic [CHARGE_W-1:0] charge_t;
 
   function automatic logic [SLOTS_W-1:0] slots_of(window_t window);
-    return (window < window_t'(2)) ? SLOTS_W'(PIPE_DEPTH) : SLOTS_W'({window, 3'b000});
+    return SLOTS_W'(iteration_slots(32'(window)));
   endfunction
 
   // G * L_max(W) for every window length, from the register setting
@@ -146,9 +144,8 @@ module fbp_fair_sched_choice
     charge_t              guaranteed_time;
     iter_t                guaranteed;
     iter_t                maximum;
-    logic                 candidate;
-    engine_index_t        revoke_engine;
-    logic                 none_soon;
+    logic [ENGINES-1:0]   revoke_mask;
+    logic                 revoke_need;
   } job_t;
 
   job_t   c_job_q;
@@ -172,9 +169,8 @@ module fbp_fair_sched_choice
       c_job_q.guaranteed_time <= guaranteed_time_q[chosen_window_i];
       c_job_q.guaranteed      <= guaranteed_q;
       c_job_q.maximum         <= maximum_q;
-      c_job_q.candidate       <= candidate_i;
-      c_job_q.revoke_engine   <= revoke_engine_i;
-      c_job_q.none_soon       <= none_soon_i;
+      c_job_q.revoke_mask     <= revoke_mask_i;
+      c_job_q.revoke_need     <= revoke_need_i;
 
       // an overdue job's deadline may read as ahead again, so it gets no spare time at all
       if (chosen_overdue_i) begin
@@ -194,23 +190,15 @@ module fbp_fair_sched_choice
     end
   end
 
-  // stage 4: fits under rule 2, rule 4 spare time, credit
-  logic [MAX_EXTRA:1] rule2_fits;
-  logic [ CREDIT_W:0] refilled;
-
-  always_comb begin
-    for (int unsigned count = 1; count <= MAX_EXTRA; count++) begin
-      rule2_fits[count] = !c_rule2_q[ROOM_W-1] &&
-          (room_t'(count * slots_of(c_job_q.window)) <= c_rule2_q);
-    end
-  end
+  // stage 4: rule 2 and rule 4 spare times, credit
+  logic [CREDIT_W:0] refilled;
 
   // the range test bounds the reads of builds whose patch count is no power of two
   assign refilled = (32'(c_job_q.patch) < PATCHES) ?
       {1'b0, credit_i[c_job_q.patch]} + (CREDIT_W + 1)'(weight_i[c_job_q.patch]) : '0;
 
   job_t d_job_q;
-  logic [MAX_EXTRA:1] d_rule2_fits_q;
+  room_t d_rule2_q;
   logic d_limited_q;
   room_t d_rule4_q;
   logic [CREDIT_W-1:0] d_available_q;
@@ -218,15 +206,15 @@ module fbp_fair_sched_choice
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      d_job_q        <= '0;
-      d_rule2_fits_q <= '0;
-      d_limited_q    <= 1'b0;
-      d_rule4_q      <= '0;
-      d_available_q  <= '0;
-      d_urgent_q     <= 1'b0;
+      d_job_q       <= '0;
+      d_rule2_q     <= '0;
+      d_limited_q   <= 1'b0;
+      d_rule4_q     <= '0;
+      d_available_q <= '0;
+      d_urgent_q    <= 1'b0;
     end else begin
       d_job_q <= c_job_q;
-      d_rule2_fits_q <= rule2_fits;
+      d_rule2_q <= c_rule2_q;
       d_limited_q <= c_limited_q;
       // one cycle older stamp than rule 2, so one cycle more of margin
       d_rule4_q <= room_t'(distance_t'(c_limit_q - stamp_i)) -
@@ -246,9 +234,10 @@ module fbp_fair_sched_choice
 
   always_comb begin
     for (int unsigned count = 1; count <= MAX_EXTRA; count++) begin
-      allowed[count] = d_rule2_fits_q[count] &&
-          (!d_limited_q || (!d_rule4_q[ROOM_W-1] &&
-          (room_t'(count * slots_of(d_job_q.window)) <= d_rule4_q))) &&
+      allowed[count] = !d_rule2_q[ROOM_W-1] &&
+          (room_t'(count * slots_of(d_job_q.window)) <= d_rule2_q) &&
+          (!d_limited_q ||
+           (!d_rule4_q[ROOM_W-1] && (room_t'(count * slots_of(d_job_q.window)) <= d_rule4_q))) &&
           (CREDIT_W'(count) <= d_available_q) && (iter_t'(count) <= headroom);
     end
   end
@@ -306,12 +295,12 @@ module fbp_fair_sched_choice
     end
   end
 
-  // The ends are taken for the next cycle's stamp, when the job can be placed, so that the
-  // placement cycle adds nothing. The request is compared a cycle ahead for the same reason.
+  // The ends are taken for a placement in the next cycle, so that the placement cycle adds
+  // nothing. The request is compared a cycle ahead for the same reason.
   stamp_t next_stamp;
-  logic   f_match;
-
   assign next_stamp = stamp_i + 1'b1;
+
+  logic f_match;
   assign f_match = (32'(f_job_q.patch) < PATCHES) ?
       request_i[f_job_q.patch].valid &&
       (request_i[f_job_q.patch].deadline == f_job_q.deadline) &&
@@ -339,6 +328,7 @@ module fbp_fair_sched_choice
   iter_t g_extra_q;
   logic [PATCHES-1:0] g_chosen_q;
   logic g_match_q;
+  logic g_final_q;
   stamp_t g_base_reserved_q;
   stamp_t g_full_reserved_q;
   stamp_t g_base_job_end_q;
@@ -348,9 +338,8 @@ module fbp_fair_sched_choice
   logic g_predict_q;
   stamp_t g_predicted_round_q;
   logic g_urgent_q;
-  logic g_candidate_q;
-  engine_index_t g_revoke_engine_q;
-  logic g_none_soon_q;
+  logic [ENGINES-1:0] g_revoke_mask_q;
+  logic g_revoke_need_q;
   iter_t g_guaranteed_q;
   iter_t g_maximum_q;
 
@@ -364,6 +353,7 @@ module fbp_fair_sched_choice
       g_extra_q           <= '0;
       g_chosen_q          <= '0;
       g_match_q           <= 1'b0;
+      g_final_q           <= 1'b0;
       g_base_reserved_q   <= '0;
       g_full_reserved_q   <= '0;
       g_base_job_end_q    <= '0;
@@ -373,9 +363,8 @@ module fbp_fair_sched_choice
       g_predict_q         <= 1'b0;
       g_predicted_round_q <= '0;
       g_urgent_q          <= 1'b0;
-      g_candidate_q       <= 1'b0;
-      g_revoke_engine_q   <= '0;
-      g_none_soon_q       <= 1'b0;
+      g_revoke_mask_q     <= '0;
+      g_revoke_need_q     <= 1'b0;
       g_guaranteed_q      <= '0;
       g_maximum_q         <= '0;
     end else begin
@@ -387,9 +376,10 @@ module fbp_fair_sched_choice
       g_extra_q <= f_extra_q;
       g_chosen_q <= PATCHES'(1) << f_job_q.patch;
       g_match_q <= f_match;
+      g_final_q <= f_job_q.final_job;
       g_base_reserved_q <= next_stamp + stamp_t'(FIXED_CHARGE) + stamp_t'(f_job_q.guaranteed_time);
-      g_full_reserved_q <= next_stamp + stamp_t'(FIXED_CHARGE) + stamp_t'(f_job_q.guaranteed_time) +
-          stamp_t'(f_extra_time_q);
+      g_full_reserved_q <= next_stamp + stamp_t'(FIXED_CHARGE) +
+          stamp_t'(f_job_q.guaranteed_time) + stamp_t'(f_extra_time_q);
       g_base_job_end_q <= next_stamp + stamp_t'(FIXED_CHARGE + WIND_DOWN) +
           stamp_t'(f_job_q.guaranteed_time);
       g_full_job_end_q <= next_stamp + stamp_t'(FIXED_CHARGE + WIND_DOWN) +
@@ -403,9 +393,8 @@ module fbp_fair_sched_choice
       g_predicted_round_q <= f_job_q.deadline + stamp_t'(f_span) -
           stamp_t'(DEADLINE_CYCLES - FORM_ALLOWANCE);
       g_urgent_q <= f_urgent_q;
-      g_candidate_q <= f_job_q.candidate;
-      g_revoke_engine_q <= f_job_q.revoke_engine;
-      g_none_soon_q <= f_job_q.none_soon;
+      g_revoke_mask_q <= f_job_q.revoke_mask;
+      g_revoke_need_q <= f_job_q.revoke_need;
       g_guaranteed_q <= f_job_q.guaranteed;
       g_maximum_q <= f_job_q.maximum;
     end
@@ -421,6 +410,7 @@ module fbp_fair_sched_choice
   assign staged_maximum_o    = g_maximum_q;
   assign staged_chosen_o     = g_chosen_q;
   assign staged_match_o      = g_match_q;
+  assign staged_final_o      = g_final_q;
   assign base_reserved_o     = g_base_reserved_q;
   assign full_reserved_o     = g_full_reserved_q;
   assign base_job_end_o      = g_base_job_end_q;
@@ -430,9 +420,14 @@ module fbp_fair_sched_choice
   assign predict_o           = g_predict_q;
   assign predicted_round_o   = g_predicted_round_q;
   assign urgent_o            = g_urgent_q;
-  assign candidate_o         = g_candidate_q;
-  assign revoke_engine_o     = g_revoke_engine_q;
-  assign none_soon_o         = g_none_soon_q;
+  assign revoke_mask_o       = g_revoke_mask_q;
+  assign revoke_need_o       = g_revoke_need_q;
+
+  always_comb begin
+    for (int window = 0; window <= MAX_WINDOW; window++) begin
+      guaranteed_time_o[window] = guaranteed_time_q[window];
+    end
+  end
 
 `ifndef SYNTHESIS
   // the guaranteed time is read at the window length of a request, 2 to MAX_WINDOW

@@ -5,7 +5,7 @@ module fbp_fair_sched_order
     localparam int unsigned PATCHES = CFG.patches,
     localparam int unsigned ENGINES = CFG.engines,
     localparam int unsigned PATCH_INDEX_W = (PATCHES > 1) ? $clog2(PATCHES) : 1,
-    localparam int unsigned ENGINE_INDEX_W = (ENGINES > 1) ? $clog2(ENGINES) : 1
+    localparam int unsigned CHARGE_W = 13
 ) (
     input logic   clk_i,
     input logic   rst_ni,
@@ -22,30 +22,38 @@ module fbp_fair_sched_order
     input logic             [      ENGINES-1:0] ended_i,
     input logic             [      ENGINES-1:0] has_extra_i,
     input stamp_t           [      ENGINES-1:0] guaranteed_end_i,
+    input logic             [      ENGINES-1:0] stored_i,
+    input logic             [      ENGINES-1:0] pending_i,
+    input logic             [     CHARGE_W-1:0] guaranteed_time_i[MAX_WINDOW+1],
 
-    output logic    [       PATCHES-1:0]              entered_o,
-    output logic    [       PATCHES-1:0][PATCHES-1:0] predicted_before_o,
-    output logic                                      chosen_valid_o,
-    output logic    [       PATCHES-1:0]              chosen_o,
-    output logic    [ PATCH_INDEX_W-1:0]              chosen_patch_o,
-    output stamp_t                                    chosen_deadline_o,
-    output window_t                                   chosen_window_o,
-    output logic    [     JOB_LEN_W-1:0]              chosen_flits_o,
-    output logic                                      chosen_final_o,
-    output logic                                      chosen_overdue_o,
-    output logic    [       PATCHES-1:0]              uncovered_o,
-    output logic                                      candidate_o,
-    output logic    [ENGINE_INDEX_W-1:0]              revoke_engine_o,
-    output logic                                      none_soon_o
+    output logic    [      PATCHES-1:0]              entered_o,
+    output logic    [      PATCHES-1:0][PATCHES-1:0] predicted_before_o,
+    output logic                                     chosen_valid_o,
+    output logic    [      PATCHES-1:0]              chosen_o,
+    output logic    [PATCH_INDEX_W-1:0]              chosen_patch_o,
+    output stamp_t                                   chosen_deadline_o,
+    output window_t                                  chosen_window_o,
+    output logic    [    JOB_LEN_W-1:0]              chosen_flits_o,
+    output logic                                     chosen_final_o,
+    output logic                                     chosen_overdue_o,
+    output logic    [      PATCHES-1:0]              uncovered_o,
+    output logic    [      ENGINES-1:0]              revoke_mask_o,
+    output logic                                     revoke_need_o
 );
 
   // the flags are taken seven cycles ahead of the placement cycle
   localparam int unsigned FLAG_AGE = 7;
   localparam int unsigned REVOKE_AHEAD = REVOKE_CYCLES + FLAG_AGE;
+  localparam int unsigned MARGIN = 8;
+  // a waiting job counts towards the revocations of a decision when it falls urgent within
+  // JOINT_WINDOW cycles of it, so that jobs with deadlines close together revoke at once
+  localparam int unsigned JOINT_WINDOW = 32;
+  localparam int unsigned URGENT_LEAD = CHARGE_LOAD + PIPE_DEPTH + CHARGE_UNLOAD + WIND_DOWN +
+      2 * MARGIN + REVOKE_CYCLES + FLAG_AGE + JOINT_WINDOW;
+  localparam int unsigned COUNT_W = $clog2(((PATCHES > ENGINES) ? PATCHES : ENGINES) + 1);
 
   typedef logic signed [STAMP_W-1:0] distance_t;
   typedef logic [PATCH_INDEX_W-1:0] patch_index_t;
-  typedef logic [ENGINE_INDEX_W-1:0] engine_index_t;
 
   function automatic logic stamp_reached(stamp_t now, stamp_t mark);
     stamp_t since;
@@ -62,6 +70,40 @@ module fbp_fair_sched_order
   logic [ENGINES-1:0] soon_q;
   logic [ENGINES-1:0] candidate_q;
   logic [ENGINES-1:0][ENGINES-1:0] later_q;
+  logic [PATCHES-1:0] urgent_q;
+
+  // Stamp from which each request's spare time under rule 2 is at most the revocation's, taken
+  // a cycle after the request rises. Its payload holds while it is raised.
+  stamp_t urgent_from_q[PATCHES];
+  logic [PATCHES-1:0] urgent_known_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      urgent_known_q <= '0;
+      for (int patch = 0; patch < PATCHES; patch++) begin
+        urgent_from_q[patch] <= '0;
+      end
+    end else begin
+      for (int patch = 0; patch < PATCHES; patch++) begin
+        urgent_known_q[patch] <= request_i[patch].valid;
+        urgent_from_q[patch] <= request_i[patch].deadline - stamp_t'(URGENT_LEAD) -
+            stamp_t'(guaranteed_time_i[(32'(request_i[patch].window) <= MAX_WINDOW) ?
+                                       request_i[patch].window : '0]);
+      end
+    end
+  end
+
+  // an engine whose job is still pending or stored after its reservation is held up
+  logic [ENGINES-1:0] held;
+
+  always_comb begin
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      stamp_t left;
+      left = reserved_i[engine] - stamp_i;
+      held[engine] = (stored_i[engine] || pending_i[engine]) &&
+          (ended_i[engine] || left[STAMP_W-1]);
+    end
+  end
 
   // A waiting job's deadline lies at most DEADLINE_CYCLES ahead, so one further ahead has passed.
   // The flag is kept until the job is placed.
@@ -88,6 +130,7 @@ module fbp_fair_sched_order
       soon_q             <= '0;
       candidate_q        <= '0;
       later_q            <= '0;
+      urgent_q           <= '0;
     end else begin
       for (int patch = 0; patch < PATCHES; patch++) begin
         stamp_t entry;
@@ -104,6 +147,9 @@ module fbp_fair_sched_order
         entered_o[patch] <= request_i[patch].valid && !granted_i[patch] && job_ended &&
             round_formed;
         overdue_q[patch] <= overdue[patch];
+        urgent_q[patch] <= overdue[patch] || (urgent_known_q[patch] && stamp_reached(
+            stamp_i, urgent_from_q[patch]
+        ));
         // live in the placement cycle, seven cycles after this stamp
         live_q[patch] <= predicted_i[patch] && !ahead[STAMP_W-1] && (ahead > stamp_t'(FLAG_AGE));
         for (int other = 0; other < PATCHES; other++) begin
@@ -123,8 +169,8 @@ module fbp_fair_sched_order
               distance_t'(prediction_i[patch] - prediction_i[other]) < 0;
         end
         for (int engine = 0; engine < ENGINES; engine++) begin
-          cover_q[patch][engine] <= ended_i[engine] ||
-              stamp_reached(prediction_i[patch], reserved_i[engine]);
+          cover_q[patch][engine] <= !held[engine] &&
+              (ended_i[engine] || stamp_reached(prediction_i[patch], reserved_i[engine]));
         end
       end
       for (int engine = 0; engine < ENGINES; engine++) begin
@@ -132,7 +178,8 @@ module fbp_fair_sched_order
         logic   guaranteed_done;
         left = reserved_i[engine] - stamp_i;
         guaranteed_done = stamp_reached(stamp_i + stamp_t'(FLAG_AGE), guaranteed_end_i[engine]);
-        soon_q[engine] <= ended_i[engine] || left[STAMP_W-1] || (left <= stamp_t'(REVOKE_AHEAD));
+        soon_q[engine] <= !stored_i[engine] && !pending_i[engine] &&
+            (ended_i[engine] || left[STAMP_W-1] || (left <= stamp_t'(REVOKE_AHEAD)));
         candidate_q[engine] <= !ended_i[engine] && !left[STAMP_W-1] &&
             (left > stamp_t'(REVOKE_AHEAD)) && has_extra_i[engine] && guaranteed_done;
         for (int other = 0; other < ENGINES; other++) begin
@@ -142,10 +189,11 @@ module fbp_fair_sched_order
     end
   end
 
-  // stage 2: earliest deadline, uncovered predictions, revocation pick
+  // stage 2: earliest deadline, uncovered predictions, revocation picks
   logic [PATCHES-1:0] first;
   logic [PATCHES-1:0] uncovered;
-  logic [ENGINES-1:0] latest;
+  logic [ENGINES-1:0] revoke_mask;
+  logic revoke_need;
 
   always_comb begin
     for (int patch = 0; patch < PATCHES; patch++) begin
@@ -182,15 +230,32 @@ module fbp_fair_sched_order
     end
   end
 
+  // Every urgent job beyond the engines that end soon needs a revocation, so the latest
+  // candidates are revoked together, as many as there are such jobs.
   always_comb begin
+    logic [COUNT_W-1:0] urgent_count;
+    logic [COUNT_W-1:0] soon_count;
+    logic [COUNT_W-1:0] short;
+    urgent_count = '0;
+    soon_count   = '0;
+    for (int patch = 0; patch < PATCHES; patch++) begin
+      urgent_count += COUNT_W'(entered_o[patch] && urgent_q[patch]);
+    end
     for (int engine = 0; engine < ENGINES; engine++) begin
-      latest[engine] = candidate_q[engine];
+      soon_count += COUNT_W'(soon_q[engine]);
+    end
+    revoke_need = urgent_count > soon_count;
+    short = urgent_count - soon_count;
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      logic [COUNT_W-1:0] ahead;
+      ahead = '0;
       for (int other = 0; other < ENGINES; other++) begin
         if (other != engine && candidate_q[other] && !later_q[engine][other] &&
             (later_q[other][engine] || other < engine)) begin
-          latest[engine] = 1'b0;
+          ahead += 1'b1;
         end
       end
+      revoke_mask[engine] = candidate_q[engine] && (ahead < short);
     end
   end
 
@@ -206,9 +271,8 @@ module fbp_fair_sched_order
       chosen_final_o    <= 1'b0;
       chosen_overdue_o  <= 1'b0;
       uncovered_o       <= '0;
-      candidate_o       <= 1'b0;
-      revoke_engine_o   <= '0;
-      none_soon_o       <= 1'b0;
+      revoke_mask_o     <= '0;
+      revoke_need_o     <= 1'b0;
     end else begin
       chosen_valid_o    <= |first;
       chosen_o   <= first;
@@ -228,15 +292,9 @@ module fbp_fair_sched_order
           chosen_final_o    <= request_i[patch].final_job;
         end
       end
-      uncovered_o     <= uncovered;
-      candidate_o     <= |candidate_q;
-      revoke_engine_o <= '0;
-      for (int engine = 0; engine < ENGINES; engine++) begin
-        if (latest[engine]) begin
-          revoke_engine_o <= engine_index_t'(engine);
-        end
-      end
-      none_soon_o <= !(|soon_q);
+      uncovered_o   <= uncovered;
+      revoke_mask_o <= revoke_need ? revoke_mask : '0;
+      revoke_need_o <= revoke_need;
     end
   end
 

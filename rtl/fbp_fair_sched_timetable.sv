@@ -13,29 +13,32 @@ module fbp_fair_sched_timetable
     input logic   rst_ni,
     input stamp_t stamp_i,
 
-    input logic [PATCHES-1:0] request_valid_i,
-    input logic [PATCHES-1:0] flush_i,
-    input logic [PATCHES-1:0] halt_i,
-    input logic [ENGINES-1:0] drain_i,
-    input logic [ENGINES-1:0] idle_i,
-    input logic [ENGINES-1:0] stored_i,
-    input logic               settled_i,
+    input logic           [PATCHES-1:0] request_valid_i,
+    input logic           [PATCHES-1:0] flush_i,
+    input logic           [PATCHES-1:0] halt_i,
+    input fbp_round_end_t               round_end_i,
+    input logic           [ENGINES-1:0] drain_i,
+    input logic           [ENGINES-1:0] idle_i,
+    input logic           [ENGINES-1:0] stored_i,
+    input logic           [ENGINES-1:0] ending_i,
+    input logic                         settled_i,
 
-    input logic                        grant_i,
-    input logic   [ PATCH_INDEX_W-1:0] grant_patch_i,
-    input logic   [       PATCHES-1:0] grant_chosen_i,
-    input logic   [     JOB_LEN_W-1:0] grant_flits_i,
-    input iter_t                       grant_extra_i,
-    input stamp_t                      grant_reserved_i,
-    input stamp_t                      grant_job_end_i,
-    input stamp_t                      grant_guaranteed_end_i,
-    input logic   [      CREDIT_W-1:0] grant_available_i,
-    input logic                        grant_predict_i,
-    input stamp_t                      grant_predicted_round_i,
-    input logic                        revoke_i,
-    input logic   [ENGINE_INDEX_W-1:0] revoke_engine_i,
-    input stamp_t                      revoke_reserved_i,
-    input stamp_t                      revoke_job_end_i,
+    input logic                       grant_i,
+    input logic   [PATCH_INDEX_W-1:0] grant_patch_i,
+    input logic   [      PATCHES-1:0] grant_chosen_i,
+    input logic                       grant_final_i,
+    input logic   [    JOB_LEN_W-1:0] grant_flits_i,
+    input iter_t                      grant_extra_i,
+    input stamp_t                     grant_reserved_i,
+    input stamp_t                     grant_job_end_i,
+    input stamp_t                     grant_guaranteed_end_i,
+    input logic   [     CREDIT_W-1:0] grant_available_i,
+    input logic                       grant_predict_i,
+    input stamp_t                     grant_predicted_round_i,
+    input logic                       revoke_i,
+    input logic   [      ENGINES-1:0] revoke_mask_i,
+    input stamp_t                     revoke_reserved_i,
+    input stamp_t                     revoke_job_end_i,
 
     output logic   [       ENGINES-1:0]                  eligible_o,
     output logic                                         engine_found_o,
@@ -86,6 +89,9 @@ module fbp_fair_sched_timetable
   logic [PATCHES-1:0] job_end_passed_q;
   logic [PATCHES-1:0] predicted_q;
   stamp_t predicted_round_q[PATCHES];
+  logic [PATCHES-1:0] ending_q;
+  stamp_t end_round_q[PATCHES];
+  logic [PATCHES-1:0] end_arm_q;
   stamp_t [PATCHES-1:0] prediction_q;
   logic [PATCHES-1:0] granted_q;
   logic [CREDIT_W-1:0] credit_q[PATCHES];
@@ -114,27 +120,32 @@ module fbp_fair_sched_timetable
   logic engine_found;
   engine_index_t engine_pick;
 
-  // The end of each reservation is compared a cycle ahead, which keeps the stamp off the path to
-  // the occupancy counts. The flag is stale only in the settling time, when nothing is placed.
-  logic [ENGINES-1:0] reserve_passed_q;
+  // An engine opens for the next job LOAD_OVERLAP cycles before its reservation ends, because
+  // it takes the next packet while it unloads. The end is compared a cycle ahead, which keeps
+  // the stamp off the path to the occupancy counts. The flag is stale only in the settling time,
+  // when nothing is placed.
+  logic [ENGINES-1:0] open_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reserve_passed_q <= '0;
+      open_q <= '0;
     end else begin
       for (int engine = 0; engine < ENGINES; engine++) begin
-        reserve_passed_q[engine] <= reached(stamp_i + 1'b1, reserved_q[engine]);
+        open_q[engine] <= reached(stamp_i + stamp_t'(LOAD_OVERLAP + 1), reserved_q[engine]);
       end
     end
   end
 
+  // A packet for an engine still decoding past its opening would stay in the sender's grant queue
+  // and hold the grants behind it, so the engine takes no job before it unloads or idles. Under
+  // the timetable it never decodes then.
   always_comb begin
     for (int engine = 0; engine < ENGINES; engine++) begin
       stamp_t since_reserved;
       since_reserved = stamp_i - reserved_q[engine];
       still_running[engine] = since_reserved[STAMP_W-1];
       eligible[engine] = !pending_q[engine] && !stored_i[engine] &&
-          (ended_q[engine] || reserve_passed_q[engine]);
+          (idle_i[engine] || ending_i[engine]) && (ended_q[engine] || open_q[engine]);
     end
   end
 
@@ -226,20 +237,39 @@ module fbp_fair_sched_timetable
       round_robin_q    <= '0;
       job_end_passed_q <= '1;
       predicted_q      <= '0;
+      ending_q         <= '0;
+      end_arm_q        <= '0;
       for (int patch = 0; patch < PATCHES; patch++) begin
         credit_q[patch]          <= '0;
         job_end_q[patch]         <= '0;
         predicted_round_q[patch] <= '0;
+        end_round_q[patch]       <= '0;
       end
     end else begin
       for (int patch = 0; patch < PATCHES; patch++) begin
-        logic placed;
-        logic cut;
+        logic   placed;
+        logic   cut;
+        logic   end_seen;
+        logic   end_first;
+        logic   regular_first;
+        stamp_t end_round;
         placed = grant_i && grant_chosen_i[patch];
+        end_seen = round_end_i.valid && (32'(round_end_i.patch) == patch) && !halt_i[patch];
+        end_round = round_end_i.stamp + stamp_t'(FORM_ALLOWANCE);
+        // the next job of an ending patch enters by the end round's entry, so the earlier of the
+        // two round parts is kept
+        end_first = !grant_predict_i ||
+            (distance_t'(end_round_q[patch] - grant_predicted_round_i) < 0);
+        regular_first = predicted_q[patch] &&
+            (distance_t'(predicted_round_q[patch] - end_round) < 0);
         // a flushed patch may already own a newer job end than the revoked job
-        cut = (32'(revoke_engine_i) < ENGINES) ?
-            revoke_i && (engine_patch_q[revoke_engine_i] == patch_index_t'(patch)) &&
-            owns_end_q[revoke_engine_i] : 1'b0;
+        cut = 1'b0;
+        for (int engine = 0; engine < ENGINES; engine++) begin
+          if (revoke_i && revoke_mask_i[engine] &&
+              (engine_patch_q[engine] == patch_index_t'(patch)) && owns_end_q[engine]) begin
+            cut = 1'b1;
+          end
+        end
 
         if (placed) begin
           granted_q[patch] <= 1'b1;
@@ -247,31 +277,56 @@ module fbp_fair_sched_timetable
           granted_q[patch] <= 1'b0;
         end
 
+        end_arm_q[patch] <= end_seen;
+
         if (placed) begin
-          credit_q[patch]          <= grant_available_i - CREDIT_W'(grant_extra_i);
-          job_end_q[patch]         <= grant_job_end_i;
-          job_end_passed_q[patch]  <= 1'b0;
-          predicted_q[patch]       <= grant_predict_i;
-          predicted_round_q[patch] <= grant_predicted_round_i;
+          credit_q[patch] <= grant_available_i - CREDIT_W'(grant_extra_i);
+          job_end_q[patch] <= grant_job_end_i;
+          job_end_passed_q[patch] <= 1'b0;
+          predicted_q[patch] <= grant_predict_i || (ending_q[patch] && !grant_final_i);
+          predicted_round_q[patch] <= (ending_q[patch] && end_first) ? end_round_q[patch] :
+              grant_predicted_round_i;
+          if (grant_final_i) begin
+            ending_q[patch] <= 1'b0;
+          end
         end else begin
           if (cut && !job_end_passed_q[patch]) begin
             job_end_q[patch] <= revoke_job_end_i;
           end else if (reached(stamp_i, job_end_q[patch])) begin
             job_end_passed_q[patch] <= 1'b1;
           end
-          // the prediction time follows a placement by two cycles, which the settling time covers
-          if (settled_i && predicted_q[patch] && reached(stamp_i, prediction_q[patch])) begin
+          // The prediction time follows a placement by two cycles, which the settling time
+          // covers, and an end round by two, which the arm delay covers.
+          if (settled_i && predicted_q[patch] && !end_arm_q[patch] && reached(
+                  stamp_i, prediction_q[patch]
+              )) begin
             predicted_q[patch] <= 1'b0;
+          end
+          if (end_arm_q[patch]) begin
+            predicted_q[patch] <= 1'b1;
+          end
+        end
+
+        // an end round wins over a final placement in the same cycle, which starts a new experiment
+        if (end_seen) begin
+          ending_q[patch] <= 1'b1;
+          end_round_q[patch] <= end_round;
+          if (!regular_first) begin
+            predicted_round_q[patch] <= end_round;
           end
         end
 
         if (halt_i[patch]) begin
           predicted_q[patch] <= 1'b0;
+          ending_q[patch]    <= 1'b0;
+          end_arm_q[patch]   <= 1'b0;
         end
         if (flush_i[patch]) begin
           credit_q[patch]         <= '0;
           job_end_passed_q[patch] <= 1'b1;
           predicted_q[patch]      <= 1'b0;
+          ending_q[patch]         <= 1'b0;
+          end_arm_q[patch]        <= 1'b0;
         end
       end
       if (grant_i) begin
@@ -289,7 +344,7 @@ module fbp_fair_sched_timetable
     logic engine_revoke;
 
     assign engine_grant  = grant_i && (engine_pick == engine_index_t'(engine));
-    assign engine_revoke = revoke_i && (revoke_engine_i == engine_index_t'(engine));
+    assign engine_revoke = revoke_i && revoke_mask_i[engine];
 
     if (CFG.job_stages > 1) begin : g_pipe
       always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -380,26 +435,31 @@ module fbp_fair_sched_timetable
   end
 
 `ifndef SYNTHESIS
-  // the engine tables are read at the revoked engine
-  revoke_engine_in_range_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(revoke_engine_i) < ENGINES);
+  logic [ENGINES-1:0] opening;
 
-  reserve_passed_a :
+  always_comb begin
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      opening[engine] = reached(stamp_i + stamp_t'(LOAD_OVERLAP), reserved_q[engine]);
+    end
+  end
+
+  open_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      settled_i |-> ((reserve_passed_q ^ ~still_running) & ~ended_q) == '0);
+      settled_i |-> ((open_q ^ opening) & ~ended_q) == '0);
 
   owns_end_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) settled_i |-> owns_end_q == owns_end);
 
-  revoke_shortens_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      revoke_i |-> distance_t'(reserved_q[revoke_engine_i] - revoke_reserved_i) > 0);
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine_check
+    revoke_shortens_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        revoke_i && revoke_mask_i[engine] |->
+        distance_t'(reserved_q[engine] - revoke_reserved_i) > 0);
 
-  revoke_running_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      revoke_i |-> !ended_q[revoke_engine_i] && has_extra_q[revoke_engine_i]);
+    revoke_running_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        revoke_i && revoke_mask_i[engine] |-> !ended_q[engine] && has_extra_q[engine]);
 
-  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_occupancy_check
     occupancy_no_underflow_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         drain_out[engine] |-> (occupancy_q[engine] != '0) ||

@@ -35,7 +35,7 @@ module fbp_fair_sched_check
   typedef logic [COUNT_W-1:0] count_t;
 
   function automatic count_t iteration_length(window_t window);
-    return (window < window_t'(2)) ? count_t'(PIPE_DEPTH) : count_t'({window, 3'b000});
+    return count_t'(iteration_slots(32'(window)));
   endfunction
 
   // grant decoded per patch and engine
@@ -111,6 +111,30 @@ module fbp_fair_sched_check
     end
   end
 
+  // cycles since the last grant, saturating at the packet reader's job time
+  localparam int unsigned SPACING_W = $clog2(GRANT_SPACING + 1);
+
+  logic [SPACING_W-1:0] since_grant_q;
+  logic spacing_ok;
+
+  function automatic logic stamp_reached(stamp_t now, stamp_t mark);
+    stamp_t since;
+    since = now - mark;
+    return !since[STAMP_W-1];
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_grant_q <= SPACING_W'(GRANT_SPACING);
+    end else if (grant_ok) begin
+      since_grant_q <= SPACING_W'(1);
+    end else if (32'(since_grant_q) < GRANT_SPACING) begin
+      since_grant_q <= since_grant_q + 1'b1;
+    end
+  end
+
+  assign spacing_ok = 32'(since_grant_q) >= GRANT_SPACING;
+
   // timetable in cycles since each placement, with the charge of the scheduling chapter
   count_t elapsed_q[E];
   count_t charge_q[E];
@@ -119,6 +143,7 @@ module fbp_fair_sched_check
   logic [E-1:0] pending_q;
   logic [E-1:0] idle_at_grant_q;
   logic [E-1:0] ended;
+  logic [E-1:0] opened;
   logic [E-1:0] free;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -167,7 +192,11 @@ module fbp_fair_sched_check
   always_comb begin
     for (int engine = 0; engine < E; engine++) begin
       ended[engine] = !started_q[engine] && (elapsed_q[engine] >= charge_q[engine]);
-      free[engine]  = ended[engine] && !pending_q[engine] && !engine_i[engine].stored;
+      // the next packet is taken while the last result unloads
+      opened[engine] = !started_q[engine] &&
+          (32'(elapsed_q[engine]) + LOAD_OVERLAP >= 32'(charge_q[engine]));
+      free[engine] = opened[engine] && !pending_q[engine] && !engine_i[engine].stored &&
+          (engine_i[engine].idle || engine_i[engine].ending);
     end
   end
 
@@ -205,12 +234,6 @@ module fbp_fair_sched_check
   stamp_t job_end_q[P];
   logic [P-1:0] job_end_passed_q;
   logic [P-1:0] entered_q;
-
-  function automatic logic stamp_passed(stamp_t now, stamp_t mark);
-    stamp_t since;
-    since = now - mark;
-    return !since[STAMP_W-1];
-  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -259,7 +282,7 @@ module fbp_fair_sched_check
           end
           if (cut && !job_end_passed_q[patch]) begin
             job_end_q[patch] <= stamp_i - 1'b1 + stamp_t'(REVOKE_CYCLES + WIND_DOWN);
-          end else if (stamp_passed(stamp_i, job_end_q[patch])) begin
+          end else if (stamp_reached(stamp_i, job_end_q[patch])) begin
             job_end_passed_q[patch] <= 1'b1;
           end
         end
@@ -267,8 +290,9 @@ module fbp_fair_sched_check
           job_end_passed_q[patch] <= 1'b1;
         end
         entered_q[patch] <= candidate[patch] &&
-            (job_end_passed_q[patch] || stamp_passed(stamp_i, job_end_q[patch])) &&
-            stamp_passed(stamp_i, request_i[patch].deadline - stamp_t'(DEADLINE_CYCLES - FORM_ALLOWANCE));
+            (job_end_passed_q[patch] || stamp_reached(stamp_i, job_end_q[patch])) &&
+            stamp_reached(stamp_i, request_i[patch].deadline -
+                                   stamp_t'(DEADLINE_CYCLES - FORM_ALLOWANCE));
       end
     end
   end
@@ -364,6 +388,9 @@ module fbp_fair_sched_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !grant_i.valid || (grant_ok && free[grant_engine_index]));
 
+    grant_spacing_p :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !grant_i.valid || spacing_ok);
+
     start_p :
     assert property (@(posedge clk_i) disable iff (!rst_ni) start == grant_engine_q);
 
@@ -405,6 +432,9 @@ module fbp_fair_sched_check
   grant_engine_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       grant_i.valid |-> grant_ok && free[grant_engine_index]);
+
+  grant_spacing_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_i.valid |-> spacing_ok);
 
   one_start_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(start));

@@ -12,6 +12,7 @@ module fbp_fair_sched_proof
     parameter int unsigned DEADLINE_SPAN = 64,
     parameter int unsigned START_BOUND = 4,
     parameter int unsigned WAIT_BOUND = 160,
+    parameter int unsigned JOB_FLITS = 0,
     parameter bit CHECK_SAFETY = 1'b1,
     parameter bit CHECK_WAIT = 1'b0
 ) (
@@ -24,6 +25,7 @@ module fbp_fair_sched_proof
     input logic [ENGINES-1:0] drain_i,
     input logic [ENGINES-1:0] idle_i,
     input logic [ENGINES-1:0] stored_i,
+    input logic [ENGINES-1:0] ending_i,
     input iter_t [PATCHES-1:0] weight_i,
     input iter_t guaranteed_i,
     input iter_t maximum_i
@@ -86,7 +88,8 @@ module fbp_fair_sched_proof
       request[patch].deadline  = request_deadline_i[patch];
       request[patch].final_job = request_final_i[patch];
       request[patch].window    = request_window_i[patch];
-      request[patch].flits     = JOB_LEN_W'(job_flits(32'(request_window_i[patch])));
+      request[patch].flits     = (JOB_FLITS != 0) ? JOB_LEN_W'(JOB_FLITS) :
+          JOB_LEN_W'(job_flits(32'(request_window_i[patch])));
     end
   end
 
@@ -100,6 +103,7 @@ module fbp_fair_sched_proof
       engine_status[engine]      = '0;
       engine_status[engine].idle = idle_i[engine];
       engine_status[engine].stored = stored_i[engine];
+      engine_status[engine].ending = ending_i[engine];
     end
   end
 
@@ -121,6 +125,7 @@ module fbp_fair_sched_proof
       .period_i    ('0),
       .flush_i     ('0),
       .halt_i      ('0),
+      .round_end_i ('0),
       .occupancy_o (occupancy),
       .due_o       ()
   );
@@ -233,6 +238,12 @@ module fbp_fair_sched_proof
       stored_m :
       assume property (@(posedge clk_i) disable iff (!rst_ni)
           32'(stored_wait_q[engine]) < START_BOUND);
+
+      // an engine has ended its decoding by the time its reservation opens
+      decoded_m :
+      assume property (@(posedge clk_i) disable iff (!rst_ni)
+          !u_check.opened[engine] || u_check.pending_q[engine] || stored_i[engine] ||
+          idle_i[engine] || ending_i[engine]);
     end
   end
 
@@ -278,7 +289,8 @@ module fbp_fair_sched_proof
     charge_l :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         32'(u_check.charge_q[engine]) <= CHARGE_LOAD + PIPE_DEPTH + CHARGE_UNLOAD +
-        MAXIMUM_LIMIT * PIPE_DEPTH && u_check.length_q[engine] <= 8'(PIPE_DEPTH));
+        MAXIMUM_LIMIT * iteration_slots(WINDOW_LIMIT) &&
+        32'(u_check.length_q[engine]) <= iteration_slots(WINDOW_LIMIT));
   end
 
 endmodule

@@ -11,6 +11,10 @@ module tb_fair_sched;
   localparam int MARGIN = 8;
   localparam int FORM = FORM_ALLOWANCE;
   localparam int REVOKE = PIPE_DEPTH + CHARGE_UNLOAD;
+  localparam int OVERLAP = LOAD_OVERLAP;
+  localparam int JOINT_WINDOW = 32;
+  // the window manager's shared packet reader takes max(W, 6) cycles a job
+  localparam int READER_CYCLES = (MAX_WINDOW > 6) ? MAX_WINDOW : 6;
   localparam int RUNS = 2;
   localparam int CYCLES = 90_000;
   localparam int NEVER = 32'h7fff_ffff;
@@ -33,6 +37,7 @@ module tb_fair_sched;
   logic [P-1:0][15:0] period;
   logic [P-1:0] flush;
   logic [P-1:0] phase_halt;
+  fbp_round_end_t round_end;
 
   // two schedulers see the same rounds and registers and engines of different speed
   fbp_job_request_t [RUNS-1:0][P-1:0] request;
@@ -62,6 +67,7 @@ module tb_fair_sched;
         .period_i    (period),
         .flush_i     (flush),
         .halt_i      (phase_halt),
+        .round_end_i (round_end),
         .occupancy_o (occupancy[run]),
         .due_o       (due[run])
     );
@@ -80,7 +86,8 @@ module tb_fair_sched;
   endfunction
 
   function automatic int slots(int window);
-    return (window * 8 > int'(PIPE_DEPTH)) ? window * 8 : int'(PIPE_DEPTH);
+    return (window * int'(BEATS_PER_SLICE) > int'(PIPE_DEPTH)) ? window * int'(BEATS_PER_SLICE) :
+        int'(PIPE_DEPTH);
   endfunction
 
   function automatic int charge(int window, int extra);
@@ -101,6 +108,15 @@ module tb_fair_sched;
   job_t jobs[P][$];
   int start_offset;
 
+  // end rounds as they leave the ingress, one a cycle
+  typedef struct {
+    int at;
+    int patch;
+    int last_stamp;
+  } end_event_t;
+
+  end_event_t end_events[$];
+
   task automatic make_jobs();
     for (int p = 0; p < P; p++) begin
       int s;
@@ -111,6 +127,8 @@ module tb_fair_sched;
       end else begin
         s = 100 + 40 * (P / 2) + 25 * (p - P / 2);
         jobs[p].push_back('{last_stamp: s, window: 8, final_job: 1'b1});
+        // announced after the first half is placed, which then holds extras these jobs revoke
+        end_events.push_back('{at: s + range(FORM - 25, FORM - 20), patch: p, last_stamp: s});
         s += 3 * ROUND_PERIOD + range(0, 200);
       end
       while (s < CYCLES - 6000) begin
@@ -124,6 +142,7 @@ module tb_fair_sched;
         // the experiment ends one round after its last regular window
         s += ROUND_PERIOD;
         jobs[p].push_back('{last_stamp: s, window: 5, final_job: 1'b1});
+        end_events.push_back('{at: s + range(5, FORM - 20), patch: p, last_stamp: s});
         s += range(2, 5) * ROUND_PERIOD;
       end
     end
@@ -141,6 +160,8 @@ module tb_fair_sched;
   int engine_busy_from[RUNS][E];
   int engine_stored_from[RUNS][E];
   int engine_stored_until[RUNS][E];
+  int engine_ending_from[RUNS][E];
+  bit idle_at_grant[RUNS][E];
   int commit_due[RUNS][P];
   int drains_owed[RUNS][E];
   int placed_cycle[RUNS][E];
@@ -158,6 +179,11 @@ module tb_fair_sched;
   int credit[P];
   int entry_of[P];
   bit waiting[P];
+  bit ending[P];
+  int end_round[P];
+  int end_seen_at;
+  int last_grant;
+  int end_ambiguous;
 
   int grants;
   int extras_granted;
@@ -167,6 +193,7 @@ module tb_fair_sched;
   int passed_exact;
   int late_placements;
   int flushes;
+  int joint_revocations;
 
   function automatic int prediction(int p);
     return job_end_valid[p] ? later(prediction_round[p], job_end[p]) : prediction_round[p];
@@ -212,6 +239,19 @@ module tb_fair_sched;
     return 1'b0;
   endfunction
 
+  // an end round the scheduler saw at cycle t
+  task automatic see_end_round(int t, int p, int last_stamp);
+    int round_part;
+    round_part = last_stamp + FORM;
+    if (!(predicted[p] && prediction(p) > t && prediction_round[p] < round_part)) begin
+      prediction_round[p] = round_part;
+    end
+    predicted[p] = 1'b1;
+    ending[p] = 1'b1;
+    end_round[p] = round_part;
+    end_seen_at = t;
+  endtask
+
   // checks of a placement against the rules, then the timetable update
   task automatic check_grant(int t, int p, int e, int x);
     int j;
@@ -221,10 +261,19 @@ module tb_fair_sched;
     int limit;
     int headroom;
     int cap;
+    int regular_round;
+    bit regular;
     bit others;
+    bit settled_view;
     j = next_job[0][p];
     w = jobs[p][j].window;
     deadline = jobs[p][j].last_stamp + int'(DEADLINE_CYCLES);
+    if (t - last_grant < READER_CYCLES)
+      $fatal(1, "patch %0d placed at %0d, %0d cycles after the last grant", p, t, t - last_grant);
+    last_grant = t;
+    // the stages see an end round about ten cycles after it leaves the ingress
+    settled_view = end_seen_at < t - 14;
+    if (!settled_view) end_ambiguous++;
     for (int q = 0; q < P; q++) begin
       if (q != p && waiting[q] && entry_of[q] <= t - 8 &&
           jobs[q][next_job[0][q]].last_stamp < jobs[p][j].last_stamp) begin
@@ -234,8 +283,8 @@ module tb_fair_sched;
     if (t < entry_of[p])
       $fatal(1, "patch %0d placed at %0d before its entry %0d", p, t, entry_of[p]);
     if (t > entry_of[p] + 400) late_placements++;
-    if (reserved_end[e] > t)
-      $fatal(1, "engine %0d placed at %0d before its end %0d", e, t, reserved_end[e]);
+    if (reserved_end[e] - OVERLAP > t)
+      $fatal(1, "engine %0d placed at %0d before it opens, its end is %0d", e, t, reserved_end[e]);
 
     credit[p] = (credit[p] + int'(weight[p]) > int'(MAX_EXTRA)) ? int'(MAX_EXTRA) :
         credit[p] + int'(weight[p]);
@@ -255,7 +304,7 @@ module tb_fair_sched;
       end
       $fatal(1, "patch %0d got extras at %0d while another job waits", p, t);
     end
-    if (x != 0 && limit != NEVER && t + charge(w, x) + MARGIN > limit) begin
+    if (settled_view && x != 0 && limit != NEVER && t + charge(w, x) + MARGIN > limit) begin
       $fatal(1, "patch %0d: %0d extras at %0d reach past the prediction at %0d", p, x, t, limit);
     end
 
@@ -264,7 +313,7 @@ module tb_fair_sched;
     cap   = (spare < 0) ? 0 : spare / slots(w);
     if (cap > credit[p]) cap = credit[p];
     if (cap > headroom) cap = headroom;
-    if (!others && limit == NEVER) begin
+    if (settled_view && !others && limit == NEVER) begin
       if (x != cap) $fatal(1, "patch %0d at %0d: %0d extras, rules 1 and 2 give %0d", p, t, x, cap);
       rule2_exact++;
       if (prediction_passed(t)) passed_exact++;
@@ -275,32 +324,55 @@ module tb_fair_sched;
     grants++;
     if (x != 0) extras_granted++;
     reserved_end[e] = t + charge(w, x);
-    guaranteed_end[e] = t + int'(CHARGE_LOAD) + int'(guaranteed) * slots(w) + int'(PIPE_DEPTH);
+    guaranteed_end[e] = t + int'(CHARGE_LOAD) + int'(guaranteed) * slots(w) +
+        int'(PIPE_DEPTH);
     extras_of[e] = x;
     job_end[p] = reserved_end[e] + int'(WIND_DOWN);
     job_end_valid[p] = 1'b1;
-    predicted[p] = !jobs[p][j].final_job && period[p] != 0;
-    prediction_round[p] = jobs[p][j].last_stamp + int'(commit[p]) * int'(period[p]) + FORM;
+
+    // an ending patch's next job is predicted at the earlier of the two round parts
+    regular = !jobs[p][j].final_job && period[p] != 0;
+    regular_round = jobs[p][j].last_stamp + int'(commit[p]) * int'(period[p]) + FORM;
+    if (jobs[p][j].final_job) begin
+      ending[p] = 1'b0;
+      predicted[p] = 1'b0;
+    end else if (ending[p]) begin
+      predicted[p] = 1'b1;
+      prediction_round[p] = (!regular || end_round[p] < regular_round) ? end_round[p] :
+          regular_round;
+    end else begin
+      predicted[p] = regular;
+      prediction_round[p] = regular_round;
+    end
     waiting[p] = 1'b0;
   endtask
 
-  task automatic check_revoke(int t, int e);
-    int latest;
-    bit urgent;
+  // The revocations of one decision are the latest candidates, one for each urgent waiting job
+  // beyond the engines that end within REVOKE cycles.
+  task automatic check_revokes(int t, bit [E-1:0] mask);
+    int count;
+    int soon;
+    int candidates;
+    int urgent_most;
+    int urgent_least;
+    count = $countones(mask);
+    soon = 0;
+    candidates = 0;
     for (int f = 0; f < E; f++) begin
-      if (reserved_end[f] <= t + REVOKE)
-        $fatal(1, "revoke at %0d while engine %0d ends at %0d", t, f, reserved_end[f]);
-    end
-    if (extras_of[e] == 0) $fatal(1, "revoke of engine %0d, which has no extras", e);
-    if (guaranteed_end[e] > t) $fatal(1, "revoke of engine %0d before its guaranteed end", e);
-    latest = -1;
-    for (int f = 0; f < E; f++) begin
-      if (extras_of[f] != 0 && guaranteed_end[f] <= t && (latest < 0 || reserved_end[f] > reserved_end[latest])) begin
-        latest = f;
+      bit candidate;
+      if (reserved_end[f] <= t + REVOKE) soon++;
+      candidate = extras_of[f] != 0 && guaranteed_end[f] <= t && reserved_end[f] > t + REVOKE;
+      if (candidate) candidates++;
+      if (mask[f] && !candidate)
+        $fatal(1, "revoke of engine %0d at %0d, which is no candidate", f, t);
+      for (int e = 0; e < E; e++) begin
+        if (mask[e] && !mask[f] && candidate && (reserved_end[f] > reserved_end[e] ||
+            (reserved_end[f] == reserved_end[e] && f < e)))
+          $fatal(1, "revoke of engine %0d at %0d passes over the later engine %0d", e, t, f);
       end
     end
-    if (latest != e) $fatal(1, "revoke of engine %0d, latest candidate is %0d", e, latest);
-    urgent = 1'b0;
+    urgent_most = 0;
+    urgent_least = 0;
     for (int p = 0; p < P; p++) begin
       int j;
       int spare;
@@ -308,19 +380,31 @@ module tb_fair_sched;
       j = next_job[0][p];
       spare = jobs[p][j].last_stamp + int'(DEADLINE_CYCLES) - t - charge(jobs[p][j].window, 0) -
           int'(WIND_DOWN) - MARGIN;
-      if (spare <= REVOKE + MARGIN) urgent = 1'b1;
-    end
-    if (!urgent) $fatal(1, "revoke at %0d without an urgent waiting job", t);
-    for (int p = 0; p < P; p++) begin
-      if (job_end_valid[p] && job_end[p] == reserved_end[e] + int'(WIND_DOWN)) begin
-        job_end[p] = t + REVOKE + int'(WIND_DOWN);
-        // a job already waiting enters at the cut job end
-        if (waiting[p]) entry_of[p] = entry(p, next_job[0][p]);
+      if (spare <= REVOKE + MARGIN + JOINT_WINDOW) begin
+        urgent_most++;
+        if (entry_of[p] <= t - 9) urgent_least++;
       end
     end
-    reserved_end[e] = t + REVOKE;
-    extras_of[e] = 0;
-    revocations++;
+    if (count > urgent_most - soon)
+      $fatal(1, "%0d revocations at %0d for %0d urgent jobs and %0d engines ending", count, t,
+             urgent_most, soon);
+    if (count < urgent_least - soon && count < candidates)
+      $fatal(1, "%0d revocations at %0d for %0d urgent jobs, %0d engines ending, %0d candidates",
+             count, t, urgent_least, soon, candidates);
+    for (int e = 0; e < E; e++) begin
+      if (!mask[e]) continue;
+      for (int p = 0; p < P; p++) begin
+        if (job_end_valid[p] && job_end[p] == reserved_end[e] + int'(WIND_DOWN)) begin
+          job_end[p] = t + REVOKE + int'(WIND_DOWN);
+          // a job already waiting enters at the cut job end
+          if (waiting[p]) entry_of[p] = entry(p, next_job[0][p]);
+        end
+      end
+      reserved_end[e] = t + REVOKE;
+      extras_of[e] = 0;
+    end
+    revocations += count;
+    if (count > 1) joint_revocations++;
   endtask
 
   // request, engine and drain models of one run
@@ -342,6 +426,8 @@ module tb_fair_sched;
       status[run][e].idle = !(cycle >= engine_busy_from[run][e] && cycle < engine_idle_from[run][e]);
       status[run][e].stored = cycle >= engine_stored_from[run][e] &&
           cycle < engine_stored_until[run][e];
+      status[run][e].ending = cycle >= engine_ending_from[run][e] &&
+          cycle < engine_idle_from[run][e];
       drain[run][e] = drains_owed[run][e] != 0 && cycle >= drain_from[run][e];
     end
   endtask
@@ -364,6 +450,7 @@ module tb_fair_sched;
         stop = cycle + range(2, 22);
         if (stop < engine_idle_from[run][e]) begin
           engine_idle_from[run][e] = stop;
+          if (engine_ending_from[run][e] > cycle + 1) engine_ending_from[run][e] = cycle + 1;
           commit_due[run][engine_patch[run][e]] = stop + range(1, int'(WIND_DOWN) - 8);
         end
       end
@@ -374,17 +461,22 @@ module tb_fair_sched;
         int reserved;
         w = placed_window[run][e];
         reserved = placed_cycle[run][e] + charge(w, int'(control_seen[run][e].extra));
+        // the engine of run 0 reports its stored job, the one of run 1 only when it was not idle
+        // at the start, so that its pending flag also clears on leaving idle
         engine_busy_from[run][e] = cycle + range(2, 30);
-        // the engine of run 0 reports its stored job, the one of run 1 only its busy state
-        if (run == 0) begin
+        if (run == 0 || !idle_at_grant[run][e]) begin
           engine_stored_from[run][e]  = cycle + 1;
           engine_stored_until[run][e] = engine_busy_from[run][e] + 3;
         end
+        // decoding ends within the charge, and the unload takes the rest of it
         if (run == 0) begin
-          engine_idle_from[run][e] = range(engine_busy_from[run][e] + 20, reserved - 1);
+          engine_ending_from[run][e] = range(engine_busy_from[run][e] + 20,
+                                             reserved - int'(CHARGE_UNLOAD));
         end else begin
-          engine_idle_from[run][e] = range(reserved - 40, reserved - 1);
+          engine_ending_from[run][e] = range(reserved - int'(CHARGE_UNLOAD) - 40,
+                                             reserved - int'(CHARGE_UNLOAD));
         end
+        engine_idle_from[run][e] = engine_ending_from[run][e] + range(1, int'(CHARGE_UNLOAD) - 1);
         commit_due[run][engine_patch[run][e]] = engine_idle_from[run][e] +
             range(1, int'(WIND_DOWN) - 8);
         drains_owed[run][e] += job_flits(w);
@@ -400,6 +492,7 @@ module tb_fair_sched;
       outstanding[run][p] = 1'b1;
       engine_patch[run][e] = p;
       placed_cycle[run][e] = cycle;
+      idle_at_grant[run][e] = status[run][e].idle;
       placed_window[run][e] = jobs[p][next_job[run][p]].window;
       engine_idle_from[run][e] = NEVER;
       engine_busy_from[run][e] = NEVER;
@@ -452,6 +545,7 @@ module tb_fair_sched;
       .period_i    (period),
       .flush_i     ('0),
       .halt_i      ('0),
+      .round_end_i ('0),
       .occupancy_o (stall_occupancy),
       .due_o       (stall_due)
   );
@@ -483,6 +577,7 @@ module tb_fair_sched;
       .period_i    (period),
       .flush_i     ('0),
       .halt_i      (halt),
+      .round_end_i ('0),
       .occupancy_o (halt_occupancy),
       .due_o       (halt_due)
   );
@@ -679,6 +774,8 @@ module tb_fair_sched;
   logic [E-1:0] phase_idle;
   logic [E-1:0] phase_stored;
   logic [E-1:0] phase_take;
+  logic [E-1:0] phase_decoding;
+  int phase_last_grant;
   int phase_store_from[E];
   int phase_store_until[E];
   int phase_starts[E];
@@ -718,6 +815,8 @@ module tb_fair_sched;
         status[run][e].idle = phase_idle[e];
         status[run][e].stored = phase_stored[e] ||
             (cycle >= phase_store_from[e] && cycle < phase_store_until[e]);
+        // a busy engine of these phases is unloading or holding its last result
+        status[run][e].ending = !phase_idle[e] && !phase_decoding[e];
         drain[run][e] = drains_owed[run][e] != 0;
       end
     end
@@ -738,6 +837,7 @@ module tb_fair_sched;
         end
       end
     end
+    if (!rst_n) phase_last_grant = -1000;
     @(posedge clk);
     #0.1;
     for (int run = 0; run < RUNS; run++) begin
@@ -751,6 +851,7 @@ module tb_fair_sched;
   // reset both runs, with the engines' tags and stored flags cleared
   task automatic phase_reset();
     rst_n = 1'b0;
+    round_end = '0;
     phase_request = '0;
     phase_halt = '0;
     phase_stored = '0;
@@ -788,6 +889,10 @@ module tb_fair_sched;
         engine = int'(grant[0].engine);
         if (!phase_request[patch].valid)
           $fatal(1, "cycle %0d: %s: grant to patch %0d without a request", cycle, phase, patch);
+        if (cycle - phase_last_grant < READER_CYCLES)
+          $fatal(1, "cycle %0d: %s: grant %0d cycles after the last", cycle, phase,
+                 cycle - phase_last_grant);
+        phase_last_grant = cycle;
         if (trace) begin
           $display("cycle %0d %s: grant patch %0d engine %0d", cycle, phase, patch, engine);
         end
@@ -922,6 +1027,7 @@ module tb_fair_sched;
     int placed_a;
     int placed_b;
     int extra_a;
+    int opens_at;
     int halted_at;
     int revoked_at;
     int released_at;
@@ -963,9 +1069,10 @@ module tb_fair_sched;
     phase_request[E] = phase_job(cycle);
     phase_request[E].window = window_t'(2);
     phase_request[E].flits = JOB_LEN_W'(job_flits(2));
-    phase_wait_grant("stored", placed_a + charge(2, extra_a) + FIRST_PLACEMENT, patch, engine);
+    opens_at = placed_a + charge(2, extra_a) - OVERLAP;
+    phase_wait_grant("stored", opens_at + FIRST_PLACEMENT, patch, engine);
     placed_b = cycle - 2;
-    if (patch != E || engine != engine_a || placed_b < placed_a + charge(2, extra_a) ||
+    if (patch != E || engine != engine_a || placed_b < opens_at ||
         phase_extra == 0) begin
       $fatal(1, "stored: patch %0d on engine %0d at %0d with %0d extras", patch, engine, placed_b,
              phase_extra);
@@ -1288,6 +1395,314 @@ module tb_fair_sched;
     else old_setting++;
   endtask
 
+  // a job of the given window and deadline whose request is raised later
+  function automatic fbp_job_request_t timed_job(int deadline, int window, bit final_job);
+    fbp_job_request_t job;
+    job = '0;
+    job.deadline = stamp_t'(stamp_of(deadline));
+    job.window = window_t'(window);
+    job.flits = JOB_LEN_W'(job_flits(window));
+    job.final_job = final_job;
+    return job;
+  endfunction
+
+  // one cycle of a free-running phase: drive, note a grant and its sideband, clock
+  int free_patch;
+  int free_engine;
+  int free_extra;
+  bit [E-1:0] free_revoked;
+
+  task automatic free_cycle(string phase);
+    phase_drive();
+    free_patch = -1;
+    free_revoked = '0;
+    for (int e = 0; e < E; e++) begin
+      free_revoked[e] = control[0][e].revoke;
+      if (control[0][e].start) free_extra = int'(control[0][e].extra);
+    end
+    if (grant[0].valid) begin
+      free_patch  = int'(grant[0].patch);
+      free_engine = int'(grant[0].engine);
+      if (!phase_request[free_patch].valid)
+        $fatal(1, "cycle %0d: %s: grant to patch %0d without a request", cycle, phase, free_patch);
+      if (cycle - phase_last_grant < READER_CYCLES)
+        $fatal(1, "cycle %0d: %s: grant %0d cycles after the last", cycle, phase,
+               cycle - phase_last_grant);
+      phase_last_grant = cycle;
+      if (trace) $display("cycle %0d %s: grant patch %0d engine %0d", cycle, phase, free_patch,
+                          free_engine);
+    end
+    grant_seen = grant;
+    phase_clock();
+  endtask
+
+  // Eight patches end one round after an aligned window. The second wave's last job must not
+  // reserve extras that a final job needs, and every final record meets its deadline. Eight-beat
+  // slices do not fit two regular and two final jobs of 12 iterations an engine in 3,000 cycles,
+  // so the case runs 10 there.
+  localparam int FINAL_DEADLINE = DEADLINE_CYCLES + ROUND_PERIOD;
+
+  task automatic aligned_final_phase();
+    int aligned;
+    int placed[P];
+    int extra_at[P];
+    int final_placed[P];
+    int final_extra[P];
+    int regular_count;
+    int final_count;
+    int last_regular;
+    int latest_record;
+    int cap;
+    int open_patch;
+    int open_kind;
+
+    phase_reset();
+    guaranteed = iter_t'((iteration_slots(8) <= 56) ? 12 : 10);
+    maximum = iter_t'(int'(guaranteed) + 32);
+    for (int p = 0; p < P; p++) begin
+      weight[p] = iter_t'(16);
+      commit[p] = window_t'(4);
+      period[p] = 16'(ROUND_PERIOD);
+    end
+    phase_idle = '0;
+    phase_take = '1;
+    aligned = cycle + 20;
+    for (int p = 0; p < P; p++) begin
+      phase_request[p] = timed_job(aligned + int'(DEADLINE_CYCLES), 8, 1'b0);
+      placed[p] = -1;
+      final_placed[p] = -1;
+    end
+    regular_count = 0;
+    final_count = 0;
+    last_regular = -1;
+    open_patch = -1;
+    open_kind = 0;
+
+    while (final_count < P) begin
+      if (cycle > aligned + FINAL_DEADLINE) $fatal(1, "aligned final flush: not every final job placed");
+
+      // the end rounds leave the ingress one after another, well before the final jobs enter
+      round_end = '0;
+      if (cycle >= aligned + ROUND_PERIOD + 5 && cycle < aligned + ROUND_PERIOD + 5 + 30 * P &&
+          (cycle - aligned - ROUND_PERIOD - 5) % 30 == 0) begin
+        round_end.valid = 1'b1;
+        round_end.patch = patch_t'((cycle - aligned - ROUND_PERIOD - 5) / 30);
+        round_end.stamp = stamp_t'(stamp_of(aligned + ROUND_PERIOD));
+      end
+
+      // a request rises once its rounds are formed and, for the final job, once the regular job
+      // is committed, a few cycles after its reservation
+      for (int p = 0; p < P; p++) begin
+        if (placed[p] < 0) begin
+          phase_request[p].valid = cycle >= aligned + FORM - 3;
+        end else if (final_placed[p] < 0 && cycle > placed[p] + 1) begin
+          phase_request[p] = timed_job(aligned + FINAL_DEADLINE, 5, 1'b1);
+          phase_request[p].valid = cycle >= aligned + ROUND_PERIOD + FORM - 3 &&
+              cycle >= placed[p] + charge(8, extra_at[p]) + 10;
+        end
+      end
+
+      free_cycle("aligned final flush");
+      if (open_patch >= 0) begin
+        if (open_kind == 0) extra_at[open_patch] = free_extra;
+        else final_extra[open_patch] = free_extra;
+        open_patch = -1;
+      end
+      if (free_patch >= 0) begin
+        if (placed[free_patch] < 0) begin
+          placed[free_patch] = cycle - 1;
+          regular_count++;
+          if (regular_count == P) last_regular = free_patch;
+          open_kind = 0;
+        end else begin
+          final_placed[free_patch] = cycle - 1;
+          final_count++;
+          open_kind = 1;
+        end
+        open_patch = free_patch;
+      end
+    end
+    free_cycle("aligned final flush");
+    final_extra[open_patch] = free_extra;
+
+    // rules 1 and 2 alone leave the last regular job room for extras, which the predicted final
+    // jobs must take away
+    cap = (aligned + int'(DEADLINE_CYCLES) - placed[last_regular] -
+           charge(8, 0) - int'(WIND_DOWN) - MARGIN) / slots(8);
+    if (cap > 16) cap = 16;
+    if (cap < 1) $fatal(1, "aligned final flush: rule 2 leaves the last regular job no extras");
+    latest_record = 0;
+    for (int p = 0; p < P; p++) begin
+      int record;
+      if (placed[p] >= aligned + FORM + 7 + 4 * PLACEMENT_GAP && extra_at[p] != 0) begin
+        $fatal(1, "aligned final flush: second-wave job of patch %0d placed at %0d with %0d extras",
+               p, placed[p] - aligned, extra_at[p]);
+      end
+      record = final_placed[p] + charge(5, final_extra[p]) + int'(WIND_DOWN);
+      if (record > aligned + FINAL_DEADLINE)
+        $fatal(1, "aligned final flush: final record of patch %0d can come at %0d", p,
+               record - aligned);
+      latest_record = later(latest_record, record - aligned);
+    end
+    $display("aligned final flush (G %0d): last regular job placed at %0d with %0d extras where rule 2 allows %0d, last final record by %0d",
+             guaranteed, placed[last_regular] - aligned, extra_at[last_regular], cap,
+             latest_record);
+  endtask
+
+  // Four final jobs that were never predicted fall due within 30 cycles of one another, while
+  // every engine runs reserved extras. One decision revokes all four engines.
+  task automatic joint_revocation_phase();
+    int deadline[E];
+    int placed[P];
+    int decisions;
+    int revoked;
+    int first_revoke;
+    int latest;
+
+    phase_reset();
+    guaranteed = iter_t'(4);
+    maximum = iter_t'(36);
+    for (int p = 0; p < P; p++) begin
+      weight[p] = iter_t'((p < E) ? 30 : 0);
+      period[p] = '0;
+      placed[p] = -1;
+    end
+    phase_idle = '0;
+    phase_take = '1;
+
+    // each engine takes a job alone, so each reserves extras
+    for (int p = 0; p < E; p++) begin
+      int patch;
+      int engine;
+      phase_request[p] = phase_job(cycle);
+      phase_request[p].window = window_t'(2);
+      phase_request[p].flits = JOB_LEN_W'(job_flits(2));
+      phase_wait_grant("joint revocation", cycle + FIRST_PLACEMENT, patch, engine);
+      if (patch != p || phase_extra == 0)
+        $fatal(1, "joint revocation: patch %0d placed with %0d extras", patch, phase_extra);
+      placed[p] = cycle - 2;
+      repeat (20) phase_quiet("joint revocation");
+    end
+
+    // the final jobs of the other patches arrive together with deadlines 10 cycles apart
+    for (int k = 0; k < E; k++) begin
+      deadline[k] = cycle + 700 + 10 * k;
+      phase_request[E+k] = timed_job(deadline[k], 2, 1'b1);
+      phase_request[E+k].valid = 1'b1;
+    end
+    decisions = 0;
+    revoked = 0;
+    first_revoke = -1;
+    while (placed[E] < 0 || placed[E+1] < 0 || placed[E+2] < 0 || placed[E+3] < 0) begin
+      if (cycle > deadline[E-1]) $fatal(1, "joint revocation: the final jobs were not placed");
+      free_cycle("joint revocation");
+      if (free_revoked != '0) begin
+        decisions++;
+        revoked += $countones(free_revoked);
+        if (first_revoke < 0) first_revoke = cycle - 2;
+      end
+      if (free_patch >= E) begin
+        placed[free_patch] = cycle - 1;
+      end
+    end
+    if (decisions != 1 || revoked != E)
+      $fatal(1, "joint revocation: %0d engines revoked in %0d decisions", revoked, decisions);
+    latest = 0;
+    for (int k = 0; k < E; k++) begin
+      int record;
+      record = placed[E+k] + charge(2, 0) + int'(WIND_DOWN);
+      if (record > deadline[k])
+        $fatal(1, "joint revocation: final job %0d can record at %0d, deadline %0d", k, record,
+               deadline[k]);
+      latest = later(latest, record - deadline[k]);
+    end
+    $display("joint revocation: %0d engines revoked in one decision at %0d, finals placed %0d to %0d after it, records %0d cycles before their deadlines at the least",
+             revoked, first_revoke - deadline[0], placed[E] - first_revoke,
+             placed[E+3] - first_revoke, -latest);
+  endtask
+
+  // An engine held past its reservation, stored (V3) or decoding (V2), takes no part: it does not
+  // count as ending soon, so an urgent job revokes instead of waiting for it, and it takes no job
+  // until it unloads.
+  task automatic held_engine_phase();
+    int patch;
+    int engine;
+    int held;
+    int deadline;
+    int placed_at;
+    int revoked_at;
+    int released_at;
+
+    phase_reset();
+    guaranteed = iter_t'(4);
+    maximum = iter_t'(36);
+    for (int p = 0; p < P; p++) begin
+      weight[p] = iter_t'((p < E - 1) ? 30 : 0);
+      period[p] = '0;
+    end
+    phase_idle = '0;
+    phase_take = '1;
+
+    // three engines run extras, and the last engine's job stays stored behind a held result
+    for (int p = 0; p < E; p++) begin
+      phase_request[p] = phase_job(cycle);
+      phase_request[p].window = window_t'(2);
+      phase_request[p].flits = JOB_LEN_W'(job_flits(2));
+      phase_wait_grant("held engine", cycle + FIRST_PLACEMENT, patch, engine);
+      if (patch != p || (p < E - 1) == (phase_extra == 0))
+        $fatal(1, "held engine: patch %0d placed with %0d extras", patch, phase_extra);
+      if (p == E - 1) held = engine;
+      repeat (20) phase_quiet("held engine");
+    end
+    phase_stored[held] = 1'b1;
+
+    // an unpredicted job falls urgent once the held engine's reservation has long ended
+    deadline = cycle + 500;
+    phase_request[E] = timed_job(deadline, 2, 1'b1);
+    phase_request[E].valid = 1'b1;
+    placed_at = -1;
+    revoked_at = -1;
+    while (placed_at < 0) begin
+      if (cycle > deadline) $fatal(1, "held engine: the urgent job waited for the stored engine");
+      free_cycle("held engine");
+      if (free_revoked != '0) begin
+        if (revoked_at >= 0 || free_revoked[held]) $fatal(1, "held engine: revocation %b", free_revoked);
+        revoked_at = cycle - 2;
+      end
+      if (free_patch >= 0) begin
+        if (free_patch != E || free_engine == held || revoked_at < 0)
+          $fatal(1, "held engine: patch %0d placed on engine %0d", free_patch, free_engine);
+        placed_at = cycle - 1;
+        if (placed_at + charge(2, 0) + int'(WIND_DOWN) > deadline)
+          $fatal(1, "held engine: the urgent job can record after its deadline");
+      end
+    end
+    $display("held engine: stored engine %0d not counted, engine revoked %0d and job placed %0d cycles before the deadline",
+             held, deadline - revoked_at, deadline - placed_at);
+
+    // the stored job begins decoding and decodes long past its reservation, as do the other
+    // engines: no job goes to an engine until it unloads, whatever waits
+    phase_stored[held] = 1'b0;
+    phase_decoding = '1;
+    phase_request[E+1] = phase_job(cycle);
+    phase_request[E+1].window = window_t'(2);
+    phase_request[E+1].flits = JOB_LEN_W'(job_flits(2));
+    repeat (300) begin
+      free_cycle("decoding engine");
+      if (free_patch >= 0) $fatal(1, "decoding engine: patch %0d placed on engine %0d", free_patch,
+                                  free_engine);
+    end
+    released_at = cycle;
+    phase_decoding[held] = 1'b0;
+    if (phase_request[E+1].valid == 1'b0) $fatal(1, "decoding engine: the job was placed");
+    phase_wait_grant("decoding engine", released_at + 3, patch, engine);
+    if (patch != E + 1 || engine != held)
+      $fatal(1, "decoding engine: patch %0d placed on engine %0d after the unload", patch, engine);
+    phase_decoding = '0;
+    $display("decoding engine: engine %0d took the waiting job %0d cycles after it began to unload",
+             held, cycle - 2 - released_at);
+  endtask
+
   // main loop
   int seed;
   int grant_cycle;
@@ -1323,6 +1738,7 @@ module tb_fair_sched;
       job_end_valid[p] = 1'b0;
       predicted[p] = 1'b0;
       waiting[p] = 1'b0;
+      ending[p] = 1'b0;
       for (int run = 0; run < RUNS; run++) begin
         next_job[run][p] = 0;
         outstanding[run][p] = 1'b0;
@@ -1338,6 +1754,7 @@ module tb_fair_sched;
       extras_of[e] = 0;
       for (int run = 0; run < RUNS; run++) begin
         engine_idle_from[run][e] = 0;
+        engine_ending_from[run][e] = 0;
         engine_busy_from[run][e] = 0;
         engine_stored_from[run][e] = 0;
         engine_stored_until[run][e] = 0;
@@ -1348,6 +1765,12 @@ module tb_fair_sched;
     grants = 0;
     extras_granted = 0;
     revocations = 0;
+    joint_revocations = 0;
+    end_ambiguous = 0;
+    end_seen_at = -1000;
+    last_grant = -1000;
+    round_end = '0;
+    end_events.sort() with (item.at);
     rule4_limited = 0;
     rule2_exact = 0;
     passed_exact = 0;
@@ -1365,6 +1788,8 @@ module tb_fair_sched;
     rst_n = 1'b1;
     phase_take = '0;
     phase_stored = '0;
+    phase_decoding = '0;
+    phase_last_grant = -1000;
     for (int e = 0; e < E; e++) begin
       phase_starts[e] = 0;
       phase_store_from[e] = 0;
@@ -1373,6 +1798,14 @@ module tb_fair_sched;
 
     for (cycle = 0; cycle < CYCLES; cycle++) begin
       stamp = stamp_t'(stamp_of(cycle));
+
+      // The extras of last cycle's grant are on the sideband now. The grant is checked before
+      // this cycle's flush and end round, which the scheduler only sees after the placement.
+      if (grant_open) begin
+        if (!control[0][grant_engine].start) $fatal(1, "no sideband start after a grant");
+        check_grant(grant_cycle, grant_patch, grant_engine, pending_extra(grant_engine));
+        grant_open = 1'b0;
+      end
 
       // a flush between experiments, when neither run has a job of the patch
       flush = '0;
@@ -1388,9 +1821,23 @@ module tb_fair_sched;
           flush[p] = 1'b1;
           job_end_valid[p] = 1'b0;
           predicted[p] = 1'b0;
+          ending[p] = 1'b0;
           credit[p] = 0;
           if (waiting[p]) entry_of[p] = jobs[p][j].last_stamp + FORM;
           flushes++;
+        end
+      end
+
+      // at most one end round a cycle, and none of a patch being flushed
+      round_end = '0;
+      foreach (end_events[k]) begin
+        if (end_events[k].at <= cycle && !flush[end_events[k].patch]) begin
+          round_end.valid = 1'b1;
+          round_end.patch = patch_t'(end_events[k].patch);
+          round_end.stamp = stamp_t'(stamp_of(end_events[k].last_stamp));
+          see_end_round(cycle, end_events[k].patch, end_events[k].last_stamp);
+          end_events.delete(k);
+          break;
         end
       end
 
@@ -1419,14 +1866,10 @@ module tb_fair_sched;
         end
       end
 
-      // the extras of last cycle's grant are on the sideband now
-      if (grant_open) begin
-        if (!control[0][grant_engine].start) $fatal(1, "no sideband start after a grant");
-        check_grant(grant_cycle, grant_patch, grant_engine, pending_extra(grant_engine));
-        grant_open = 1'b0;
-      end
-      for (int e = 0; e < E; e++) begin
-        if (control[0][e].revoke) check_revoke(cycle - 1, e);
+      begin
+        bit [E-1:0] revoked;
+        for (int e = 0; e < E; e++) revoked[e] = control[0][e].revoke;
+        if (revoked != '0) check_revokes(cycle - 1, revoked);
       end
       check_tags();
 
@@ -1479,6 +1922,9 @@ module tb_fair_sched;
         $fatal(1, "halt prediction: %0d placements limited, %0d free", limited, free);
       $display("halt prediction: %0d placements limited, %0d free of it", limited, free);
     end
+    aligned_final_phase();
+    joint_revocation_phase();
+    held_engine_phase();
     for (int offset = -2; offset <= 6; offset++) passing_prediction_phase(offset);
     $display("passing prediction: placements from 2 cycles before to 6 cycles after it checked");
     for (int offset = 0; offset <= 9; offset++) guaranteed_change_phase(offset);
@@ -1498,8 +1944,9 @@ module tb_fair_sched;
 
     $display("%0d grants, %0d with extras, %0d exact under rule 2, %0d of them after a prediction",
              grants, extras_granted, rule2_exact, passed_exact);
-    $display("%0d limited by rule 4, %0d revocations, %0d flushes", rule4_limited, revocations,
-             flushes);
+    $display("%0d limited by rule 4, %0d revocations (%0d decisions with more than one), %0d flushes",
+             rule4_limited, revocations, joint_revocations, flushes);
+    $display("%0d placements near an end round checked without rule 4", end_ambiguous);
     if (flushes == 0) $fatal(1, "no flush");
     if (grants < 200) $fatal(1, "only %0d grants", grants);
     if (extras_granted == 0) $fatal(1, "no extra iteration was reserved");
