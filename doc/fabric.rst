@@ -61,42 +61,6 @@ leaves the far end (``out_valid_o && out_ready_i``). A channel holds at most
 one flit per cycle. After ``out_ready_i`` has been high for ``STAGES``
 consecutive cycles, ``in_ready_o`` is high.
 
-Router
-------
-
-``fbp_eb_router`` steers one input to ``OUTPUTS`` outputs. The destination is
-read from ``in_dest_i`` (``DEST_W`` bits) with the head flit of a packet and
-held until the flit with ``in_last_i`` set has passed, so body flits follow
-the head whatever their own destination field holds. The router holds no
-flits. Every output must feed an elastic buffer, whose registered ready then
-reaches ``in_ready_o`` through a multiplexer only. A packet whose destination
-is ``OUTPUTS`` or more is accepted and discarded, so a bad destination cannot
-stall the sender.
-
-.. list-table::
-   :header-rows: 1
-
-   * - port
-     - direction
-     - type
-     - function
-   * - ``in_valid_i``, ``in_ready_o``, ``in_flit_i``
-     - in, out, in
-     - ``logic``, ``logic``, ``flit_t``
-     - input handshake
-   * - ``in_dest_i``
-     - in
-     - ``logic [DEST_W-1:0]``
-     - destination, read with the head flit
-   * - ``in_last_i``
-     - in
-     - ``logic``
-     - tail of the packet
-   * - ``out_valid_o``, ``out_ready_i``, ``out_flit_o``
-     - out, in, out
-     - ``[OUTPUTS-1:0]`` of ``logic``, ``logic``, ``flit_t``
-     - one handshake per output
-
 Arbiter
 -------
 
@@ -139,9 +103,24 @@ Each output has its own elastic buffer and a taken bit. An output takes the
 offered flit when its buffer is ready and sets its taken bit, and the input
 handshake completes in the cycle in which every output has taken the flit,
 which clears the taken bits. A stalled output therefore holds the others back
-only once its own buffer and the channel behind it are full. The ports are
-those of the router without ``in_dest_i`` and ``in_last_i``. The fork adds
+only once its own buffer and the channel behind it are full. The fork adds
 one cycle of latency.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - type
+     - function
+   * - ``in_valid_i``, ``in_ready_o``, ``in_flit_i``
+     - in, out, in
+     - ``logic``, ``logic``, ``flit_t``
+     - input handshake
+   * - ``out_valid_o``, ``out_ready_i``, ``out_flit_o``
+     - out, in, out
+     - ``[OUTPUTS-1:0]`` of ``logic``, ``logic``, ``flit_t``
+     - one handshake per output
 
 Subnetworks
 -----------
@@ -151,10 +130,12 @@ the same in every configuration. Ports of engines at or above ``CFG.engines``
 are tied off: their valid, ready, flit and drain outputs are zero and their
 inputs are ignored.
 
-``fbp_eb_job_net`` routes job packets from the window manager by the head
-flit's ``dest`` field into one channel of ``CFG.job_stages`` stages per
-engine. Each channel's ``drain_o`` is brought out as ``drain_o[e]`` for the
-scheduler's occupancy count. A packet for an absent engine is discarded.
+``fbp_eb_job_net`` takes one packet stream per engine from the window
+manager, and each stream enters its own channel of ``CFG.job_stages`` stages,
+so packets to different engines travel side by side and a stalled engine
+holds back only its own stream. Each channel's ``drain_o`` is brought out as
+``drain_o[e]`` for the scheduler's occupancy count. The input ready of an
+absent engine is low, so a flit offered there is never taken.
 
 ``fbp_eb_table_net`` forks every table flit from the schedule store into
 ``CFG.engines + 2`` channels of ``CFG.table_stages`` stages: one per walker
@@ -208,8 +189,8 @@ the path empty. Each path passes one flit per cycle.
      - function
    * - ``job_valid_i``, ``job_ready_o``, ``job_flit_i``
      - in, out, in
-     - ``logic``, ``logic``, ``fbp_job_flit_t``
-     - job net, from the window manager
+     - ``[MAX_ENGINES-1:0]`` of ``logic``, ``logic``, ``fbp_job_flit_t``
+     - job net, one stream per engine from the window manager
    * - ``engine_valid_o``, ``engine_ready_i``, ``engine_flit_o``
      - out, in, out
      - ``[MAX_ENGINES-1:0]`` of ``logic``, ``logic``, ``fbp_job_flit_t``
@@ -246,7 +227,7 @@ the path empty. Each path passes one flit per cycle.
 Reset
 -----
 
-While ``rst_ni`` is low every buffer is empty, the router and arbiter forget
+While ``rst_ni`` is low every buffer is empty, the arbiter forgets
 any packet in progress and the fork clears its taken bits. Every ready and
 valid at a subnetwork port is low during reset, and input readies rise at the
 first clock edge after reset is released. Flits in flight at reset are lost,
@@ -282,7 +263,8 @@ always ready, reset asserted between clock edges in mid-traffic and a flit
 offered from the first cycle after reset. The testbench ``eb_nets`` runs the
 three subnetworks in the shipped configuration and in one with three engines
 and short channels, with random backpressure on every port. It checks packets
-of random length to random engines (including an absent one), results from
+of random length on every engine's stream (including flits offered at an
+absent engine, which must never be taken), results from
 every engine delivered whole, unmixed and in order per engine, table flits
 reaching every sink once and in order, a stalled replica that holds the store
 back by exactly its own path's depth, and an occupancy count kept as the

@@ -43,36 +43,38 @@ module fbp_commit
     output logic   [           15:0] latency_o
 );
 
-  localparam int unsigned DECISION_FLITS = MAX_RESULT_FLITS - RESULT_HEADER_FLITS;
   localparam int unsigned FLIT_INDEX_W = $clog2(MAX_RESULT_FLITS + 1);
-  localparam int unsigned DECISION_BITS = DECISION_FLITS * FLIT_W;
   localparam int unsigned MASK_ROWS = PROFILES * PHASES;
   localparam int unsigned MASK_ROW_W = $clog2(MASK_ROWS);
+  localparam int unsigned WORDS_PER_FLIT = FLIT_W / MASKS_PER_WORD;
+  localparam int unsigned WORD_INDEX_W = (MASK_WORDS > 1) ? $clog2(MASK_WORDS) : 1;
   localparam int unsigned SLOT_INDEX_W = $clog2(MAX_WINDOW);
   localparam int unsigned PATCH_INDEX_W = (CFG.patches > 1) ? $clog2(CFG.patches) : 1;
 
-  typedef enum logic [2:0] {
-    STATE_IDLE,
-    STATE_RECEIVE,
-    STATE_DISCARD,
-    STATE_PROJECT,
-    STATE_EMIT
-  } state_e;
+  // A decision flit holds whole mask words of at most two slots, and its words fall in
+  // different mask RAMs, so one read of every RAM serves the whole flit.
+  if ((MECHS_PER_ROUND % MASKS_PER_WORD != 0) || (FLIT_W % MASKS_PER_WORD != 0) ||
+      (WORDS_PER_FLIT > MASK_WORDS)) begin : g_layout_error
+    $error("decision flits must cover whole mask words of at most two slots");
+  end
 
-  state_e state_q, state_d;
-
-  // result buffer
-  fbp_result_header_t header_q;
-  logic [DECISION_FLITS-1:0][FLIT_W-1:0] decisions_q;
-  logic [FLIT_INDEX_W-1:0] receive_count_q;
-  logic [FLIT_INDEX_W-1:0] decision_flits_q;
-
-  logic fault_pending_any;
-  logic accept_flit;
-  logic header_flit;
-  logic header_good;
+  // header stage
   fbp_result_header_t incoming_header;
   logic [PATCH_INDEX_W-1:0] incoming_patch;
+  logic header_good;
+  logic in_packet_q;
+  logic keep_q;
+  fbp_result_header_t head_q;
+  logic [PATCH_INDEX_W-1:0] head_patch;
+  logic [FLIT_INDEX_W-1:0] receive_count_q;
+  logic [FLIT_INDEX_W-1:0] decision_flits_q;
+  logic stage_advance;
+  logic header_open;
+  logic accept_flit;
+  logic header_flit;
+  logic keep_flit;
+  logic fault_pending_any;
+  logic record_valid_q;
 
   // the source field only steers the result network
   logic unused_source;
@@ -80,10 +82,8 @@ module fbp_commit
   assign unused_source = ^result_flit_i.source;
   assign incoming_header = fbp_result_header_t'(result_flit_i.data);
   assign incoming_patch = incoming_header.patch[PATCH_INDEX_W-1:0];
-  assign result_ready_o = (state_q == STATE_RECEIVE) || (state_q == STATE_DISCARD) ||
-      ((state_q == STATE_IDLE) && !fault_pending_any);
-  assign accept_flit = result_valid_i && result_ready_o;
-  assign header_flit = accept_flit && (state_q == STATE_IDLE);
+  assign head_patch = head_q.patch[PATCH_INDEX_W-1:0];
+
   // The index is tested apart from the patch, so that synthesis sees every read in range.
   always_comb begin
     header_good = 1'b0;
@@ -93,32 +93,43 @@ module fbp_commit
     end
   end
 
+  // A header waits for an empty record register, so a patch never has two records queued and
+  // a held frame port backs up into the result network.
+  assign header_open = !fault_pending_any && !record_valid_q;
+  assign result_ready_o = stage_advance && (in_packet_q || header_open);
+  assign accept_flit = result_valid_i && result_ready_o;
+  assign header_flit = accept_flit && !in_packet_q;
+  assign keep_flit = in_packet_q ? keep_q : header_good;
+
   always_ff @(posedge clk_i) begin
     if (header_flit) begin
-      header_q <= incoming_header;
-    end
-    if (accept_flit && (state_q == STATE_RECEIVE)) begin
-      decisions_q[receive_count_q-1] <= result_flit_i.data;
+      head_q <= incoming_header;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      in_packet_q      <= 1'b0;
+      keep_q           <= 1'b0;
       receive_count_q  <= '0;
       decision_flits_q <= '0;
-    end else if (header_flit) begin
-      receive_count_q  <= FLIT_INDEX_W'(1);
-      decision_flits_q <= FLIT_INDEX_W'(result_flits(32'(incoming_header.commit_rounds)) - 1);
     end else if (accept_flit) begin
-      receive_count_q <= receive_count_q + 1'b1;
+      in_packet_q <= !result_flit_i.last;
+      if (header_flit) begin
+        keep_q           <= header_good;
+        receive_count_q  <= FLIT_INDEX_W'(1);
+        decision_flits_q <= FLIT_INDEX_W'(result_flits(32'(incoming_header.commit_rounds)) - 1);
+      end else begin
+        receive_count_q <= receive_count_q + 1'b1;
+      end
     end
   end
 
-  // observable masks, one RAM per mask word so a whole slot row is read at once
+  // observable masks, one RAM per mask word
   logic mask_write;
   logic [MASK_ROW_W-1:0] mask_write_row;
   logic mask_read;
-  logic [MASK_ROW_W-1:0] mask_read_row;
+  logic [MASK_WORDS-1:0][MASK_ROW_W-1:0] mask_read_row;
   logic [MASK_WORDS-1:0][AXI_DATA_W-1:0] mask_row_data;
 
   // the mask RAMs have their own write port, so table words are taken in any cycle
@@ -147,7 +158,7 @@ module fbp_commit
         .write_addr_i(mask_write_row),
         .write_data_i(table_flit_i.data),
         .read_i      (mask_read),
-        .read_addr_i (mask_read_row),
+        .read_addr_i (mask_read_row[word]),
         .read_data_o (mask_row_data[word])
     );
   end
@@ -160,92 +171,171 @@ module fbp_commit
     end
   end
 
-  // projection, one committed slot per cycle
-  logic [       SLOT_INDEX_W:0] project_issue_q;
-  logic                         project_data_valid_q;
-  logic [     SLOT_INDEX_W-1:0] project_slot_q;
-  logic [      OBSERVABLES-1:0] observables_q;
-  logic                         project_issue;
-  logic                         project_done;
-  logic [PROFILE_W+PHASE_W-1:0] issue_tag;
-  logic [  MECHS_PER_ROUND-1:0] slot_decisions;
-  logic [      OBSERVABLES-1:0] slot_parity;
-  logic [    DECISION_BITS-1:0] decision_vector;
+  // mask words of the next decision flit
+  logic [SLOT_INDEX_W:0] word_slot_q;
+  logic [WORD_INDEX_W-1:0] word_index_q;
+  logic [WORD_INDEX_W:0] word_index_next;
+  logic [SLOT_INDEX_W:0] later_slot;
+  logic [WORDS_PER_FLIT-1:0][WORD_INDEX_W-1:0] flit_select;
+  logic [WORDS_PER_FLIT-1:0] flit_use;
 
-  assign project_issue = (state_q == STATE_PROJECT) &&
-      (32'(project_issue_q) < 32'(header_q.commit_rounds));
-  assign issue_tag = header_q.profile_phase[project_issue_q[SLOT_INDEX_W-1:0]];
-  assign mask_read = project_issue;
-  assign mask_read_row = MASK_ROW_W'(32'(issue_tag[PROFILE_W+PHASE_W-1:PHASE_W]) * PHASES +
-                                     32'(issue_tag[PHASE_W-1:0]));
-  assign decision_vector = decisions_q;
-  assign slot_decisions = decision_vector[32'(project_slot_q)*MECHS_PER_ROUND+:MECHS_PER_ROUND];
-
-  always_comb begin
-    slot_parity = '0;
-    for (int unsigned mech = 0; mech < MECHS_PER_ROUND; mech++) begin
-      for (int unsigned obs = 0; obs < OBSERVABLES; obs++) begin
-        slot_parity[obs] ^= slot_decisions[mech] &
-            mask_row_data[mech/MASKS_PER_WORD][OBSERVABLES*(mech%MASKS_PER_WORD)+obs];
-      end
-    end
-  end
-
-  assign project_done = (state_q == STATE_PROJECT) && !project_issue && !project_data_valid_q;
+  assign word_index_next = (WORD_INDEX_W + 1)'(word_index_q) + (WORD_INDEX_W + 1)'(WORDS_PER_FLIT);
+  assign later_slot = word_slot_q + 1'b1;
+  assign mask_read = accept_flit && in_packet_q && keep_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      project_issue_q      <= '0;
-      project_data_valid_q <= 1'b0;
-      project_slot_q       <= '0;
-      observables_q        <= '0;
-    end else if (state_q != STATE_PROJECT) begin
-      project_issue_q      <= '0;
-      project_data_valid_q <= 1'b0;
-      observables_q        <= '0;
-    end else begin
-      project_data_valid_q <= project_issue;
-      if (project_issue) begin
-        project_issue_q <= project_issue_q + 1'b1;
-        project_slot_q  <= project_issue_q[SLOT_INDEX_W-1:0];
-      end
-      if (project_data_valid_q) begin
-        observables_q <= observables_q ^ slot_parity;
+      word_slot_q  <= '0;
+      word_index_q <= '0;
+    end else if (header_flit) begin
+      word_slot_q  <= '0;
+      word_index_q <= '0;
+    end else if (mask_read) begin
+      if (32'(word_index_next) >= MASK_WORDS) begin
+        word_slot_q  <= later_slot;
+        word_index_q <= WORD_INDEX_W'(32'(word_index_next) - MASK_WORDS);
+      end else begin
+        word_index_q <= WORD_INDEX_W'(word_index_next);
       end
     end
   end
 
-  // record and decisions out
-  fbp_frame_record_t record;
-  logic [15:0] record_latency;
-  logic record_load;
-  logic fault_load;
-  logic record_valid_q;
-  fbp_frame_record_t record_q;
-  logic record_free;
-  logic record_sent_q;
-  logic wm_sent_q;
-  logic [FLIT_INDEX_W-1:0] wm_count_q;
-  logic wm_last;
+  logic [PROFILE_W+PHASE_W-1:0] current_tag;
+  logic [PROFILE_W+PHASE_W-1:0] later_tag;
+  logic [MASK_ROW_W-1:0] current_row;
+  logic [MASK_ROW_W-1:0] later_row;
 
-  assign record_latency = 16'(stamp_i + 1'b1 - (header_q.deadline - stamp_t'(DEADLINE_CYCLES)));
-  assign record_free = !record_valid_q || frm_rsp_i.tready;
-  assign record_load = project_done && record_free;
+  // slots past the window only come with unused padding words
+  assign current_tag = (32'(word_slot_q) < MAX_WINDOW) ?
+      head_q.profile_phase[word_slot_q[SLOT_INDEX_W-1:0]] : '0;
+  assign later_tag = (32'(later_slot) < MAX_WINDOW) ?
+      head_q.profile_phase[later_slot[SLOT_INDEX_W-1:0]] : '0;
+  assign current_row = MASK_ROW_W'(32'(current_tag[PROFILE_W+PHASE_W-1:PHASE_W]) * PHASES +
+                                   32'(current_tag[PHASE_W-1:0]));
+  assign later_row = MASK_ROW_W'(32'(later_tag[PROFILE_W+PHASE_W-1:PHASE_W]) * PHASES +
+                                 32'(later_tag[PHASE_W-1:0]));
+
+  // the flit's words below the current index belong to the later slot
+  always_comb begin
+    for (int unsigned word = 0; word < MASK_WORDS; word++) begin
+      mask_read_row[word] = (word >= 32'(word_index_q)) ? current_row : later_row;
+    end
+    for (int unsigned position = 0; position < WORDS_PER_FLIT; position++) begin
+      if (32'(word_index_q) + position >= MASK_WORDS) begin
+        flit_select[position] = WORD_INDEX_W'(32'(word_index_q) + position - MASK_WORDS);
+        flit_use[position]    = 32'(later_slot) < 32'(head_q.commit_rounds);
+      end else begin
+        flit_select[position] = WORD_INDEX_W'(32'(word_index_q) + position);
+        flit_use[position]    = 32'(word_slot_q) < 32'(head_q.commit_rounds);
+      end
+    end
+  end
+
+  // decision stage
+  logic stage_valid_q;
+  logic stage_header_q;
+  logic stage_last_q;
+  logic [FLIT_W-1:0] stage_data_q;
+  logic [WORDS_PER_FLIT-1:0][WORD_INDEX_W-1:0] stage_select_q;
+  logic [WORDS_PER_FLIT-1:0] stage_use_q;
+  logic stage_offer;
+  logic record_load;
+
+  // The last flit is offered only into an empty record register, so that its transfer and
+  // its record are taken in the same cycle and the offer never depends on tready.
+  assign stage_offer   = stage_valid_q && (!stage_last_q || !record_valid_q);
+  assign stage_advance = !stage_valid_q || (stage_offer && wm_ready_i);
+  assign record_load   = stage_offer && stage_last_q && wm_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q  <= 1'b0;
+      stage_header_q <= 1'b0;
+      stage_last_q   <= 1'b0;
+    end else if (stage_advance) begin
+      stage_valid_q  <= accept_flit && keep_flit;
+      stage_header_q <= !in_packet_q;
+      stage_last_q   <= result_flit_i.last;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_advance && accept_flit) begin
+      stage_data_q   <= result_flit_i.data;
+      stage_select_q <= flit_select;
+      stage_use_q    <= flit_use;
+    end
+  end
+
+  // observable parity of the staged flit
+  logic [WORDS_PER_FLIT-1:0][AXI_DATA_W-1:0] stage_words;
+  logic [OBSERVABLES-1:0] flit_parity;
+  logic [OBSERVABLES-1:0] observables_q;
+
+  always_comb begin
+    stage_words = '0;
+    for (int unsigned position = 0; position < WORDS_PER_FLIT; position++) begin
+      for (int unsigned word = 0; word < MASK_WORDS; word++) begin
+        if (32'(stage_select_q[position]) == word) begin
+          stage_words[position] = mask_row_data[word];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    flit_parity = '0;
+    if (!stage_header_q) begin
+      for (int unsigned position = 0; position < WORDS_PER_FLIT; position++) begin
+        for (int unsigned mech = 0; mech < MASKS_PER_WORD; mech++) begin
+          for (int unsigned obs = 0; obs < OBSERVABLES; obs++) begin
+            flit_parity[obs] ^= stage_use_q[position] &
+                stage_data_q[position*MASKS_PER_WORD+mech] &
+                stage_words[position][OBSERVABLES*mech+obs];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_valid_q && stage_advance) begin
+      observables_q <= stage_header_q ? '0 : observables_q ^ flit_parity;
+    end
+  end
+
+  // decisions to the window manager, straight from the stage
+  assign wm_valid_o = stage_offer;
+
+  always_comb begin
+    wm_flit_o        = '0;
+    wm_flit_o.source = head_q.engine;
+    wm_flit_o.last   = stage_last_q;
+    wm_flit_o.data   = stage_header_q ? FLIT_W'(head_q) : stage_data_q;
+  end
+
+  // record
+  fbp_frame_record_t record;
+  fbp_frame_record_t record_q;
+  logic [15:0] record_latency;
+  logic fault_load;
+
+  assign record_latency = 16'(stamp_i + 1'b1 - (head_q.deadline - stamp_t'(DEADLINE_CYCLES)));
 
   always_comb begin
     record             = '0;
-    record.patch       = header_q.patch;
-    record.first_round = header_q.window_start;
-    record.rounds      = header_q.commit_rounds;
-    record.observables = observables_q;
-    record.failed      = !header_q.converged;
+    record.patch       = head_q.patch;
+    record.first_round = head_q.window_start;
+    record.rounds      = head_q.commit_rounds;
+    record.observables = stage_header_q ? '0 : observables_q ^ flit_parity;
+    record.failed      = !head_q.converged;
     record.late        = record_latency > 16'(DEADLINE_CYCLES);
-    record.final_job   = header_q.final_job;
-    record.iterations  = header_q.iterations;
+    record.final_job   = head_q.final_job;
+    record.iterations  = head_q.iterations;
     record.latency     = record_latency;
   end
 
-  // fault records wait for a gap between results
+  // fault records wait until no result is in the unit
   logic [CFG.patches-1:0] fault_pending_q;
   fbp_fault_e [CFG.patches-1:0] fault_cause_q;
   round_t [CFG.patches-1:0] fault_round_q;
@@ -253,6 +343,8 @@ module fbp_commit
   fbp_frame_record_t fault_record;
 
   assign fault_pending_any = |fault_pending_q;
+  assign fault_load = fault_pending_any && !in_packet_q && !stage_valid_q &&
+      (!record_valid_q || frm_rsp_i.tready);
 
   always_comb begin
     fault_patch = '0;
@@ -272,8 +364,6 @@ module fbp_commit
       fault_record.fault_cause = fault_cause_q[fault_patch];
     end
   end
-
-  assign fault_load = (state_q == STATE_IDLE) && fault_pending_any && record_free;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -317,94 +407,14 @@ module fbp_commit
     frm_req_o.tlast  = 1'b1;
   end
 
-  assign wm_last = (wm_count_q == decision_flits_q);
-
-  always_comb begin
-    wm_flit_o        = '0;
-    wm_flit_o.source = header_q.engine;
-    wm_flit_o.last   = wm_last;
-    wm_flit_o.data   = (wm_count_q == '0) ? FLIT_W'(header_q) : decisions_q[wm_count_q-1];
-  end
-
-  assign wm_valid_o = (state_q == STATE_EMIT) && !wm_sent_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      record_sent_q <= 1'b0;
-      wm_sent_q     <= 1'b0;
-      wm_count_q    <= '0;
-    end else if (state_q != STATE_EMIT) begin
-      record_sent_q <= 1'b0;
-      wm_sent_q     <= 1'b0;
-      wm_count_q    <= '0;
-    end else begin
-      if (record_valid_q && frm_rsp_i.tready) begin
-        record_sent_q <= 1'b1;
-      end
-      if (wm_valid_o && wm_ready_i) begin
-        wm_count_q <= wm_count_q + 1'b1;
-        if (wm_last) begin
-          wm_sent_q <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // control
-  logic emit_done;
-
-  assign emit_done = (state_q == STATE_EMIT) && wm_sent_q &&
-      (record_sent_q || (record_valid_q && frm_rsp_i.tready));
-
-  always_comb begin
-    state_d = state_q;
-    unique case (state_q)
-      STATE_IDLE: begin
-        if (header_flit) begin
-          if (result_flit_i.last) begin
-            state_d = header_good ? STATE_PROJECT : STATE_IDLE;
-          end else begin
-            state_d = header_good ? STATE_RECEIVE : STATE_DISCARD;
-          end
-        end
-      end
-      STATE_RECEIVE: begin
-        if (accept_flit && result_flit_i.last) begin
-          state_d = STATE_PROJECT;
-        end
-      end
-      STATE_DISCARD: begin
-        if (accept_flit && result_flit_i.last) begin
-          state_d = STATE_IDLE;
-        end
-      end
-      STATE_PROJECT: begin
-        if (record_load) begin
-          state_d = STATE_EMIT;
-        end
-      end
-      STATE_EMIT: begin
-        if (emit_done) begin
-          state_d = STATE_IDLE;
-        end
-      end
-      default: state_d = STATE_IDLE;
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q <= STATE_IDLE;
-    end else begin
-      state_q <= state_d;
-    end
-  end
-
-  // a result past its checks holds the patch's flush
+  // a kept result holds its patch's flush from its header until its record is taken
   always_comb begin
     holding_o = '0;
-    if ((state_q == STATE_RECEIVE) || (state_q == STATE_PROJECT) || (state_q == STATE_EMIT)) begin
-      holding_o[header_q.patch[PATCH_INDEX_W-1:0]] = 1'b1;
+    if ((in_packet_q && keep_q) || stage_valid_q) begin
+      holding_o[head_patch] = 1'b1;
+    end
+    if (record_valid_q && !record_q.fault) begin
+      holding_o[record_q.patch[PATCH_INDEX_W-1:0]] = 1'b1;
     end
   end
 
@@ -414,19 +424,19 @@ module fbp_commit
     count_failure_o = '0;
     count_late_o    = '0;
     if (record_load) begin
-      count_commit_o[header_q.patch[PATCH_INDEX_W-1:0]]  = 1'b1;
-      count_failure_o[header_q.patch[PATCH_INDEX_W-1:0]] = record.failed;
-      count_late_o[header_q.patch[PATCH_INDEX_W-1:0]]    = record.late;
+      count_commit_o[head_patch]  = 1'b1;
+      count_failure_o[head_patch] = record.failed;
+      count_late_o[head_patch]    = record.late;
     end
   end
 
   assign count_stale_o   = header_flit && !header_good;
   assign latency_valid_o = record_load;
-  assign latency_patch_o = header_q.patch;
+  assign latency_patch_o = head_q.patch;
   assign latency_o       = record_latency;
 
 `ifndef SYNTHESIS
-  // per-patch round order of decision records
+  // per-patch round order, judged at each kept header
   round_t [CFG.patches-1:0] next_round_q;
   logic   [CFG.patches-1:0] next_known_q;
 
@@ -438,9 +448,10 @@ module fbp_commit
       for (int patch = 0; patch < CFG.patches; patch++) begin
         if (flush_i[patch]) begin
           next_known_q[patch] <= 1'b0;
-        end else if (record_load && (32'(header_q.patch) == patch)) begin
-          next_known_q[patch] <= !header_q.final_job;
-          next_round_q[patch] <= header_q.window_start + round_t'(header_q.commit_rounds);
+        end else if (header_flit && header_good && (32'(incoming_patch) == patch)) begin
+          next_known_q[patch] <= !incoming_header.final_job;
+          next_round_q[patch] <= incoming_header.window_start +
+              round_t'(incoming_header.commit_rounds);
         end
       end
     end
@@ -448,8 +459,8 @@ module fbp_commit
 
   round_order_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      record_load && next_known_q[header_q.patch[PATCH_INDEX_W-1:0]] |->
-      header_q.window_start == next_round_q[header_q.patch[PATCH_INDEX_W-1:0]]);
+      header_flit && header_good && next_known_q[incoming_patch] |->
+      incoming_header.window_start == next_round_q[incoming_patch]);
 
   record_stable_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -465,7 +476,7 @@ module fbp_commit
 
   packet_length_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      accept_flit && (state_q == STATE_RECEIVE) |->
+      accept_flit && in_packet_q |->
       (result_flit_i.last == (receive_count_q == decision_flits_q)));
 
   commit_rounds_a :
@@ -473,10 +484,15 @@ module fbp_commit
       header_flit |-> (incoming_header.commit_rounds != '0) &&
       (32'(incoming_header.commit_rounds) <= MAX_WINDOW));
 
-  // the offered decision flit lies inside the stored packet
-  wm_index_a :
+  // the staged flit belongs to the packet of the stored header
+  stage_in_packet_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wm_valid_o |-> 32'(wm_count_q) <= DECISION_FLITS);
+      stage_valid_q |-> keep_q && (in_packet_q != stage_last_q));
+
+  // the words used lie inside the committed slots
+  mask_slot_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mask_read |-> 32'(word_slot_q) < 32'(head_q.commit_rounds));
 
   fbp_reset_check u_no_tvalid_in_reset (
       .clk_i  (clk_i),
@@ -489,11 +505,21 @@ module fbp_commit
   // The mask rows are shared by every patch and divided by profile slot and phase, so the
   // row read must be the one of the slot and phase that the projected round was formed with.
   // A phase past the table would otherwise read a row of the next slot.
-  mask_read_own_row_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mask_read |-> 32'(mask_read_row) < MASK_ROWS &&
-      32'(mask_read_row) / PHASES == 32'(issue_tag[PROFILE_W+PHASE_W-1:PHASE_W]) &&
-      32'(mask_read_row) % PHASES == 32'(issue_tag[PHASE_W-1:0]));
+  for (genvar word = 0; word < MASK_WORDS; word++) begin : g_mask_check
+    logic [SLOT_INDEX_W:0] read_slot;
+    logic [PROFILE_W+PHASE_W-1:0] read_tag;
+
+    assign read_slot = (word >= 32'(word_index_q)) ? word_slot_q : later_slot;
+    assign read_tag = (32'(read_slot) < MAX_WINDOW) ?
+        head_q.profile_phase[read_slot[SLOT_INDEX_W-1:0]] : '0;
+
+    mask_read_own_row_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        mask_read && 32'(read_slot) < 32'(head_q.commit_rounds) |->
+        32'(mask_read_row[word]) < MASK_ROWS &&
+        32'(mask_read_row[word]) / PHASES == 32'(read_tag[PROFILE_W+PHASE_W-1:PHASE_W]) &&
+        32'(mask_read_row[word]) % PHASES == 32'(read_tag[PHASE_W-1:0]));
+  end
 
   mask_write_own_row_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

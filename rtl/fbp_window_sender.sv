@@ -32,9 +32,9 @@ module fbp_window_sender #(
     output logic            [HistIdxW-1:0] hist_read_index_o,
     input  logic            [  MechsW-1:0] hist_read_row_i,
 
-    output logic      job_valid_o,
-    input  logic      job_ready_i,
-    output job_flit_t job_flit_o,
+    output logic      [CFG.engines-1:0] job_valid_o,
+    input  logic      [CFG.engines-1:0] job_ready_i,
+    output job_flit_t [CFG.engines-1:0] job_flit_o,
 
     output logic [CFG.patches-1:0] packet_busy_o
 );
@@ -44,6 +44,7 @@ module fbp_window_sender #(
   localparam int unsigned Patches = CFG.patches;
   localparam int unsigned Engines = CFG.engines;
   localparam int unsigned PatchIndexW = (Patches > 1) ? $clog2(Patches) : 1;
+  localparam int unsigned EngineIndexW = (Engines > 1) ? $clog2(Engines) : 1;
   localparam int unsigned FifoCountW = $clog2(MAX_ENGINES + 1);
   localparam int unsigned GatherW = $clog2(MAX_WINDOW + 1);
   localparam int unsigned SectionW = 4;
@@ -51,6 +52,7 @@ module fbp_window_sender #(
   localparam int unsigned HistBufW = HISTORY_FLITS * FLIT_W;
 
   typedef logic [PatchIndexW-1:0] patch_index_t;
+  typedef logic [EngineIndexW-1:0] engine_index_t;
   typedef logic [SlotW-1:0] slot_t;
   typedef logic [HistIdxW-1:0] hist_idx_t;
   typedef logic [HistCountW-1:0] hist_count_t;
@@ -77,6 +79,11 @@ module fbp_window_sender #(
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic patch_index_t index_of(patch_t patch);
     return patch_index_t'(patch);
+  endfunction
+
+  // callers have checked the engine against CFG.engines
+  function automatic engine_index_t engine_index_of(engine_t engine);
+    return engine_index_t'(engine);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -110,7 +117,8 @@ module fbp_window_sender #(
     end
   end
 
-  assign fifo_push = grant_i.valid;
+  // a grant for an engine outside the build is dropped, so it cannot stall the queue
+  assign fifo_push = grant_i.valid && 32'(grant_i.engine) < Engines;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -142,74 +150,82 @@ module fbp_window_sender #(
     end
   end
 
-  // packet state
-  send_state_e                      send_state_q;
-  section_e                         section_q;
-  logic            [  SectionW-1:0] section_index_q;
-  patch_t                           send_patch_q;
-  engine_t                          send_engine_q;
-  window_t                          send_len_q;
-  window_t                          send_commit_q;
-  logic                             send_final_q;
-  stamp_t                           send_deadline_q;
-  epoch_t                           send_epoch_q;
-  slot_t                            send_head_q;
-  hist_idx_t                        send_hist_index_q;
-  hist_count_t                      send_hist_count_q;
-  logic            [   GatherW-1:0] gather_index_q;
-  logic                             det_capture_q;
-  logic                             hist_capture_q;
-  logic                             hist_zero_q;
-  logic            [   GatherW-1:0] capture_index_q;
-  logic            [   GatherW-1:0] det_rows_q;
-  logic            [   GatherW-1:0] hist_rows_q;
-  logic                             out_valid_q;
-  job_flit_t                        out_flit_q;
-  patch_t                           out_patch_q;
+  // streams, one per engine
+  send_state_e                                    send_state_q        [Engines];
+  section_e                                       section_q           [Engines];
+  logic          [  SectionW-1:0]                 section_index_q     [Engines];
+  patch_t                                         send_patch_q        [Engines];
+  window_t                                        send_len_q          [Engines];
+  window_t                                        send_commit_q       [Engines];
+  logic                                           send_final_q        [Engines];
+  stamp_t                                         send_deadline_q     [Engines];
+  epoch_t                                         send_epoch_q        [Engines];
+  logic          [   GatherW-1:0]                 det_rows_q          [Engines];
+  logic          [   GatherW-1:0]                 hist_rows_q         [Engines];
+  logic                                           out_valid_q         [Engines];
+  patch_t                                         out_patch_q         [Engines];
 
-  round_t                           window_round_q;
-  fbp_slot_tag_t   [MAX_WINDOW-1:0] window_tags_q;
-  logic            [   SynBufW-1:0] syndrome_buf_q;
-  logic            [   SynBufW-1:0] enable_buf_q;
-  logic            [  HistBufW-1:0] history_buf_q;
+  // packed, so that the proofs can name these stream registers and cut the buffers
+  job_flit_t     [   Engines-1:0]                 out_flit_q;
+  round_t        [   Engines-1:0]                 window_round_q;
+  fbp_slot_tag_t [   Engines-1:0][MAX_WINDOW-1:0] window_tags_q;
+  logic          [   Engines-1:0][   SynBufW-1:0] syndrome_buf_q;
+  logic          [   Engines-1:0][   SynBufW-1:0] enable_buf_q;
+  logic          [   Engines-1:0][  HistBufW-1:0] history_buf_q;
 
-  patch_t                           pop_patch;
-  window_t                          pop_len;
-  slot_t                            pop_head;
-  hist_count_t                      pop_hist_count;
-  hist_idx_t                        pop_hist_ptr;
-  window_t                          pop_commit;
-  logic                             pop_final;
-  stamp_t                           pop_deadline;
-  epoch_t                           pop_epoch;
-  fbp_slot_tag_t   [ DET_SLOTS-1:0] pop_slot_tags;
-  fbp_slot_tag_t   [MAX_WINDOW-1:0] pop_tags;
+  logic                                           flit_ready          [Engines];
+  logic                                           out_load            [Engines];
+  logic          [  SectionW-1:0]                 section_size        [Engines];
+  logic                                           section_end         [Engines];
+  logic                                           packet_end          [Engines];
+  logic          [    FLIT_W-1:0]                 out_data            [Engines];
 
-  logic            [   GatherW-1:0] gather_end;
-  logic                             flit_ready;
-  logic                             out_load;
-  logic            [  SectionW-1:0] section_size;
-  logic                             section_end;
-  logic                             packet_end;
-  logic            [    FLIT_W-1:0] out_data;
-  fbp_job_header_t                  out_header;
-  fbp_job_tags_t                    out_tags;
+  // shared reader of both memories
+  logic                                           gather_active_q;
+  engine_index_t                                  gather_engine_q;
+  window_t                                        gather_len_q;
+  slot_t                                          gather_head_q;
+  hist_idx_t                                      gather_hist_index_q;
+  hist_count_t                                    gather_hist_count_q;
+  patch_t                                         gather_patch_q;
+  logic          [   GatherW-1:0]                 gather_index_q;
+  logic          [   GatherW-1:0]                 gather_end;
+  logic                                           det_capture_q;
+  logic                                           hist_capture_q;
+  logic                                           hist_zero_q;
+  logic          [   GatherW-1:0]                 capture_index_q;
+  engine_index_t                                  capture_engine_q;
 
-  assign fifo_pop = send_state_q == SEND_IDLE && fifo_valid_q[0];
+  patch_t                                         pop_patch;
+  engine_index_t                                  pop_engine;
+  window_t                                        pop_len;
+  slot_t                                          pop_head;
+  hist_count_t                                    pop_hist_count;
+  hist_idx_t                                      pop_hist_ptr;
+  window_t                                        pop_commit;
+  logic                                           pop_final;
+  stamp_t                                         pop_deadline;
+  epoch_t                                         pop_epoch;
+  fbp_slot_tag_t [ DET_SLOTS-1:0]                 pop_slot_tags;
+  fbp_slot_tag_t [MAX_WINDOW-1:0]                 pop_tags;
+  logic                                           pop_stream_idle;
 
   // job of the queue head
-  // The queue holds patches of the build only. The range test bounds the reads for synthesis.
+  // The queue holds patches and engines of the build only. The range tests bound the reads for
+  // synthesis.
   always_comb begin
-    pop_patch      = fifo_entry_q[0].patch;
-    pop_len        = '0;
-    pop_head       = '0;
-    pop_hist_count = '0;
-    pop_hist_ptr   = '0;
-    pop_commit     = '0;
-    pop_final      = 1'b0;
-    pop_deadline   = '0;
-    pop_epoch      = '0;
-    pop_slot_tags  = '0;
+    pop_patch       = fifo_entry_q[0].patch;
+    pop_engine      = engine_index_of(fifo_entry_q[0].engine);
+    pop_len         = '0;
+    pop_head        = '0;
+    pop_hist_count  = '0;
+    pop_hist_ptr    = '0;
+    pop_commit      = '0;
+    pop_final       = 1'b0;
+    pop_deadline    = '0;
+    pop_epoch       = '0;
+    pop_slot_tags   = '0;
+    pop_stream_idle = 1'b0;
     if (32'(index_of(pop_patch)) < Patches) begin
       pop_len        = job_len_i[index_of(pop_patch)];
       pop_head       = head_i[index_of(pop_patch)];
@@ -221,193 +237,229 @@ module fbp_window_sender #(
       pop_epoch      = epoch_i[index_of(pop_patch)];
       pop_slot_tags  = tag_i[index_of(pop_patch)];
     end
+    if (32'(pop_engine) < Engines) begin
+      pop_stream_idle = send_state_q[pop_engine] == SEND_IDLE;
+    end
     for (int k = 0; k < MAX_WINDOW; k++) begin
       pop_tags[k] = (k < int'(pop_len)) ? pop_slot_tags[pop_head+slot_t'(k)] : '0;
     end
   end
 
+  // The reader starts the next job in the cycle after the last read of the one before. A job
+  // waits in the queue while its engine's stream still holds a packet.
+  assign fifo_pop = fifo_valid_q[0] && !gather_active_q && pop_stream_idle;
+
   // reads start in the pop cycle, one row of each memory per cycle
-  assign gather_end = (int'(send_len_q) > HISTORY_ROUNDS) ? GatherW'(send_len_q) :
+  assign gather_end = (int'(gather_len_q) > HISTORY_ROUNDS) ? GatherW'(gather_len_q) :
       GatherW'(HISTORY_ROUNDS);
-  assign read_patch_o = fifo_pop ? pop_patch : send_patch_q;
-  assign det_read_o = fifo_pop ||
-      (send_state_q == SEND_FLITS && gather_index_q < GatherW'(send_len_q));
-  assign det_read_slot_o = fifo_pop ? pop_head : send_head_q + slot_t'(gather_index_q);
-  assign hist_read_o = fifo_pop ||
-      (send_state_q == SEND_FLITS && int'(gather_index_q) < HISTORY_ROUNDS);
-  assign hist_read_index_o = fifo_pop ? pop_hist_ptr : send_hist_index_q;
-
-  // a flit waits until the rows it covers have been captured
-  always_comb begin
-    unique case (section_q)
-      SECTION_HEADER: begin
-        flit_ready   = det_rows_q != '0;
-        section_size = SectionW'(1);
-      end
-      SECTION_TAGS: begin
-        flit_ready   = 1'b1;
-        section_size = SectionW'(1);
-      end
-      SECTION_SYNDROME, SECTION_ENABLES: begin
-        flit_ready = det_rows_q == GatherW'(send_len_q) ||
-            int'(det_rows_q) * DETS_PER_ROUND >= (int'(section_index_q) + 1) * FLIT_W;
-        section_size = section_flits(send_len_q);
-      end
-      default: begin
-        flit_ready = int'(hist_rows_q) == HISTORY_ROUNDS ||
-            int'(hist_rows_q) * MECHS_PER_ROUND >= (int'(section_index_q) + 1) * FLIT_W;
-        section_size = SectionW'(HISTORY_FLITS);
-      end
-    endcase
-  end
-
-  assign out_load = send_state_q == SEND_FLITS && flit_ready && (!out_valid_q || job_ready_i);
-  assign section_end = section_index_q == section_size - 1'b1;
-  assign packet_end = section_q == SECTION_HISTORY && section_end;
-
-  assign out_header = '{
-          reserved: '0,
-          deadline: send_deadline_q,
-          final_job: send_final_q,
-          commit_rounds: send_commit_q,
-          window_rounds: send_len_q,
-          window_start: window_round_q,
-          epoch: send_epoch_q,
-          patch: send_patch_q
-      };
-  assign out_tags = '{reserved: '0, tags: window_tags_q};
-
-  always_comb begin
-    unique case (section_q)
-      SECTION_HEADER:   out_data = out_header;
-      SECTION_TAGS:     out_data = out_tags;
-      SECTION_SYNDROME: out_data = syndrome_buf_q[int'(section_index_q)*FLIT_W+:FLIT_W];
-      SECTION_ENABLES:  out_data = enable_buf_q[int'(section_index_q)*FLIT_W+:FLIT_W];
-      default:          out_data = history_buf_q[int'(section_index_q)*FLIT_W+:FLIT_W];
-    endcase
-  end
+  assign read_patch_o = fifo_pop ? pop_patch : gather_patch_q;
+  assign det_read_o = fifo_pop || (gather_active_q && gather_index_q < GatherW'(gather_len_q));
+  assign det_read_slot_o = fifo_pop ? pop_head : gather_head_q + slot_t'(gather_index_q);
+  assign hist_read_o = fifo_pop || (gather_active_q && int'(gather_index_q) < HISTORY_ROUNDS);
+  assign hist_read_index_o = fifo_pop ? pop_hist_ptr : gather_hist_index_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      send_state_q      <= SEND_IDLE;
-      section_q         <= SECTION_HEADER;
-      section_index_q   <= '0;
-      send_patch_q      <= '0;
-      send_engine_q     <= '0;
-      send_len_q        <= '0;
-      send_commit_q     <= '0;
-      send_final_q      <= 1'b0;
-      send_deadline_q   <= '0;
-      send_epoch_q      <= '0;
-      send_head_q       <= '0;
-      send_hist_index_q <= '0;
-      send_hist_count_q <= '0;
-      gather_index_q    <= '0;
-      det_capture_q     <= 1'b0;
-      hist_capture_q    <= 1'b0;
-      hist_zero_q       <= 1'b0;
-      capture_index_q   <= '0;
-      det_rows_q        <= '0;
-      hist_rows_q       <= '0;
-      out_valid_q       <= 1'b0;
-      out_patch_q       <= '0;
+      gather_active_q     <= 1'b0;
+      gather_engine_q     <= '0;
+      gather_len_q        <= '0;
+      gather_head_q       <= '0;
+      gather_hist_index_q <= '0;
+      gather_hist_count_q <= '0;
+      gather_patch_q      <= '0;
+      gather_index_q      <= '0;
+      det_capture_q       <= 1'b0;
+      hist_capture_q      <= 1'b0;
+      hist_zero_q         <= 1'b0;
+      capture_index_q     <= '0;
+      capture_engine_q    <= '0;
     end else begin
       det_capture_q <= det_read_o;
       hist_capture_q <= hist_read_o;
       capture_index_q <= fifo_pop ? '0 : gather_index_q;
-      hist_zero_q     <= fifo_pop ? int'(pop_hist_count) < HISTORY_ROUNDS :
-          int'(gather_index_q) + int'(send_hist_count_q) < HISTORY_ROUNDS;
+      capture_engine_q <= fifo_pop ? pop_engine : gather_engine_q;
+      hist_zero_q      <= fifo_pop ? int'(pop_hist_count) < HISTORY_ROUNDS :
+          int'(gather_index_q) + int'(gather_hist_count_q) < HISTORY_ROUNDS;
       if (hist_read_o) begin
-        send_hist_index_q <= hist_next(hist_read_index_o);
+        gather_hist_index_q <= hist_next(hist_read_index_o);
       end
 
       if (fifo_pop) begin
-        det_rows_q  <= '0;
-        hist_rows_q <= '0;
-      end else begin
-        det_rows_q  <= det_rows_q + GatherW'(det_capture_q);
-        hist_rows_q <= hist_rows_q + GatherW'(hist_capture_q);
-      end
-
-      if (fifo_pop) begin
-        send_state_q      <= SEND_FLITS;
-        section_q         <= SECTION_HEADER;
-        section_index_q   <= '0;
-        send_patch_q      <= pop_patch;
-        send_engine_q     <= fifo_entry_q[0].engine;
-        send_len_q        <= pop_len;
-        send_commit_q     <= pop_commit;
-        send_final_q      <= pop_final;
-        send_deadline_q   <= pop_deadline;
-        send_epoch_q      <= pop_epoch;
-        send_head_q       <= pop_head;
-        send_hist_count_q <= pop_hist_count;
-        gather_index_q    <= GatherW'(1);
-      end else if (send_state_q == SEND_FLITS) begin
-        if (gather_index_q != gather_end) begin
-          gather_index_q <= gather_index_q + 1'b1;
+        gather_active_q     <= 1'b1;
+        gather_engine_q     <= pop_engine;
+        gather_len_q        <= pop_len;
+        gather_head_q       <= pop_head;
+        gather_hist_count_q <= pop_hist_count;
+        gather_patch_q      <= pop_patch;
+        gather_index_q      <= GatherW'(1);
+      end else if (gather_active_q) begin
+        gather_index_q <= gather_index_q + 1'b1;
+        if (gather_index_q + 1'b1 == gather_end) begin
+          gather_active_q <= 1'b0;
         end
-        if (out_load) begin
-          if (section_end) begin
-            section_index_q <= '0;
-            unique case (section_q)
-              SECTION_HEADER:   section_q <= SECTION_TAGS;
-              SECTION_TAGS:     section_q <= SECTION_SYNDROME;
-              SECTION_SYNDROME: section_q <= SECTION_ENABLES;
-              SECTION_ENABLES:  section_q <= SECTION_HISTORY;
-              default:          send_state_q <= SEND_IDLE;
+      end
+    end
+  end
+
+  for (genvar e = 0; e < Engines; e++) begin : g_stream
+    logic start;
+    logic det_capture;
+    logic hist_capture;
+    fbp_job_header_t out_header;
+    fbp_job_tags_t out_tags;
+
+    assign start = fifo_pop && pop_engine == engine_index_t'(e);
+    assign det_capture = det_capture_q && capture_engine_q == engine_index_t'(e);
+    assign hist_capture = hist_capture_q && capture_engine_q == engine_index_t'(e);
+
+    // a flit waits until the rows it covers have been captured
+    always_comb begin
+      unique case (section_q[e])
+        SECTION_HEADER: begin
+          flit_ready[e]   = det_rows_q[e] != '0;
+          section_size[e] = SectionW'(1);
+        end
+        SECTION_TAGS: begin
+          flit_ready[e]   = 1'b1;
+          section_size[e] = SectionW'(1);
+        end
+        SECTION_SYNDROME, SECTION_ENABLES: begin
+          flit_ready[e] = det_rows_q[e] == GatherW'(send_len_q[e]) ||
+              int'(det_rows_q[e]) * DETS_PER_ROUND >= (int'(section_index_q[e]) + 1) * FLIT_W;
+          section_size[e] = section_flits(send_len_q[e]);
+        end
+        default: begin
+          flit_ready[e] = int'(hist_rows_q[e]) == HISTORY_ROUNDS ||
+              int'(hist_rows_q[e]) * MECHS_PER_ROUND >= (int'(section_index_q[e]) + 1) * FLIT_W;
+          section_size[e] = SectionW'(HISTORY_FLITS);
+        end
+      endcase
+    end
+
+    assign out_load[e] = send_state_q[e] == SEND_FLITS && flit_ready[e] &&
+        (!out_valid_q[e] || job_ready_i[e]);
+    assign section_end[e] = section_index_q[e] == section_size[e] - 1'b1;
+    assign packet_end[e] = section_q[e] == SECTION_HISTORY && section_end[e];
+
+    assign out_header = '{
+            reserved: '0,
+            deadline: send_deadline_q[e],
+            final_job: send_final_q[e],
+            commit_rounds: send_commit_q[e],
+            window_rounds: send_len_q[e],
+            window_start: window_round_q[e],
+            epoch: send_epoch_q[e],
+            patch: send_patch_q[e]
+        };
+    assign out_tags = '{reserved: '0, tags: window_tags_q[e]};
+
+    always_comb begin
+      unique case (section_q[e])
+        SECTION_HEADER: out_data[e] = out_header;
+        SECTION_TAGS: out_data[e] = out_tags;
+        SECTION_SYNDROME: out_data[e] = syndrome_buf_q[e][int'(section_index_q[e])*FLIT_W+:FLIT_W];
+        SECTION_ENABLES: out_data[e] = enable_buf_q[e][int'(section_index_q[e])*FLIT_W+:FLIT_W];
+        default: out_data[e] = history_buf_q[e][int'(section_index_q[e])*FLIT_W+:FLIT_W];
+      endcase
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        send_state_q[e]    <= SEND_IDLE;
+        section_q[e]       <= SECTION_HEADER;
+        section_index_q[e] <= '0;
+        send_patch_q[e]    <= '0;
+        send_len_q[e]      <= '0;
+        send_commit_q[e]   <= '0;
+        send_final_q[e]    <= 1'b0;
+        send_deadline_q[e] <= '0;
+        send_epoch_q[e]    <= '0;
+        det_rows_q[e]      <= '0;
+        hist_rows_q[e]     <= '0;
+        out_valid_q[e]     <= 1'b0;
+        out_patch_q[e]     <= '0;
+      end else begin
+        if (start) begin
+          det_rows_q[e]  <= '0;
+          hist_rows_q[e] <= '0;
+        end else begin
+          det_rows_q[e]  <= det_rows_q[e] + GatherW'(det_capture);
+          hist_rows_q[e] <= hist_rows_q[e] + GatherW'(hist_capture);
+        end
+
+        if (start) begin
+          send_state_q[e]    <= SEND_FLITS;
+          section_q[e]       <= SECTION_HEADER;
+          section_index_q[e] <= '0;
+          send_patch_q[e]    <= pop_patch;
+          send_len_q[e]      <= pop_len;
+          send_commit_q[e]   <= pop_commit;
+          send_final_q[e]    <= pop_final;
+          send_deadline_q[e] <= pop_deadline;
+          send_epoch_q[e]    <= pop_epoch;
+        end else if (out_load[e]) begin
+          if (section_end[e]) begin
+            section_index_q[e] <= '0;
+            unique case (section_q[e])
+              SECTION_HEADER:   section_q[e] <= SECTION_TAGS;
+              SECTION_TAGS:     section_q[e] <= SECTION_SYNDROME;
+              SECTION_SYNDROME: section_q[e] <= SECTION_ENABLES;
+              SECTION_ENABLES:  section_q[e] <= SECTION_HISTORY;
+              default:          send_state_q[e] <= SEND_IDLE;
             endcase
           end else begin
-            section_index_q <= section_index_q + 1'b1;
+            section_index_q[e] <= section_index_q[e] + 1'b1;
           end
+        end
+
+        if (out_load[e]) begin
+          out_valid_q[e] <= 1'b1;
+          out_patch_q[e] <= send_patch_q[e];
+        end else if (job_ready_i[e]) begin
+          out_valid_q[e] <= 1'b0;
+        end
+      end
+    end
+
+    // gathered window and history
+    always_ff @(posedge clk_i) begin
+      if (start) begin
+        syndrome_buf_q[e] <= '0;
+        enable_buf_q[e]   <= '0;
+        window_tags_q[e]  <= pop_tags;
+      end else if (det_capture) begin
+        syndrome_buf_q[e][int'(capture_index_q)*DETS_PER_ROUND+:DETS_PER_ROUND] <=
+            det_read_detectors_i;
+        enable_buf_q[e][int'(capture_index_q)*DETS_PER_ROUND+:DETS_PER_ROUND] <= det_read_enables_i;
+        if (capture_index_q == '0) begin
+          window_round_q[e] <= det_read_round_i;
         end
       end
 
-      if (out_load) begin
-        out_valid_q <= 1'b1;
-        out_patch_q <= send_patch_q;
-      end else if (job_ready_i) begin
-        out_valid_q <= 1'b0;
+      if (start) begin
+        history_buf_q[e] <= '0;
+      end else if (hist_capture) begin
+        history_buf_q[e][int'(capture_index_q)*MECHS_PER_ROUND+:MECHS_PER_ROUND] <=
+            hist_zero_q ? '0 : hist_read_row_i;
       end
-    end
-  end
 
-  // gathered window and history
-  always_ff @(posedge clk_i) begin
-    if (fifo_pop) begin
-      syndrome_buf_q <= '0;
-      enable_buf_q   <= '0;
-      window_tags_q  <= pop_tags;
-    end else if (det_capture_q) begin
-      syndrome_buf_q[int'(capture_index_q)*DETS_PER_ROUND+:DETS_PER_ROUND] <= det_read_detectors_i;
-      enable_buf_q[int'(capture_index_q)*DETS_PER_ROUND+:DETS_PER_ROUND]   <= det_read_enables_i;
-      if (capture_index_q == '0) begin
-        window_round_q <= det_read_round_i;
+      if (out_load[e]) begin
+        out_flit_q[e] <= '{dest: engine_t'(e), last: packet_end[e], data: out_data[e]};
       end
     end
 
-    if (fifo_pop) begin
-      history_buf_q <= '0;
-    end else if (hist_capture_q) begin
-      history_buf_q[int'(capture_index_q)*MECHS_PER_ROUND+:MECHS_PER_ROUND] <=
-          hist_zero_q ? '0 : hist_read_row_i;
-    end
-
-    if (out_load) begin
-      out_flit_q <= '{dest: send_engine_q, last: packet_end, data: out_data};
-    end
+    assign job_valid_o[e] = out_valid_q[e];
+    assign job_flit_o[e]  = out_flit_q[e];
   end
-
-  assign job_valid_o = out_valid_q;
-  assign job_flit_o  = out_flit_q;
 
   // patches with a queued or partly sent packet
   always_comb begin
     for (int p = 0; p < Patches; p++) begin
-      packet_busy_o[p] = (send_state_q != SEND_IDLE && int'(send_patch_q) == p) ||
-          (out_valid_q && int'(out_patch_q) == p);
+      packet_busy_o[p] = 1'b0;
       for (int e = 0; e < Engines; e++) begin
-        if (fifo_valid_q[e] && int'(fifo_entry_q[e].patch) == p) begin
+        if ((send_state_q[e] != SEND_IDLE && int'(send_patch_q[e]) == p) ||
+            (out_valid_q[e] && int'(out_patch_q[e]) == p) ||
+            (fifo_valid_q[e] && int'(fifo_entry_q[e].patch) == p)) begin
           packet_busy_o[p] = 1'b1;
         end
       end
@@ -420,28 +472,50 @@ module fbp_window_sender #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       grant_i.valid |-> int'(fifo_count) < Engines || fifo_pop);
 
+  grant_engine_in_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_i.valid |-> 32'(grant_i.engine) < Engines);
+
   fifo_packed_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fifo_count == '0 || fifo_valid_q[int'(fifo_count)-1]);
 
   queue_head_in_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fifo_valid_q[0] |-> int'(fifo_entry_q[0].patch) < Patches);
+      fifo_valid_q[0] |-> int'(fifo_entry_q[0].patch) < Patches &&
+      32'(fifo_entry_q[0].engine) < Engines);
 
-  // section reads stay inside their buffers
-  section_in_buffer_a :
+  // reads of one job never overlap another's
+  gather_in_window_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      send_state_q == SEND_FLITS |->
-      ((section_q != SECTION_SYNDROME && section_q != SECTION_ENABLES) ||
-       (int'(section_index_q) + 1) * FLIT_W <= SynBufW) &&
-      (section_q != SECTION_HISTORY || (int'(section_index_q) + 1) * FLIT_W <= HistBufW));
+      gather_active_q |-> gather_index_q != '0 && gather_index_q < gather_end);
 
-  // job stream
-  job_held_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      job_valid_o && !job_ready_i |=> job_valid_o && $stable(
-      job_flit_o
-  ));
+  for (genvar e = 0; e < Engines; e++) begin : g_check
+    // a stream holds one packet, and its rows come while it sends
+    stream_free_at_start_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        g_stream[e].start |-> send_state_q[e] == SEND_IDLE);
+
+    capture_while_sending_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        g_stream[e].det_capture || g_stream[e].hist_capture |-> send_state_q[e] == SEND_FLITS);
+
+    // section reads stay inside their buffers
+    section_in_buffer_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        send_state_q[e] == SEND_FLITS |->
+        ((section_q[e] != SECTION_SYNDROME && section_q[e] != SECTION_ENABLES) ||
+         (int'(section_index_q[e]) + 1) * FLIT_W <= SynBufW) &&
+        (section_q[e] != SECTION_HISTORY ||
+         (int'(section_index_q[e]) + 1) * FLIT_W <= HistBufW));
+
+    // job stream
+    job_held_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        job_valid_o[e] && !job_ready_i[e] |=> job_valid_o[e] && $stable(
+        job_flit_o[e]
+    ));
+  end
 `endif
 
 endmodule

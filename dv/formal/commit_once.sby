@@ -10,7 +10,7 @@ abc bmc3
 read_slang -D FORMAL -D SYNTHESIS fbp_pkg_proof.sv fbp_ram_1r1w_abstract.sv fbp_window_sender.sv fbp_window_mgr.sv fbp_commit.sv fbp_commit_once_check.sv fbp_proof_control.sv fbp_proof_stall.sv fbp_proof_rounds.sv fbp_proof_result_source.sv fbp_once_harness.sv fbp_commit_once_proof.sv --top fbp_commit_once_proof
 prep -top fbp_commit_once_proof
 flatten
-cutpoint w:u_harness.u_window.u_sender.history_buf_q w:u_harness.u_window.u_sender.syndrome_buf_q w:u_harness.u_window.u_sender.enable_buf_q w:u_harness.u_window.tag_q w:u_harness.u_window.deadline_q w:u_commit.decisions_q
+cutpoint w:u_harness.u_window.u_sender.history_buf_q w:u_harness.u_window.u_sender.syndrome_buf_q w:u_harness.u_window.u_sender.enable_buf_q w:u_harness.u_window.tag_q w:u_harness.u_window.deadline_q w:u_commit.stage_data_q w:u_commit.observables_q
 opt_clean
 opt -full
 techmap

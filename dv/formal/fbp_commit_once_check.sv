@@ -21,9 +21,9 @@ module fbp_commit_once_check
     input logic    [CFG.patches-1:0] flush_i,
     input epoch_t  [CFG.patches-1:0] epoch_i,
 
-    input logic          job_valid_i,
-    input logic          job_ready_i,
-    input fbp_job_flit_t job_flit_i,
+    input logic          [CFG.engines-1:0] job_valid_i,
+    input logic          [CFG.engines-1:0] job_ready_i,
+    input fbp_job_flit_t [CFG.engines-1:0] job_flit_i,
 
     input logic             commit_valid_i,
     input logic             commit_ready_i,
@@ -34,6 +34,7 @@ module fbp_commit_once_check
 );
 
   localparam int unsigned P = CFG.patches;
+  localparam int unsigned E = CFG.engines;
   localparam int unsigned PATCH_INDEX_W = (P > 1) ? $clog2(P) : 1;
   localparam int unsigned RING_W = SLOT_W + 1;
   localparam int unsigned RING_SLOTS = 2 * DET_SLOTS;
@@ -95,50 +96,57 @@ module fbp_commit_once_check
     end
   end
 
-  // job packets out
-  logic job_fire;
-  logic job_in_packet_q;
-  logic job_header_fire;
-  fbp_job_header_t job_header;
-  patch_index_t job_patch;
-  logic job_end_found;
-  window_t job_expected_window;
-  window_t job_expected_commit;
-  logic job_match;
-
-  assign job_fire = job_valid_i && job_ready_i;
-  assign job_header_fire = job_fire && !job_in_packet_q;
-  assign job_header = fbp_job_header_t'(job_flit_i.data);
-  assign job_patch = job_header.patch[PATCH_INDEX_W-1:0];
+  // job packets out, one stream per engine
+  logic            [E-1:0] job_fire;
+  logic            [E-1:0] job_in_packet_q;
+  logic            [E-1:0] job_header_fire;
+  fbp_job_header_t [E-1:0] job_header;
+  patch_index_t    [E-1:0] job_patch;
+  logic            [E-1:0] job_match;
 
   always_comb begin
-    index_t first;
-    index_t held;
-    first = released_q[job_patch];
-    held = tail_q[job_patch] - first;
-    job_end_found = 1'b0;
-    job_expected_window = patch_window_i[job_patch];
-    job_expected_commit = patch_commit_i[job_patch];
-    for (int k = MAX_WINDOW - 1; k >= 0; k--) begin
-      if (k < int'(patch_window_i[job_patch]) && k < int'(held) &&
-          ring_end_q[job_patch][slot_of(first+index_t'(k))]) begin
-        job_end_found = 1'b1;
-        job_expected_window = window_t'(k + 1);
-        job_expected_commit = window_t'(k + 1);
+    for (int e = 0; e < E; e++) begin
+      index_t first;
+      index_t held;
+      logic end_found;
+      window_t expected_window;
+      window_t expected_commit;
+      job_fire[e] = job_valid_i[e] && job_ready_i[e];
+      job_header_fire[e] = job_fire[e] && !job_in_packet_q[e];
+      job_header[e] = fbp_job_header_t'(job_flit_i[e].data);
+      job_patch[e] = job_header[e].patch[PATCH_INDEX_W-1:0];
+      first = released_q[job_patch[e]];
+      held = tail_q[job_patch[e]] - first;
+      end_found = 1'b0;
+      expected_window = patch_window_i[job_patch[e]];
+      expected_commit = patch_commit_i[job_patch[e]];
+      for (int k = MAX_WINDOW - 1; k >= 0; k--) begin
+        if (k < int'(patch_window_i[job_patch[e]]) && k < int'(held) &&
+            ring_end_q[job_patch[e]][slot_of(first+index_t'(k))]) begin
+          end_found = 1'b1;
+          expected_window = window_t'(k + 1);
+          expected_commit = window_t'(k + 1);
+        end
       end
+      job_match[e] = (32'(job_header[e].patch) < P) &&
+          (32'(job_header[e].window_rounds) <= 32'(held)) &&
+          (job_header[e].window_start == ring_round_q[job_patch[e]][slot_of(first)]) &&
+          (job_header[e].window_rounds == expected_window) &&
+          (job_header[e].commit_rounds == expected_commit) &&
+          (job_header[e].final_job == end_found) &&
+          (job_header[e].epoch == epoch_i[job_patch[e]]);
     end
-    job_match = (32'(job_header.patch) < P) && (32'(job_header.window_rounds) <= 32'(held)) &&
-        (job_header.window_start == ring_round_q[job_patch][slot_of(first)]) &&
-        (job_header.window_rounds == job_expected_window) &&
-        (job_header.commit_rounds == job_expected_commit) &&
-        (job_header.final_job == job_end_found) && (job_header.epoch == epoch_i[job_patch]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_in_packet_q <= 1'b0;
-    end else if (job_fire) begin
-      job_in_packet_q <= !job_flit_i.last;
+      job_in_packet_q <= '0;
+    end else begin
+      for (int e = 0; e < E; e++) begin
+        if (job_fire[e]) begin
+          job_in_packet_q[e] <= !job_flit_i[e].last;
+        end
+      end
     end
   end
 
@@ -276,18 +284,22 @@ module fbp_commit_once_check
   end
 
   // checks are suspended for a patch whose window memory overflowed, until its flush
-  logic job_checked;
+  logic [E-1:0] job_checked;
   logic commit_checked;
   logic record_checked;
 
-  assign job_checked = job_header_fire && !overflow_q[job_patch];
+  always_comb begin
+    for (int e = 0; e < E; e++) begin
+      job_checked[e] = job_header_fire[e] && !overflow_q[job_patch[e]];
+    end
+  end
   assign commit_checked = commit_header_fire && !overflow_q[commit_patch];
   assign record_checked = record_decision && !overflow_q[record_patch];
 
   // one job open per patch from its header to its transfer, and a record owed for each job
   logic [P-1:0] job_open_q;
   logic [1:0] records_owed_q[P];
-  logic job_single;
+  logic [E-1:0] job_single;
   logic transfer_single;
   logic record_single;
 
@@ -301,7 +313,10 @@ module fbp_commit_once_check
       for (int p = 0; p < P; p++) begin
         logic job_here;
         logic record_here;
-        job_here    = job_header_fire && (32'(job_patch) == p);
+        job_here = 1'b0;
+        for (int e = 0; e < E; e++) begin
+          job_here = job_here || (job_header_fire[e] && (32'(job_patch[e]) == p));
+        end
         record_here = record_decision && (32'(record_patch) == p);
         if (flush_i[p]) begin
           job_open_q[p]     <= 1'b0;
@@ -322,13 +337,28 @@ module fbp_commit_once_check
     end
   end
 
-  assign job_single = !job_open_q[job_patch];
+  // two headers of one patch in the same cycle are two jobs open at once
+  always_comb begin
+    for (int e = 0; e < E; e++) begin
+      job_single[e] = !job_open_q[job_patch[e]];
+      for (int f = 0; f < e; f++) begin
+        if (job_header_fire[f] && job_patch[f] == job_patch[e]) begin
+          job_single[e] = 1'b0;
+        end
+      end
+    end
+  end
   assign transfer_single = job_open_q[commit_patch];
   assign record_single = records_owed_q[record_patch] != '0;
 
   // proof form, one expression each
-  job_window_p :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !job_checked || job_match);
+  for (genvar e = 0; e < E; e++) begin : g_job
+    job_window_p :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !job_checked[e] || job_match[e]);
+
+    job_single_p :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !job_checked[e] || job_single[e]);
+  end
 
   transfer_rounds_p :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !commit_checked || commit_match);
@@ -337,9 +367,6 @@ module fbp_commit_once_check
     record_rounds_p :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !record_checked || record_match);
   end
-
-  job_single_p :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !job_checked || job_single);
 
   transfer_single_p :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !commit_checked || transfer_single);
@@ -358,8 +385,13 @@ module fbp_commit_once_check
 
 `ifndef FORMAL
   // simulation form
-  job_window_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_checked |-> job_match);
+  for (genvar e = 0; e < E; e++) begin : g_job_sim
+    job_window_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) job_checked[e] |-> job_match[e]);
+
+    job_single_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) job_checked[e] |-> job_single[e]);
+  end
 
   transfer_rounds_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_checked |-> commit_match);
@@ -368,9 +400,6 @@ module fbp_commit_once_check
     record_rounds_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) record_checked |-> record_match);
   end
-
-  job_single_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_checked |-> job_single);
 
   transfer_single_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_checked |-> transfer_single);

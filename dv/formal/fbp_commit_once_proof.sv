@@ -31,7 +31,7 @@ module fbp_commit_once_proof
     input engine_t grant_engine_i,
 
     // engines and the result network
-    input logic                  job_ready_i,
+    input logic    [ENGINES-1:0] job_ready_i,
     input logic    [ENGINES-1:0] run_i,
     input logic                  send_i,
     input engine_t               send_engine_i,
@@ -64,8 +64,7 @@ module fbp_commit_once_proof
   logic [PATCHES-1:0] holding;
   epoch_t [PATCHES-1:0] epoch;
   fbp_fault_event_t fault_event;
-  logic delivered;
-  engine_index_t delivered_engine;
+  logic [ENGINES-1:0] delivered;
   fbp_job_header_t [ENGINES-1:0] load_header;
   logic commit_valid;
   logic commit_ready;
@@ -105,7 +104,6 @@ module fbp_commit_once_proof
       .engine_busy_i     (loaded_q),
       .job_ready_i       (job_ready_i),
       .delivered_o       (delivered),
-      .delivered_engine_o(delivered_engine),
       .load_header_o     (load_header),
       .commit_valid_i    (commit_valid),
       .commit_ready_o    (commit_ready),
@@ -145,7 +143,7 @@ module fbp_commit_once_proof
       result_header_q <= '0;
     end else begin
       for (int e = 0; e < ENGINES; e++) begin
-        if (delivered && (delivered_engine == engine_index_t'(e))) begin
+        if (delivered[e]) begin
           loaded_q[e] <= 1'b1;
         end
         if (loaded_q[e] && !result_q[e] && run_i[e]) begin
@@ -281,25 +279,18 @@ module fbp_commit_once_proof
         first.commit_rounds == second.commit_rounds && first.final_job == second.final_job;
   endfunction
 
-  // the commit unit's state encoding, as the unit declares it
-  localparam logic [2:0] IDLE_STATE = 3'd0;
-  localparam logic [2:0] RECEIVE_STATE = 3'd1;
-  localparam logic [2:0] DISCARD_STATE = 3'd2;
-  localparam logic [2:0] PROJECT_STATE = 3'd3;
-  localparam logic [2:0] EMIT_STATE = 3'd4;
-
-  logic [2:0] commit_state;
+  // where a result stands in the commit unit
   fbp_job_header_t source_job;
   fbp_job_header_t commit_job;
+  logic commit_held;
   logic commit_busy;
-  logic emitting;
+  logic record_waiting;
 
-  assign commit_state = u_commit.state_q;
   assign source_job = job_of(u_source.header_q);
-  assign commit_job = job_of(u_commit.header_q);
-  assign commit_busy = commit_state == RECEIVE_STATE || commit_state == PROJECT_STATE ||
-      (commit_state == EMIT_STATE && !u_commit.wm_sent_q);
-  assign emitting = commit_state == EMIT_STATE;
+  assign commit_job = job_of(u_commit.head_q);
+  assign commit_held = u_commit.in_packet_q || u_commit.stage_valid_q;
+  assign commit_busy = (u_commit.in_packet_q && u_commit.keep_q) || u_commit.stage_valid_q;
+  assign record_waiting = u_commit.record_valid_q && !u_commit.record_q.fault;
 
   for (genvar e = 0; e < ENGINES; e++) begin : g_age
     age_m :
@@ -314,9 +305,7 @@ module fbp_commit_once_proof
   assume property (@(posedge clk_i) disable iff (!rst_ni) !sending || young(source_job));
 
   age_commit_m :
-  assume property (@(posedge clk_i) disable iff (!rst_ni) commit_state == IDLE_STATE || young(
-      commit_job
-  ));
+  assume property (@(posedge clk_i) disable iff (!rst_ni) !commit_held || young(commit_job));
 
   // where each live job is on the commit side
   logic [PATCHES-1:0][2:0] stages;
@@ -358,24 +347,20 @@ module fbp_commit_once_proof
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           !(u_harness.window_open[p] || stages[p] != '0) || u_harness.u_check.job_open_q[p]);
 
-      logic lead;
+      // a record leaves with or after its transfer, so it can only lag behind
       logic lag;
 
-      assign lead = emitting && u_commit.header_q.patch == patch_t'(p) &&
-          u_commit.record_sent_q && !u_commit.wm_sent_q;
-      assign lag = emitting && u_commit.header_q.patch == patch_t'(p) &&
-          !u_commit.record_sent_q && u_commit.wm_sent_q;
+      assign lag = record_waiting && u_commit.record_q.patch == patch_t'(p);
 
       records_l :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           32'(u_harness.u_check.records_owed_q[p]) ==
-          32'(u_harness.u_check.job_open_q[p]) - 32'(lead) + 32'(lag));
+          32'(u_harness.u_check.job_open_q[p]) + 32'(lag));
 
       heads_l :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          u_harness.u_check.recorded_q[p] + (lag ? index_t'(u_commit.header_q.commit_rounds) : '0)
-          == u_harness.u_check.released_q[p] +
-          (lead ? index_t'(u_commit.header_q.commit_rounds) : '0));
+          u_harness.u_check.recorded_q[p] + (lag ? index_t'(u_commit.record_q.rounds) : '0) ==
+          u_harness.u_check.released_q[p]);
 
       lag_l :
       assert property (@(posedge clk_i) disable iff (!rst_ni) !lag || u_harness.u_check.record_match);
@@ -426,8 +411,7 @@ module fbp_commit_once_proof
 
     source_job_l :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !(sending && u_source.flit_q == '0) || (commit_state != RECEIVE_STATE &&
-        commit_state != DISCARD_STATE && (!live(
+        !(sending && u_source.flit_q == '0) || (!u_commit.in_packet_q && (!live(
         source_job, 32'(source_job.patch)
     ) || (source_job.window_start == u_harness.expected_start[source_job.patch[PATCH_INDEX_W-1:0]]
           && source_job.commit_rounds ==
@@ -437,11 +421,9 @@ module fbp_commit_once_proof
     // result in the commit unit
     receive_l :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        commit_state <= EMIT_STATE &&
-        (commit_state == RECEIVE_STATE || commit_state == DISCARD_STATE) ==
-        (sending && u_source.flit_q != '0) &&
-        (!(commit_state == RECEIVE_STATE || commit_state == DISCARD_STATE) || (
-        commit_job == source_job && u_commit.receive_count_q == u_source.flit_q &&
+        u_commit.in_packet_q == (sending && u_source.flit_q != '0) &&
+        (!u_commit.in_packet_q || (commit_job == source_job &&
+        u_commit.receive_count_q == u_source.flit_q &&
         u_commit.decision_flits_q == u_source.length_q - 1'b1)));
 
     kept_l :
@@ -450,38 +432,34 @@ module fbp_commit_once_proof
         live(
         commit_job, 32'(commit_job.patch)
     ) && 32'(u_commit.decision_flits_q) + 1 == result_flits(
-        32'(u_commit.header_q.commit_rounds)
+        32'(u_commit.head_q.commit_rounds)
     )));
 
     discard_l :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        commit_state != DISCARD_STATE || 32'(commit_job.patch) >= PATCHES ||
+        !(u_commit.in_packet_q && !u_commit.keep_q) || 32'(commit_job.patch) >= PATCHES ||
         !live(
         commit_job, 32'(commit_job.patch)
     ) || halt[commit_job.patch[PATCH_INDEX_W-1:0]]);
 
-    emit_l :
+    decision_stage_l :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !emitting || (32'(commit_job.patch) < PATCHES &&
-        32'(u_commit.decision_flits_q) + 1 == result_flits(
-        32'(u_commit.header_q.commit_rounds)
-    ) && (u_commit.wm_sent_q ? u_commit.wm_count_q == u_commit.decision_flits_q + 1'b1 :
-          u_commit.wm_count_q <= u_commit.decision_flits_q) &&
-        (u_commit.record_sent_q || (u_commit.record_valid_q && !u_commit.record_q.fault))));
+        !u_commit.stage_valid_q || (u_commit.keep_q &&
+        u_commit.in_packet_q != u_commit.stage_last_q &&
+        !(u_commit.stage_header_q && u_commit.stage_last_q)));
 
+    // a waiting record has no result of its patch behind it in the unit
     record_l :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !(u_commit.record_valid_q && !u_commit.record_q.fault) || (emitting &&
-        !u_commit.record_sent_q && u_commit.record_q.patch == u_commit.header_q.patch &&
-        u_commit.record_q.first_round == u_commit.header_q.window_start &&
-        u_commit.record_q.rounds == u_commit.header_q.commit_rounds &&
-        u_commit.record_q.final_job == u_commit.header_q.final_job));
+        !record_waiting || (32'(u_commit.record_q.patch) < PATCHES &&
+        u_commit.record_q.rounds != '0 && u_commit.record_q.rounds <= window_t'(3) &&
+        !(commit_busy && u_commit.head_q.patch == u_commit.record_q.patch)));
 
     // decision transfer to the window manager
     transfer_packet_l :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        u_harness.u_check.commit_in_packet_q ==
-        (emitting && !u_commit.wm_sent_q && u_commit.wm_count_q != '0) &&
+        u_harness.u_check.commit_in_packet_q == (u_commit.stage_valid_q ?
+        !u_commit.stage_header_q : (u_commit.in_packet_q && u_commit.keep_q)) &&
         u_harness.u_window.commit_header_q == !u_harness.u_check.commit_in_packet_q);
 
     transfer_fields_l :

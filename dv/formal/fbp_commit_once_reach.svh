@@ -42,7 +42,12 @@
   logic job_zero;
   logic transfer_zero;
 
-  assign job_zero = u_check.job_checked && (u_check.job_patch == '0);
+  always_comb begin
+    job_zero = 1'b0;
+    for (int e = 0; e < ENGINES; e++) begin
+      job_zero = job_zero || (u_check.job_checked[e] && (u_check.job_patch[e] == '0));
+    end
+  end
   assign transfer_zero = u_check.commit_checked && (u_check.commit_patch == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

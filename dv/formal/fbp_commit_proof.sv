@@ -4,6 +4,8 @@ module fbp_commit_proof
     parameter int unsigned PATCHES = 2,
     parameter int unsigned COMMIT_LIMIT = 2,
     parameter int unsigned STALL_LIMIT = 2,
+    parameter bit WM_STALLS = 1'b1,
+    parameter bit FOCUS = 1'b0,
     parameter int unsigned RESPONSE_BOUND = 24
 ) (
     input logic clk_i,
@@ -142,6 +144,12 @@ module fbp_commit_proof
     end
   end
 
+  // with FOCUS only patch 0 gets jobs, and the other patches see stray results alone
+  if (FOCUS) begin : g_focus
+    focus_m :
+    assume property (@(posedge clk_i) issue_i[PATCHES-1:1] == '0);
+  end
+
   for (genvar patch = 0; patch < PATCHES; patch++) begin : g_job
     rounds_m :
     assume property (@(posedge clk_i)
@@ -200,6 +208,12 @@ module fbp_commit_proof
       .rst_ni (rst_ni),
       .ready_i({frm_ready_i, wm_ready_i})
   );
+
+  // without WM_STALLS the window manager is ready in every cycle, as its commit port is
+  if (!WM_STALLS) begin : g_wm_ready
+    wm_ready_m :
+    assume property (@(posedge clk_i) wm_ready_i);
+  end
 
   // the unit under proof
   fbp_frm_req_t frm_req;
@@ -263,11 +277,32 @@ module fbp_commit_proof
       .wm_flit_i     (wm_flit)
   );
 
-  // every result of a live job is delivered before the next job of its patch
+  // reach: a second decision record of patch 0
+  fbp_frame_record_t record_out;
+  logic [1:0] first_records_q;
+
+  assign record_out = fbp_frame_record_t'(frm_req.tdata);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_records_q <= '0;
+    end else if (frm_req.tvalid && frm_rsp.tready && !record_out.fault &&
+                 record_out.patch == '0 && first_records_q != 2'd3) begin
+      first_records_q <= first_records_q + 1'b1;
+    end
+  end
+
+  // The cover names rst_ni itself, because with disable iff it was reported reached at a step
+  // that was held in reset.
+  second_record_c :
+  cover property (@(posedge clk_i) rst_ni && first_records_q == 2'd2);
+
+  // every live job's decisions are transferred before the next job of its patch, while its
+  // record may still wait for the frame port
   for (genvar patch = 0; patch < PATCHES; patch++) begin : g_model
-    issued_after_commit_l :
+    issued_after_transfer_l :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        outstanding_q[patch] || !u_check.owe_record_q[patch]);
+        outstanding_q[patch] || !u_check.owe_transfer_q[patch]);
   end
 
 endmodule

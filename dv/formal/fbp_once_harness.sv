@@ -40,10 +40,9 @@ module fbp_once_harness
     input logic    [ENGINES-1:0] engine_busy_i,
 
     // job network and the engines' job slots
-    input  logic                                 job_ready_i,
-    output logic                                 delivered_o,
-    output logic            [ENGINE_INDEX_W-1:0] delivered_engine_o,
-    output fbp_job_header_t [       ENGINES-1:0] load_header_o,
+    input  logic            [ENGINES-1:0] job_ready_i,
+    output logic            [ENGINES-1:0] delivered_o,
+    output fbp_job_header_t [ENGINES-1:0] load_header_o,
 
     // decisions back from the commit side
     input  logic             commit_valid_i,
@@ -168,17 +167,13 @@ module fbp_once_harness
     grant.engine = grant_engine_i;
   end
 
-  // engines: each takes the packet addressed to it and keeps its header
-  logic job_valid;
-  fbp_job_flit_t job_flit;
-  logic job_fire;
-  fbp_job_header_t job_header;
-  engine_index_t job_dest;
+  // engines: each takes the packet of its own stream and keeps its header
+  logic [ENGINES-1:0] job_valid;
+  fbp_job_flit_t [ENGINES-1:0] job_flit;
+  logic [ENGINES-1:0] job_fire;
   fbp_job_header_t [ENGINES-1:0] load_header_q;
 
-  assign job_fire   = job_valid && job_ready_i;
-  assign job_header = fbp_job_header_t'(job_flit.data);
-  assign job_dest   = job_flit.dest[ENGINE_INDEX_W-1:0];
+  assign job_fire = job_valid & job_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -189,11 +184,11 @@ module fbp_once_harness
         if (grant.valid && (grant_engine == engine_index_t'(e))) begin
           pending_q[e] <= 1'b1;
         end
-        if (job_fire && (job_dest == engine_index_t'(e))) begin
-          if (!u_check.job_in_packet_q) begin
-            load_header_q[e] <= job_header;
+        if (job_fire[e]) begin
+          if (!u_check.job_in_packet_q[e]) begin
+            load_header_q[e] <= fbp_job_header_t'(job_flit[e].data);
           end
-          if (job_flit.last) begin
+          if (job_flit[e].last) begin
             pending_q[e] <= 1'b0;
           end
         end
@@ -201,13 +196,17 @@ module fbp_once_harness
     end
   end
 
-  assign delivered_o        = job_fire && job_flit.last && u_check.job_in_packet_q;
-  assign delivered_engine_o = job_dest;
-  assign load_header_o      = load_header_q;
+  always_comb begin
+    for (int e = 0; e < ENGINES; e++) begin
+      delivered_o[e] = job_fire[e] && job_flit[e].last && u_check.job_in_packet_q[e];
+    end
+  end
+
+  assign load_header_o = load_header_q;
 
   // the job network stalls for fewer than STALL_LIMIT cycles in a row
   fbp_proof_stall #(
-      .PORTS(1),
+      .PORTS(ENGINES),
       .LIMIT(STALL_LIMIT)
   ) u_stall (
       .clk_i  (clk_i),

@@ -7,28 +7,32 @@
 
   typedef logic [INDEX_W-1:0] index_t;
 
-  logic flits_state;
-  logic header_waiting;
-  logic header_out;
-  logic last_out;
-  logic [ENGINE_INDEX_W-1:0] packet_engine;
-  patch_index_t packet_patch;
-  patch_index_t sender_patch;
-  patch_index_t out_patch;
-  fbp_job_header_t packet_header;
+  // each engine's packet stream
+  logic [ENGINES-1:0] flits_state;
+  logic [ENGINES-1:0] header_waiting;
+  logic [ENGINES-1:0] header_out;
+  logic [ENGINES-1:0] last_out;
+  logic [ENGINES-1:0] capturing;
+  logic [ENGINES-1:0] gathering;
+  patch_index_t [ENGINES-1:0] sender_patch;
+  patch_index_t [ENGINES-1:0] out_patch;
+  patch_index_t [ENGINES-1:0] packet_patch;
 
-  assign flits_state = u_window.u_sender.send_state_q == SENDING_FLITS;
-  assign header_waiting = flits_state && u_window.u_sender.section_q == HEADER_SECTION;
-  assign header_out = flits_state && u_window.u_sender.section_q == TAGS_SECTION;
-  assign last_out = u_window.u_sender.out_valid_q &&
-      u_window.u_sender.out_flit_q.last;
-  assign sender_patch = u_window.u_sender.send_patch_q[PATCH_INDEX_W-1:0];
-  assign out_patch = u_window.u_sender.out_patch_q[PATCH_INDEX_W-1:0];
-  assign packet_engine = u_window.u_sender.out_valid_q ?
-      u_window.u_sender.out_flit_q.dest[ENGINE_INDEX_W-1:0] :
-      u_window.u_sender.send_engine_q[ENGINE_INDEX_W-1:0];
-  assign packet_patch = u_window.u_sender.out_valid_q ? out_patch : sender_patch;
-  assign packet_header = load_header_q[packet_engine];
+  always_comb begin
+    for (int s = 0; s < ENGINES; s++) begin
+      flits_state[s] = u_window.u_sender.send_state_q[s] == SENDING_FLITS;
+      header_waiting[s] = flits_state[s] && u_window.u_sender.section_q[s] == HEADER_SECTION;
+      header_out[s] = flits_state[s] && u_window.u_sender.section_q[s] == TAGS_SECTION;
+      last_out[s] = u_window.u_sender.out_valid_q[s] && u_window.u_sender.out_flit_q[s].last;
+      capturing[s] = u_window.u_sender.det_capture_q &&
+          32'(u_window.u_sender.capture_engine_q) == s;
+      gathering[s] = u_window.u_sender.gather_active_q &&
+          32'(u_window.u_sender.gather_engine_q) == s;
+      sender_patch[s] = u_window.u_sender.send_patch_q[s][PATCH_INDEX_W-1:0];
+      out_patch[s] = u_window.u_sender.out_patch_q[s][PATCH_INDEX_W-1:0];
+      packet_patch[s] = u_window.u_sender.out_valid_q[s] ? out_patch[s] : sender_patch[s];
+    end
+  end
 
   // the window that the checker expects for each patch, from its ring
   logic [PATCHES-1:0] ready;
@@ -69,11 +73,19 @@
   always_comb begin
     for (int p = 0; p < PATCHES; p++) begin
       window_stages[p] = '0;
-      if (flits_state && sender_patch == patch_index_t'(p)) begin
-        window_stages[p] = window_stages[p] + 1'b1;
-      end
-      if (last_out && out_patch == patch_index_t'(p)) begin
-        window_stages[p] = window_stages[p] + 1'b1;
+      window_open[p] = 1'b0;
+      for (int s = 0; s < ENGINES; s++) begin
+        if (flits_state[s] && sender_patch[s] == patch_index_t'(p)) begin
+          window_stages[p] = window_stages[p] + 1'b1;
+        end
+        if (last_out[s] && out_patch[s] == patch_index_t'(p)) begin
+          window_stages[p] = window_stages[p] + 1'b1;
+        end
+        if ((last_out[s] && out_patch[s] == patch_index_t'(p)) ||
+            (flits_state[s] && sender_patch[s] == patch_index_t'(p) && !header_waiting[s] &&
+             !(header_out[s] && u_window.u_sender.out_valid_q[s]))) begin
+          window_open[p] = 1'b1;
+        end
       end
       for (int e = 0; e < ENGINES; e++) begin
         if (u_window.u_sender.fifo_valid_q[e] &&
@@ -81,18 +93,9 @@
           window_stages[p] = window_stages[p] + 1'b1;
         end
       end
-      window_open[p] = (last_out && out_patch == patch_index_t'(p)) ||
-          (flits_state && sender_patch == patch_index_t'(p) && !header_waiting &&
-           !(header_out && u_window.u_sender.out_valid_q));
     end
     for (int e = 0; e < ENGINES; e++) begin
-      engine_stages[e] = '0;
-      if (flits_state && u_window.u_sender.send_engine_q == engine_t'(e)) begin
-        engine_stages[e] = engine_stages[e] + 1'b1;
-      end
-      if (last_out && u_window.u_sender.out_flit_q.dest == engine_t'(e)) begin
-        engine_stages[e] = engine_stages[e] + 1'b1;
-      end
+      engine_stages[e] = 3'(flits_state[e]) + 3'(last_out[e]);
       for (int k = 0; k < ENGINES; k++) begin
         if (u_window.u_sender.fifo_valid_q[k] &&
             u_window.u_sender.fifo_entry_q[k].engine == engine_t'(e)) begin
@@ -137,65 +140,90 @@
            (e == 0 || u_window.u_sender.fifo_valid_q[e == 0 ? 0 : e-1])));
     end
 
-    // packet in the sender
-    sender_l :
+    // the shared reader serves one stream at a time
+    gather_l :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !flits_state || (32'(u_window.u_sender.send_patch_q) < PATCHES &&
-        32'(u_window.u_sender.send_engine_q) < ENGINES &&
-        u_window.u_sender.section_q <= 3'd4 &&
-        u_window.u_sender.section_index_q < u_window.u_sender.section_size &&
-        u_window.u_sender.send_len_q == u_window.job_len_q[sender_patch] &&
+        !u_window.u_sender.gather_active_q || (
+        32'(u_window.u_sender.gather_engine_q) < ENGINES &&
+        flits_state[u_window.u_sender.gather_engine_q] &&
+        u_window.u_sender.gather_patch_q ==
+        u_window.u_sender.send_patch_q[u_window.u_sender.gather_engine_q] &&
+        u_window.u_sender.gather_len_q ==
+        u_window.u_sender.send_len_q[u_window.u_sender.gather_engine_q] &&
+        32'(u_window.u_sender.gather_patch_q) < PATCHES &&
+        u_window.u_sender.gather_head_q ==
+        u_window.head_q[u_window.u_sender.gather_patch_q[PATCH_INDEX_W-1:0]] &&
         u_window.u_sender.gather_index_q != '0 &&
-        u_window.u_sender.gather_index_q <= u_window.u_sender.gather_end &&
-        32'(u_window.u_sender.det_rows_q) + 32'(u_window.u_sender.det_capture_q) ==
-        ((32'(u_window.u_sender.gather_index_q) < 32'(u_window.u_sender.send_len_q)) ?
-         32'(u_window.u_sender.gather_index_q) : 32'(u_window.u_sender.send_len_q)) &&
-        (!u_window.u_sender.det_capture_q ||
-         u_window.u_sender.capture_index_q == u_window.u_sender.det_rows_q)));
+        u_window.u_sender.gather_index_q < u_window.u_sender.gather_end));
 
-    header_l :
+    capture_l :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !header_waiting || (
-        u_window.u_sender.send_len_q == expected_window[sender_patch] &&
-        u_window.u_sender.send_commit_q == expected_commit[sender_patch] &&
-        u_window.u_sender.send_final_q == expected_final[sender_patch] &&
-        u_window.u_sender.send_epoch_q == epoch_o[sender_patch] &&
-        u_window.u_sender.send_head_q == u_window.head_q[sender_patch] &&
-        ((u_window.u_sender.det_capture_q &&
-          u_window.u_sender.capture_index_q == '0) ?
-         (u_window.u_sender.det_rows_q == '0 &&
-          u_window.u_det_ram.g_keep.kept_q == expected_start[sender_patch]) :
-         (u_window.u_sender.det_rows_q != '0 &&
-          u_window.u_sender.window_round_q == expected_start[sender_patch]))));
+        !u_window.u_sender.det_capture_q || (
+        32'(u_window.u_sender.capture_engine_q) < ENGINES &&
+        flits_state[u_window.u_sender.capture_engine_q]));
 
-    header_out_l :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !header_out || (u_window.u_sender.out_valid_q && u_check.job_match &&
-        u_check.job_header.patch == u_window.u_sender.send_patch_q &&
-        u_window.u_sender.out_patch_q == u_window.u_sender.send_patch_q &&
-        u_window.u_sender.out_flit_q.dest == u_window.u_sender.send_engine_q));
+    for (genvar s = 0; s < ENGINES; s++) begin : g_stream
+      // packet in the stream
+      sender_l :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !flits_state[s] || (32'(u_window.u_sender.send_patch_q[s]) < PATCHES &&
+          u_window.u_sender.section_q[s] <= 3'd4 &&
+          u_window.u_sender.section_index_q[s] < u_window.u_sender.section_size[s] &&
+          u_window.u_sender.send_len_q[s] == u_window.job_len_q[sender_patch[s]] &&
+          32'(u_window.u_sender.det_rows_q[s]) + 32'(capturing[s]) ==
+          ((gathering[s] &&
+            32'(u_window.u_sender.gather_index_q) < 32'(u_window.u_sender.send_len_q[s])) ?
+           32'(u_window.u_sender.gather_index_q) : 32'(u_window.u_sender.send_len_q[s])) &&
+          (!capturing[s] ||
+           u_window.u_sender.capture_index_q == u_window.u_sender.det_rows_q[s])));
 
-    out_l :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !u_window.u_sender.out_valid_q || (
-        u_window.u_sender.out_flit_q.last == (!flits_state || header_waiting) &&
-        32'(u_window.u_sender.out_patch_q) < PATCHES &&
-        32'(u_window.u_sender.out_flit_q.dest) < ENGINES &&
-        (u_window.u_sender.out_flit_q.last || (
-         u_window.u_sender.out_patch_q == u_window.u_sender.send_patch_q &&
-         u_window.u_sender.out_flit_q.dest == u_window.u_sender.send_engine_q))));
+      // the enable section ends only once every row is in
+      rows_in_l :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !flits_state[s] || u_window.u_sender.section_q[s] != 3'd4 ||
+          32'(u_window.u_sender.det_rows_q[s]) == 32'(u_window.u_sender.send_len_q[s]));
 
-    in_packet_l :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        u_check.job_in_packet_q == (u_window.u_sender.out_valid_q ?
-        !header_out : (flits_state && !header_waiting)));
+      header_l :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !header_waiting[s] || (
+          u_window.u_sender.send_len_q[s] == expected_window[sender_patch[s]] &&
+          u_window.u_sender.send_commit_q[s] == expected_commit[sender_patch[s]] &&
+          u_window.u_sender.send_final_q[s] == expected_final[sender_patch[s]] &&
+          u_window.u_sender.send_epoch_q[s] == epoch_o[sender_patch[s]] &&
+          ((capturing[s] && u_window.u_sender.capture_index_q == '0) ?
+           (u_window.u_sender.det_rows_q[s] == '0 &&
+            u_window.u_det_ram.g_keep.kept_q == expected_start[sender_patch[s]]) :
+           (u_window.u_sender.det_rows_q[s] != '0 &&
+            u_window.u_sender.window_round_q[s] == expected_start[sender_patch[s]]))));
 
-    loaded_l :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !u_check.job_in_packet_q || (packet_header.patch == patch_t'(packet_patch) &&
-        packet_header.epoch == epoch_o[packet_patch] &&
-        packet_header.window_start == expected_start[packet_patch] &&
-        packet_header.commit_rounds == expected_commit[packet_patch] &&
-        packet_header.final_job == expected_final[packet_patch]));
+      header_out_l :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !header_out[s] || (u_window.u_sender.out_valid_q[s] && u_check.job_match[s] &&
+          u_check.job_header[s].patch == u_window.u_sender.send_patch_q[s] &&
+          u_window.u_sender.out_patch_q[s] == u_window.u_sender.send_patch_q[s] &&
+          u_window.u_sender.out_flit_q[s].dest == engine_t'(s)));
+
+      out_l :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !u_window.u_sender.out_valid_q[s] || (
+          u_window.u_sender.out_flit_q[s].last == (!flits_state[s] || header_waiting[s]) &&
+          32'(u_window.u_sender.out_patch_q[s]) < PATCHES &&
+          u_window.u_sender.out_flit_q[s].dest == engine_t'(s) &&
+          (u_window.u_sender.out_flit_q[s].last ||
+           u_window.u_sender.out_patch_q[s] == u_window.u_sender.send_patch_q[s])));
+
+      in_packet_l :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          u_check.job_in_packet_q[s] == (u_window.u_sender.out_valid_q[s] ?
+          !header_out[s] : (flits_state[s] && !header_waiting[s])));
+
+      loaded_l :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !u_check.job_in_packet_q[s] || (load_header_q[s].patch == patch_t'(packet_patch[s]) &&
+          load_header_q[s].epoch == epoch_o[packet_patch[s]] &&
+          load_header_q[s].window_start == expected_start[packet_patch[s]] &&
+          load_header_q[s].commit_rounds == expected_commit[packet_patch[s]] &&
+          load_header_q[s].final_job == expected_final[packet_patch[s]]));
+    end
 
   end

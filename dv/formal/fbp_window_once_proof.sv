@@ -31,7 +31,7 @@ module fbp_window_once_proof
     input engine_t grant_engine_i,
 
     // job network, and decisions from the commit side
-    input logic         job_ready_i,
+    input logic   [ENGINES-1:0] job_ready_i,
     input logic         send_i,
     input patch_t       send_patch_i,
     input logic         flit_go_i,
@@ -49,8 +49,7 @@ module fbp_window_once_proof
   logic [PATCHES-1:0] flush;
   logic [PATCHES-1:0] transfer_busy;
   epoch_t [PATCHES-1:0] epoch;
-  logic delivered;
-  engine_index_t delivered_engine;
+  logic [ENGINES-1:0] delivered;
   fbp_job_header_t [ENGINES-1:0] load_header;
   logic commit_valid;
   logic commit_ready;
@@ -88,7 +87,6 @@ module fbp_window_once_proof
       .engine_busy_i     ('0),
       .job_ready_i       (job_ready_i),
       .delivered_o       (delivered),
-      .delivered_engine_o(delivered_engine),
       .load_header_o     (load_header),
       .commit_valid_i    (commit_valid),
       .commit_ready_o    (commit_ready),
@@ -106,11 +104,20 @@ module fbp_window_once_proof
   patch_index_t send_pick;
   patch_index_t send_pick_q;
   fbp_result_header_t send_header;
-  fbp_job_header_t delivered_header;
-  patch_index_t delivered_patch;
+  logic [PATCHES-1:0] delivered_patch;
+  fbp_job_header_t [PATCHES-1:0] delivered_header;
 
-  assign delivered_header = load_header[delivered_engine];
-  assign delivered_patch  = delivered_header.patch[PATCH_INDEX_W-1:0];
+  // two engines never deliver jobs of one patch together
+  always_comb begin
+    delivered_patch  = '0;
+    delivered_header = '0;
+    for (int e = 0; e < ENGINES; e++) begin
+      if (delivered[e]) begin
+        delivered_patch[load_header[e].patch[PATCH_INDEX_W-1:0]] = 1'b1;
+        delivered_header[load_header[e].patch[PATCH_INDEX_W-1:0]] = load_header[e];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -120,9 +127,9 @@ module fbp_window_once_proof
       for (int p = 0; p < PATCHES; p++) begin
         if (flush[p]) begin
           owed_q[p] <= 1'b0;
-        end else if (delivered && (delivered_patch == patch_index_t'(p))) begin
+        end else if (delivered_patch[p]) begin
           owed_q[p]        <= 1'b1;
-          owed_header_q[p] <= delivered_header;
+          owed_header_q[p] <= delivered_header[p];
         end else if (send_done && (send_pick_q == patch_index_t'(p))) begin
           owed_q[p] <= 1'b0;
         end

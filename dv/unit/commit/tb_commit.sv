@@ -94,6 +94,14 @@ module tb_commit;
   logic [15:0] latency_reports[$];
   int unsigned seed;
   round_t next_round[P];
+  int unsigned transfers_owed[P];
+  int unsigned record_cycles[$];
+  patch_t wm_patch;
+  logic wm_in_packet;
+  bit gapless;
+  bit frame_hold;
+  int unsigned sent_lengths[$];
+  int unsigned result_stalls;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) cycle <= 0;
@@ -109,7 +117,7 @@ module tb_commit;
     logic [(MAX_RESULT_FLITS-1)*FLIT_W-1:0] bits = data;
     for (int s = 0; s < int'(header.commit_rounds); s++) begin
       profile_t profile = header.profile_phase[s][PROFILE_W+PHASE_W-1:PHASE_W];
-      phase_t phase = header.profile_phase[s][PHASE_W-1:0];
+      phase_t   phase = header.profile_phase[s][PHASE_W-1:0];
       for (int m = 0; m < MECHS_PER_ROUND; m++) begin
         for (int j = 0; j < OBSERVABLES; j++) begin
           if (bits[MECHS_PER_ROUND*s+m] && masks[profile][phase][m/32][2*(m%32)+j]) begin
@@ -174,16 +182,21 @@ module tb_commit;
             $fatal(1, "record mismatch\n  expected %p\n  observed %p", expected, record_seen);
           end
           records_seen++;
+          record_cycles.push_back(cycle);
           if (held[int'(record_seen.patch)] == 0) $fatal(1, "record of a result that was not held");
           held[int'(record_seen.patch)]--;
         end
       end
       if (wm_valid && wm_ready) begin
+        if (!wm_in_packet) wm_patch = wm_flit.data[PATCH_W-1:0];
+        wm_in_packet = !wm_flit.last;
+        if (wm_flit.last) transfers_owed[int'(wm_patch)]--;
         if (expected_wm.size() == 0) $fatal(1, "unexpected decision flit");
         if (wm_flit.data !== expected_wm.pop_front()) $fatal(1, "decision flit mismatch");
         if (wm_flit.last !== expected_wm_last.pop_front()) $fatal(1, "decision last mismatch");
       end
       if (count_stale) stale_seen++;
+      if (result_valid && !result_ready) result_stalls++;
     end
   end
   /* verilator lint_on BLKSEQ */
@@ -199,7 +212,7 @@ module tb_commit;
   end
 
   always_ff @(posedge clk) begin
-    frm_rsp.tready <= ($urandom_range(99) < ready_percent);
+    frm_rsp.tready <= !frame_hold && ($urandom_range(99) < ready_percent);
     wm_ready <= ($urandom_range(99) < ready_percent);
   end
 
@@ -252,7 +265,7 @@ module tb_commit;
     int flits;
     fbp_frame_record_t expected = '0;
     header.patch = patch_t'(patch);
-    header.epoch = stale ? epoch[patch] + 1'b1 : epoch[patch];
+    header.epoch = stale ? epoch[patch] - 1'b1 : epoch[patch];
     header.window_start = next_round[patch];
     header.commit_rounds = window_t'($urandom_range(8, 1));
     header.final_job = $urandom_range(3) == 0;
@@ -291,7 +304,11 @@ module tb_commit;
     end else begin
       stale_expected++;
     end
-    halt[patch] = halted;
+    // the window manager issues a patch's next job only after its decisions came back
+    while (transfers_owed[patch] != 0) step();
+    if (!stale && !halted) transfers_owed[patch]++;
+    sent_lengths.push_back(flits);
+    if (halted) halt[patch] = 1'b1;
     for (int f = 0; f < flits; f++) begin
       result_valid = 1'b1;
       result_flit.source = header.engine;
@@ -300,9 +317,56 @@ module tb_commit;
       wait_accept_result();
       if (f == 0 && !stale && !halted) held[patch]++;
       result_valid = 1'b0;
-      halt[patch]  = 1'b0;
-      if ($urandom_range(4) == 0) step();
+      if (halted) halt[patch] = 1'b0;
+      if (!gapless && $urandom_range(4) == 0) step();
     end
+  endtask
+
+  // the register unit's flush: halt, then one pulse once the commit unit holds nothing of the patch
+  task automatic flush_patch(int patch);
+    halt[patch] = 1'b1;
+    step();
+    while (holding[patch]) step();
+    if (held[patch] != 0 || transfers_owed[patch] != 0) begin
+      $fatal(1, "flush of patch %0d with a result still owed", patch);
+    end
+    flush[patch] = 1'b1;
+    step();
+    flush[patch] = 1'b0;
+    epoch[patch] = epoch[patch] + 1'b1;
+    halt[patch]  = 1'b0;
+  endtask
+
+  // a flush asked for one cycle after a result's header is taken
+  task automatic flush_after_header(int patch, bit hold_frame);
+    int unsigned released = 0;
+    int unsigned flushed = 0;
+    int unsigned stale_before = stale_seen;
+    frame_hold = hold_frame;
+    fork
+      send_result(patch, 1'b0, 1'b0);
+      begin
+        while (held[patch] == 0) step();
+        flush_patch(patch);
+        flushed = cycle;
+      end
+      begin
+        if (hold_frame) begin
+          repeat (120) step();
+          released   = cycle;
+          frame_hold = 1'b0;
+        end
+      end
+    join
+    if (hold_frame && flushed <= released) $fatal(1, "flush went ahead of a held record");
+    drain();
+
+    // a result of the old epoch is discarded whole, the next one of the new epoch is recorded
+    send_result(patch, 1'b1, 1'b0);
+    send_result(patch, 1'b0, 1'b0);
+    drain();
+    if (stale_seen != stale_before + 1)
+      $fatal(1, "old-epoch result of patch %0d not discarded", patch);
   endtask
 
   task automatic drain();
@@ -339,6 +403,11 @@ module tb_commit;
     failures_expected = 0;
     rst_n = 1'b0;
     foreach (held[patch]) held[patch] = 0;
+    foreach (transfers_owed[patch]) transfers_owed[patch] = 0;
+    wm_in_packet = 1'b0;
+    gapless = 1'b0;
+    frame_hold = 1'b0;
+    result_stalls = 0;
     repeat (3) step();
     rst_n = 1'b1;
 
@@ -359,6 +428,52 @@ module tb_commit;
     drain();
     if (stale_seen != stale_expected)
       $fatal(1, "stale count %0d, expected %0d", stale_seen, stale_expected);
+
+    // a wave of every patch back to back: no stall, records a packet's length apart
+    ready_percent = 100;
+    gapless = 1'b1;
+    for (int wave = 0; wave < 4; wave++) begin
+      int unsigned first_record;
+      record_cycles.delete();
+      sent_lengths.delete();
+      result_stalls = 0;
+      for (int patch = 0; patch < P; patch++) begin
+        send_result(patch, 1'b0, 1'b0);
+      end
+      drain();
+      repeat (4) step();
+      if (result_stalls != 0)
+        $fatal(1, "wave %0d stalled the result network %0d cycles", wave, result_stalls);
+      first_record = record_cycles[0];
+      for (int index = 1; index < P; index++) begin
+        if (record_cycles[index] - record_cycles[index-1] != sent_lengths[index]) begin
+          $fatal(1, "wave %0d: record %0d left %0d cycles after the one before, packet of %0d",
+                 wave, index, record_cycles[index] - record_cycles[index-1], sent_lengths[index]);
+        end
+      end
+      $display("wave %0d: %0d records in %0d cycles", wave, P,
+               record_cycles[P-1] - first_record + 1);
+    end
+
+    // the same wave against a held frame port: it backs up, and nothing is lost or reordered
+    frame_hold = 1'b1;
+    fork
+      for (int patch = 0; patch < P; patch++) begin
+        send_result(patch, 1'b0, 1'b0);
+      end
+      begin
+        repeat (200) step();
+        if (records_seen == 0) $fatal(1, "no record");
+        frame_hold = 1'b0;
+      end
+    join
+    drain();
+    gapless = 1'b0;
+
+    // flush one cycle after a header, with the frame port free and held
+    for (int patch = 0; patch < P; patch++) begin
+      flush_after_header(patch, patch % 2 == 1);
+    end
 
     // fault records: one per fault, after the result in progress
     ready_percent = 30;
@@ -396,6 +511,8 @@ module tb_commit;
     expected_wm_last.delete();
     latency_reports.delete();
     foreach (held[patch]) held[patch] = 0;
+    foreach (transfers_owed[patch]) transfers_owed[patch] = 0;
+    wm_in_packet = 1'b0;
     foreach (next_round[patch]) next_round[patch] = round_t'($urandom);
     repeat (2) step();
     rst_n = 1'b1;
@@ -403,7 +520,8 @@ module tb_commit;
     send_result(2, 1'b0, 1'b0);
     drain();
 
-    if (late_pulses != late_seen) $fatal(1, "late pulses %0d, late records %0d", late_pulses, late_seen);
+    if (late_pulses != late_seen)
+      $fatal(1, "late pulses %0d, late records %0d", late_pulses, late_seen);
     if (commit_pulses != records_seen || failure_pulses != failures_expected) begin
       $fatal(1, "counter pulses %0d commits and %0d failures, expected %0d and %0d", commit_pulses,
              failure_pulses, records_seen, failures_expected);

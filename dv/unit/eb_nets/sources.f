@@ -2,7 +2,6 @@ rtl/fbp_pkg.sv
 rtl/fbp_reset_check.sv
 rtl/fbp_eb_buffer.sv
 rtl/fbp_eb_channel.sv
-rtl/fbp_eb_router.sv
 rtl/fbp_eb_arbiter.sv
 rtl/fbp_eb_fork.sv
 rtl/fbp_eb_job_net.sv

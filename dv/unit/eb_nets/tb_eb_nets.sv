@@ -7,7 +7,7 @@ module tb_eb_nets;
   localparam int unsigned FORMER = MAX_ENGINES;
   localparam int unsigned COMMIT = MAX_ENGINES + 1;
 
-  // three engines with short channels, so absent ports and dropped destinations are covered
+  // three engines with short channels, so absent ports are covered
   localparam fbp_cfg_t SMALL_CFG = '{
       patches: 8,
       window_rounds: 8,
@@ -78,9 +78,9 @@ module tb_eb_nets;
     localparam int unsigned PIPE = CFG.job_stages;
 
     // job subnetwork
-    logic                            job_valid;
-    logic                            job_ready;
-    fbp_job_flit_t                   job_flit;
+    logic          [MAX_ENGINES-1:0] job_valid;
+    logic          [MAX_ENGINES-1:0] job_ready;
+    fbp_job_flit_t [MAX_ENGINES-1:0] job_flit;
     logic          [MAX_ENGINES-1:0] engine_valid;
     logic          [MAX_ENGINES-1:0] engine_ready;
     fbp_job_flit_t [MAX_ENGINES-1:0] engine_flit;
@@ -100,12 +100,11 @@ module tb_eb_nets;
         .drain_o       (drain)
     );
 
-    // job sender, engine receivers and model
+    // one packet stream per engine, engine receivers and model
     fbp_job_flit_t                             job_expected     [MAX_ENGINES] [$];
-    int unsigned                               job_left;
-    int unsigned                               job_index;
-    int unsigned                               job_length;
-    engine_t                                   job_dest;
+    int unsigned                               job_left         [MAX_ENGINES];
+    int unsigned                               job_index        [MAX_ENGINES];
+    int unsigned                               job_length       [MAX_ENGINES];
     int unsigned                               job_packet_count;
     int unsigned                               job_drop_count;
     int unsigned                               occupancy        [MAX_ENGINES];
@@ -118,8 +117,7 @@ module tb_eb_nets;
       fbp_job_flit_t flit;
       flit.data = {$urandom, $urandom, 16'(job_packet_count), 8'(index), 8'(length), $urandom};
       flit.last = index + 1 == length;
-      // only the head's destination counts, so body flits carry noise there
-      flit.dest = (index == 0) ? dest : engine_t'($urandom);
+      flit.dest = dest;
       return flit;
     endfunction
 
@@ -131,6 +129,19 @@ module tb_eb_nets;
       return total;
     endfunction
 
+    // a new packet for engine e, offered from the next edge
+    task automatic job_start(input int e);
+      job_length[e] = 1 + $urandom % MAX_JOB_FLITS;
+      job_index[e]  = 0;
+      job_left[e]   = job_length[e];
+      job_flit[e]  <= job_make(0, job_length[e], engine_t'(e));
+      job_valid[e] <= 1'b1;
+      if (e < ENGINES) begin
+        occupancy[e] += job_length[e];
+        unsent[e] += job_length[e];
+      end
+    endtask
+
     initial begin
       forever begin
         @(posedge clk or negedge rst_n);
@@ -139,27 +150,18 @@ module tb_eb_nets;
             job_expected[e].delete();
             occupancy[e] = 0;
             unsent[e]    = 0;
+            job_left[e]  = 0;
+            job_valid[e] <= 1'b0;
+            if (offer_in_reset) begin
+              job_start(e);
+            end
           end
           drain_pipe   <= '0;
           engine_ready <= '0;
-          job_left = 0;
-          job_valid <= 1'b0;
-          if (offer_in_reset) begin
-            job_length = 1 + $urandom % MAX_JOB_FLITS;
-            job_dest   = engine_t'($urandom % MAX_ENGINES);
-            job_index  = 0;
-            job_left   = job_length;
-            job_flit  <= job_make(0, job_length, job_dest);
-            job_valid <= 1'b1;
-            if (int'(job_dest) < ENGINES) begin
-              occupancy[job_dest] += job_length;
-              unsent[job_dest] += job_length;
-            end
-          end
         end else begin
           // engine ports
           for (int e = 0; e < MAX_ENGINES; e++) begin
-            if (e >= ENGINES && (engine_valid[e] || drain[e])) begin
+            if (e >= ENGINES && (engine_valid[e] || drain[e] || job_ready[e])) begin
               $fatal(1, "tb_eb_nets: absent engine %0d is active", e);
             end
             if (drain[e] != (engine_valid[e] && engine_ready[e])) begin
@@ -177,19 +179,42 @@ module tb_eb_nets;
             end
           end
 
-          // window manager side
-          if (job_valid && job_ready) begin
-            if (int'(job_dest) < ENGINES) begin
-              job_expected[job_dest].push_back(job_flit);
-              unsent[job_dest] -= 1;
-            end else if (job_flit.last) begin
-              job_drop_count <= job_drop_count + 1;
+          // window manager side, flits offered to an absent engine are never taken
+          for (int e = 0; e < MAX_ENGINES; e++) begin
+            if (job_valid[e] && job_ready[e]) begin
+              job_expected[e].push_back(job_flit[e]);
+              unsent[e] -= 1;
+              if (job_flit[e].last) begin
+                job_packet_count <= job_packet_count + 1;
+              end
+              job_left[e] -= 1;
+              job_index[e] += 1;
             end
-            if (job_flit.last) begin
-              job_packet_count <= job_packet_count + 1;
+
+            if (e >= ENGINES) begin
+              if (job_valid[e] && job_left[e] != 0) begin
+                job_drop_count <= job_drop_count + 1;
+              end
+              job_left[e] = 0;
+              if (!stop_new && chance(send_percent)) begin
+                job_start(e);
+              end else begin
+                job_valid[e] <= 1'b0;
+              end
+            end else if (!job_valid[e] || job_ready[e]) begin
+              if (job_left[e] == 0) begin
+                if (!stop_new && chance(send_percent)) begin
+                  job_start(e);
+                end else begin
+                  job_valid[e] <= 1'b0;
+                end
+              end else if (chance(send_percent) || stop_new) begin
+                job_flit[e]  <= job_make(job_index[e], job_length[e], engine_t'(e));
+                job_valid[e] <= 1'b1;
+              end else begin
+                job_valid[e] <= 1'b0;
+              end
             end
-            job_left -= 1;
-            job_index += 1;
           end
 
           // occupancy as the scheduler keeps it: up by the length, down by delayed drain pulses
@@ -201,30 +226,6 @@ module tb_eb_nets;
             end
             if (job_expected[e].size() == JOB_CAPACITY) begin
               full_seen <= 1'b1;
-            end
-          end
-
-          if (!job_valid || job_ready) begin
-            if (job_left == 0) begin
-              if (!stop_new && chance(send_percent)) begin
-                job_length = 1 + $urandom % MAX_JOB_FLITS;
-                job_dest   = engine_t'($urandom % MAX_ENGINES);
-                job_index  = 0;
-                job_left   = job_length;
-                job_flit  <= job_make(0, job_length, job_dest);
-                job_valid <= 1'b1;
-                if (int'(job_dest) < ENGINES) begin
-                  occupancy[job_dest] += job_length;
-                  unsent[job_dest] += job_length;
-                end
-              end else begin
-                job_valid <= 1'b0;
-              end
-            end else if (chance(send_percent) || stop_new) begin
-              job_flit  <= job_make(job_index, job_length, job_dest);
-              job_valid <= 1'b1;
-            end else begin
-              job_valid <= 1'b0;
             end
           end
 
@@ -509,7 +510,7 @@ module tb_eb_nets;
 
     // nothing offered or accepted while reset is asserted
     always @(negedge clk) begin
-      if (!rst_n && (job_ready || engine_valid != '0 || result_ready != '0 || commit_valid ||
+      if (!rst_n && (job_ready != '0 || engine_valid != '0 || result_ready != '0 || commit_valid ||
                      store_ready || sink_valid != '0)) begin
         $fatal(1, "tb_eb_nets: configuration %0d active in reset (%b %b %b %b %b %b)", c,
                job_ready, engine_valid, result_ready, commit_valid, store_ready, sink_valid);
@@ -517,11 +518,11 @@ module tb_eb_nets;
     end
 
     always_comb begin
-      idle[c] = !job_valid && result_valid == '0 && !store_valid && !commit_valid &&
+      idle[c] = result_valid == '0 && !store_valid && !commit_valid &&
           engine_valid == '0 && sink_valid == '0;
       for (int e = 0; e < MAX_ENGINES; e++) begin
         idle[c] &= job_expected[e].size() == 0 && result_expected[e].size() == 0 &&
-            occupancy[e] == 0;
+            occupancy[e] == 0 && (e >= ENGINES || !job_valid[e]);
       end
       for (int s = 0; s < SINKS; s++) begin
         idle[c] &= table_expected[s].size() == 0;
@@ -684,7 +685,7 @@ module tb_eb_nets;
     drain_all("final drain");
     for (int c = 0; c < CONFIGS; c++) begin
       $display(
-          "configuration %0d: %0d job packets (%0d to absent engines), %0d result packets, %0d table flits",
+          "configuration %0d: %0d job packets (%0d offered at absent engines), %0d result packets, %0d table flits",
           c, job_packets[c], job_dropped[c], result_packets[c], table_flits[c]);
       if (job_packets[c] < 200 || result_packets[c] < 200 || table_flits[c] < 2000) begin
         $fatal(1, "tb_eb_nets: too little traffic (%0d jobs, %0d results, %0d table flits)",
@@ -692,7 +693,7 @@ module tb_eb_nets;
       end
     end
     if (job_dropped[1] == 0) begin
-      $fatal(1, "tb_eb_nets: no job packet went to an absent engine");
+      $fatal(1, "tb_eb_nets: no job packet was offered at an absent engine");
     end
 
     $display("PASS tb_eb_nets");
