@@ -68,6 +68,10 @@ The other limits are fixed in every build.
    * - phases per profile
      - 6
 
+A round slice (the beats of one phase) may have up to 8 beats, and every
+job is charged for 8 beats a slice whatever its image uses. The architecture
+aimed at 7 beats a slice, which the shipped 12x18 honeycomb does not reach.
+
 Ports
 -----
 
@@ -513,7 +517,9 @@ every earlier burst has taken its last beat, and the slot is checked for use
 in that cycle. A burst that fails a check takes its beats and writes none of
 them. Otherwise every beat is written, except a beat whose ``wstrb`` is not
 all ones, which is ignored. One B response is returned per burst, in burst
-order, with ``bid`` equal to ``awid``.
+order, with ``bid`` equal to ``awid``. At most four started bursts can wait
+for their responses to be taken, and a further burst waits to start until one
+of them is taken.
 
 .. list-table::
    :header-rows: 1
@@ -538,7 +544,7 @@ order, with ``bid`` equal to ``awid``.
      - 64-bit word within the table
    * - 2:0
      - zero
-     - byte offset
+     - byte offset, other values fail the burst
 
 .. list-table::
    :header-rows: 1
@@ -554,7 +560,7 @@ order, with ``bid`` equal to ``awid``.
    * - 1 phase header
      - 0 to 5
      - 1
-     - check, detector, mechanism and beat counts of the phase
+     - check, detector, mechanism and beat counts of the phase, and its continued beats
    * - 2 detectors
      - 0 to 5
      - 288
@@ -562,7 +568,7 @@ order, with ``bid`` equal to ``awid``.
    * - 3 beats
      - 0 to 5
      - 512
-     - word ``64 b + l / 2`` holds lane ``l`` of beat ``b``, even lanes in bits 31:0
+     - word ``64 b + l / 2`` holds lane ``l`` of beat ``b`` (0 to 7), even lanes in bits 31:0
    * - 4 priors
      - 0 to 5
      - 24
@@ -576,12 +582,14 @@ order, with ``bid`` equal to ``awid``.
      - 1
      - bit 0 set activates the slot, clear deactivates it
 
-A burst fails when a word it covers lies outside the table (``index`` at or
-beyond the word count), when the phase field does not fit the table, when the
-table kind is 6, or when the slot is in use. A slot is in use while any patch
-selects it (the active or the pending selection) or any stored round, job or
-result was formed from it. A successful write to any table of a slot returns
-the slot to ``LOADING`` and makes it unselectable until it is activated again.
+A burst fails when ``awsize`` is not 3 or ``awburst`` is not INCR, when
+address bits 31:22 or 2:0 are not zero, when a word it covers lies outside the
+table (``index`` at or beyond the word count), when the phase field does not
+fit the table, when the table kind is 6, or when the slot is in use. A slot is
+in use while any patch selects it (the active or the pending selection) or any
+stored round, job or result was formed from it. A successful write to any
+table of a slot returns the slot to ``LOADING`` and makes it unselectable
+until it is activated again.
 
 .. list-table::
    :header-rows: 1
@@ -626,6 +634,9 @@ Image words
    * - phase header
      - 55:48
      - ``beats`` of the phase
+   * - phase header
+     - ``56 + b`` for b = 0 to 7
+     - ``continued``, set when the last check of beat ``b`` continues into beat ``b + 1``
    * - detector term (16 bits)
      - 8:0, 11:9, 12, 14:13, 15
      - ``check``, ``offset`` (rounds back), ``start_rule`` (0 drop, 1 disable), ``swap_rule`` (0 keep, 1 drop, 2 disable), ``valid``
@@ -633,18 +644,31 @@ Image words
      - 8:0, 11:9, 12, 13, 14, 22:16
      - ``mech``, ``back`` (rounds back), ``first`` (the lane starts a check), ``keep`` (the edge survives a swap boundary), ``valid``, ``det`` (the check's detector index)
 
-Unused and reserved bits must be written as zero. The counts and reaches of
-an image must keep to the limits given under Configuration. The load-time
-checks below do not compare the check, detector and mechanism counts of a
-phase header with those limits. A
-detector term of round ``r`` with offset ``k`` reads check ``check`` of round
-``r - k``. A beat lane of a check of round ``r`` is an edge to mechanism
-``mech`` of round ``r - back``. The valid lanes of a beat are lanes 0 to
-n - 1, and each check occupies contiguous lanes from a lane with ``first``
-set, so a check lies in one beat. A detector must occupy at most one such
-segment in its phase. Every beat, detector and prior word that the phase
-headers bring into use must be written before activation, because the checks
-read them and unwritten words hold no defined value.
+Unused and reserved bits must be written as zero. The counts, lanes and
+reaches of an image must keep to the limits given under Configuration, and
+the load-time checks refuse an image that breaks them. A detector term of
+round ``r`` with offset ``k`` reads check ``check`` of round ``r - k``. A beat
+lane of a check of round ``r`` is an edge to mechanism ``mech`` of round
+``r - back``. No two valid lanes of one beat may map to the same bank,
+``(mech - 33 back) mod 128``, so a phase needs at least as many beats as its
+busiest bank has edges.
+
+The valid lanes of a beat are lanes 0 to n - 1. Each check occupies
+contiguous lanes that begin at a lane with ``first`` set and run up to the
+next such lane or the last valid lane, and holds 1 to 12 lanes. A detector
+must occupy at most one check in its phase.
+
+A check may be split over two beats of a phase. When ``continued`` bit ``b``
+is set, beat ``b`` has all 128 lanes valid and its last check continues at
+lane 0 of beat ``b + 1``. That lane has ``first`` clear and the ``det`` of the
+continued check, and the lanes of beat ``b + 1`` up to its next ``first``
+lane belong to the same check. The 12-lane limit counts the lanes of both
+beats. The last beat of a phase is never continued, and lane 0 of a valid
+beat that does not follow a continued beat has ``first`` set.
+
+Every beat, detector and prior word that the phase headers bring into use
+must be written before activation, because the checks read them and
+unwritten words hold no defined value.
 
 Activation and load-time checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -655,7 +679,9 @@ every replica and the checks below have run over the slot's tables as they
 stand. The B response of the activate write is returned only then, ``OKAY``
 when the slot became ``ACTIVE`` and ``SLVERR`` when a check failed, in which
 case the slot is left in ``LOADING`` and ``STORE_STATUS`` holds the error code.
-Writing 0 returns an unused slot to ``EMPTY``. While a slot's activation runs,
+Writing 0 returns an unused slot to ``EMPTY``, and the checks then take its
+slot and phase headers as unwritten, so these must be written again before
+the slot is activated (code 3 otherwise). While a slot's activation runs,
 a burst to that slot and any other activate write wait to start until it has
 ended.
 
@@ -665,18 +691,24 @@ ended.
    * - code
      - failed check
    * - 1
-     - two valid lanes of one beat map to one bank, that is ``(mech - 32 back) mod 128`` repeats
+     - two valid lanes of one beat map to one bank, that is ``(mech - 33 back) mod 128`` repeats
    * - 2
-     - an index out of range: ``mech`` at or beyond the phase's mechanisms, ``det`` at or beyond its detectors, or a term's ``check`` at or beyond the checks of the phase it reads
+     - an index out of range: ``det`` at or beyond the phase's detectors, a lane's ``mech`` at or beyond the mechanisms of the phase it reads, or a term's ``check`` at or beyond the checks of the phase it reads
    * - 3
-     - a beat count or a phase count of 0 or above its limit
+     - a phase count of 0 or above 6, or a beat count of a used phase of 0 or above 8
    * - 4
      - a term offset or lane ``back`` above the limit on reaching back
    * - 5
-     - a lane layout fault: a valid lane after an invalid one, lane 0 of a valid beat without ``first``, a check of more than 12 lanes, or one detector split over two check segments
+     - a lane layout fault: a valid lane after an invalid one, lane 0 of a valid beat without ``first`` (except after a continued beat), a check of more than 12 lanes over one or two beats, one detector in two checks of its phase, a ``continued`` bit set for the last beat or a beat past it, a continued beat with an invalid lane, or lane 0 after a continued beat that is invalid, has ``first`` set or carries another ``det``
+   * - 6
+     - a phase above its limits: more than 288 checks, 96 detectors or 288 mechanisms in its header, or more than 864 valid lanes over its beats
 
-The phase that a term or lane reads is the profile's phase ``k`` steps earlier,
-modulo the phase count.
+The checks cover the phases below the phase count. The phase that a term or
+lane reads is the profile's phase ``k`` steps earlier, modulo the phase count.
+When several checks fail, the lowest code is reported. A phase whose busiest
+bank has more than 8 edges cannot be placed in 8 beats, so it is refused
+either with code 3 (a beat count above 8) or with code 1 (two edges of one
+bank in a beat).
 
 Profile selection
 ~~~~~~~~~~~~~~~~~
@@ -708,8 +740,12 @@ reserved offset, a patch block at or beyond ``CFG.patches``, or an offset that
 is not a multiple of 4), a write to a read-only register, or a write whose
 ``pstrb`` is not all ones gets ``PSLVERR``. A write that gets ``PSLVERR``
 changes nothing. A write takes effect at the end of its access phase, and a
-read returns the value before any update made in its access cycle. Bits
-outside the fields below read as zero and are ignored on write.
+read returns the value before any update made in its access cycle. A
+``P_PROFILE`` write is the exception. Its selection reaches the profile store
+at the end of the setup phase, so that the access phase can return the
+store's answer, and the register reads the new value from the end of the
+access phase. Bits outside the fields below read as zero and are ignored on
+write.
 
 .. list-table::
    :header-rows: 1
@@ -859,7 +895,7 @@ outside the fields below read as zero and are ignored on write.
      - 13:8
      - ``maximum``
      - 32
-     - iterations a job may run with extras
+     - iterations a job may run with extras, at most 32
    * - ``TIME``
      - 15:0
      -
@@ -1020,13 +1056,23 @@ The counters are 32 bits and stop at 0xFFFF_FFFF. The per-patch counters and
 ``MAX_LATENCY`` are cleared by reset and at the end of the patch's flush, and
 ``MALFORMED`` and ``STALE`` by reset only.
 
-A write to ``ITER`` with ``guaranteed`` 0 or above ``maximum`` gets
-``PSLVERR``. ``W`` and ``C`` may be changed only while the patch is
-``DISABLED`` or ``ARMED``. A write that changes them in another state, or
-that breaks the limits given under Jobs and windows, gets ``PSLVERR``. The
-reset values keep those limits in every supported configuration. Setting
-``enable`` needs a pending or an active profile selection, otherwise
-``PSLVERR``. A write of ``flush`` while a flush runs is ignored.
+A write to ``ITER`` with ``guaranteed`` 0 or above ``maximum``, or with
+``maximum`` above 32, gets ``PSLVERR`` and leaves ``ITER`` as it was. ``W``
+and ``C`` may be changed only while the patch is ``DISABLED`` or ``ARMED``.
+A write that changes them in another state, or that breaks the limits given
+under Jobs and windows, gets ``PSLVERR``. The reset values keep those limits
+in every supported configuration. Setting ``enable`` needs a pending or an
+active profile selection, otherwise ``PSLVERR``. A write of ``flush`` while a
+flush runs is ignored.
+
+``P_STATUS`` reads the state against which the first beat of a round packet
+of the patch is judged in the same cycle. It reads ``ARMED`` from the first
+cycle after a write that sets ``enable`` on a ``DISABLED`` patch. From the
+first cycle in which ``P_CTRL.flush`` reads 0 after a flush, it reads
+``ARMED`` when ``P_CTRL.enable`` is set and ``DISABLED`` when it is clear, so
+a start packet whose first beat arrives in that cycle is accepted by an
+enabled patch. No packet of a patch is accepted in a cycle in which its
+``P_STATUS`` reads ``DISABLED``.
 
 Requests that meet
 ------------------

@@ -46,22 +46,57 @@ memory behind the old ones until the final result has been committed.
 Packet sender
 -------------
 
-The sender is the submodule ``fbp_window_sender``. It holds the grant queue,
-the window and history buffers and the flit sequence. It reads the job
-registers, epoch, head, tags and history pointer and count of every patch from
-the window manager and drives the read ports of both memories, which stay in
+The sender is the submodule ``fbp_window_sender``. It has one packet stream
+per engine, so packets of one wave to different engines leave side by side,
+and one reader that is shared by all streams. It reads the job registers,
+epoch, head, tags and history pointer and count of every patch from the
+window manager and drives the read ports of both memories, which stay in
 ``fbp_window_mgr`` beside their write logic. It also computes
 ``packet_busy_o``.
 
-Grants are queued in a FIFO of ``CFG.engines`` entries. The sender takes one
-entry at a time. In the cycle it takes an entry it issues the first reads of
-the detector and history memories, one row of each per cycle, and it latches
-the window's tags from the flops. The rows are captured into a window buffer
-and a history buffer, and each flit is offered as soon as the rows it covers
-have been captured. At W = 8 the reads stay ahead of the flits, so a packet
-leaves at one flit per cycle when ``job_ready_i`` is high. The first flit is
-offered in the fourth cycle after the grant cycle and, without backpressure, the
-last in the 31st. Packets queued back to back are separated by three idle cycles.
+Grants are queued in a FIFO of ``CFG.engines`` entries, in grant order. The
+reader takes the entry at the head when it is idle and the stream of the
+entry's engine holds no packet. In the cycle it takes an entry it issues the
+first reads of the detector and history memories and loads the job registers
+and the window's tags into that stream. It then reads one row of each memory
+per cycle, ``max(W, 6)`` rows in all, and the rows are captured into the
+stream's own window and history buffers. The reader takes the next entry in
+the cycle after its last read, so it starts at most one job every
+``max(W, 6)`` cycles.
+
+Each stream offers a flit as soon as the rows that the flit covers have been
+captured. The reads stay ahead of the flits, so a packet leaves at one flit
+per cycle while its job channel is ready. Each stream holds its own output
+register, so a stream that its engine does not take stalls only that
+engine's packet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - timing, W = 8, channel ready, cycles after the grant cycle
+     - first flit offered
+     - last flit offered
+   * - grants at least 8 cycles apart (the scheduler places jobs at least 9
+       cycles apart)
+     - 4
+     - 31
+   * - grants in consecutive cycles, the k-th job of the burst (k = 0 to 3)
+     - 4 + 7k
+     - 31 + 7k
+
+The job channel adds ``CFG.job_stages`` cycles (4 in the shipped build). A
+job placed by the scheduler therefore has its first flit at its engine 8
+cycles after the grant and its last flit 35 cycles after it, which is the
+load term ``CHARGE_LOAD`` of the charge, as long as the engine takes the
+packet. A shorter window has fewer flits and ends earlier. The unit test
+``window_mgr`` checks the figures of the table (``aligned_wave``). The
+top-level checker ``fbp_load_check`` checks the first flit against
+``CHARGE_LOAD - MAX_JOB_FLITS + 1`` cycles and the last against
+``CHARGE_LOAD`` in every top-level run, for the jobs granted while the frame
+port has taken every record for ``2 * DEADLINE_CYCLES`` cycles.
+
+A stream needs its own window, history and tag buffers and output register
+(about 3,700 flops), so the sender holds ``CFG.engines`` copies of them.
 
 Results
 -------
@@ -111,10 +146,11 @@ Ports
      - in
      - ``fbp_job_grant_t``
      - at most one grant per cycle, only for a patch whose request is valid
+       and an engine below ``CFG.engines``
    * - ``job_valid_o``, ``job_ready_i``, ``job_flit_o``
      - out, in, out
-     - ``fbp_job_flit_t``
-     - job packets, ``dest`` is the granted engine
+     - ``fbp_job_flit_t`` per engine
+     - one packet stream per engine, ``dest`` is the stream's engine
    * - ``commit_valid_i``, ``commit_ready_o``, ``commit_flit_i``
      - in, out, in
      - ``fbp_result_flit_t``
@@ -155,7 +191,12 @@ Rules for the neighbours
 ------------------------
 
 The register unit must raise ``flush_i`` only while ``packet_busy_o`` of the
-patch is low and the commit unit is not sending a result of the patch. A
+patch is low and the commit unit is not sending a result of the patch. The
+scheduler grants an engine only after the engine has taken the whole packet
+of its previous job, which follows from its rule on stored jobs. A grant for
+an engine whose stream still holds a packet is kept in the FIFO until that
+packet has left, and holds the grants behind it. A grant for an engine at or
+above ``CFG.engines`` is dropped. A
 round that meets a full memory is dropped in the same cycle as a commit that
 frees slots, because the check uses the count before the commit. Results are
 expected only for the outstanding job of a patch and with its current epoch,

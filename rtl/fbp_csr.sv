@@ -76,6 +76,7 @@ module fbp_csr
   localparam int unsigned PATCH_INDEX_W = (CFG.patches > 1) ? $clog2(CFG.patches) : 1;
   localparam int unsigned COUNTERS = 9;
   localparam int unsigned SETTLE_CYCLES = 4;
+  localparam iter_t ITER_LIMIT = iter_t'(MAX_EXTRA);
   localparam window_t WINDOW_RESET = window_t'(CFG.window_rounds);
   localparam window_t COMMIT_RESET = window_t'(CFG.window_rounds / 2);
 
@@ -204,6 +205,10 @@ module fbp_csr
         state_view[patch] = 3'd5;
       end else if (faulted_q[patch]) begin
         state_view[patch] = 3'd4;
+      end else if (patch_state_i[patch] == 3'd0 && enable_q[patch]) begin
+        // read ARMED while the ingress still holds DISABLED with the enable set, because it
+        // already judges packets as ARMED in that cycle (after an enable write or a flush)
+        state_view[patch] = 3'd1;
       end else begin
         state_view[patch] = patch_state_i[patch];
       end
@@ -242,7 +247,8 @@ module fbp_csr
         REG_CTRL, REG_ITER, REG_IRQ_STATUS, REG_IRQ_ENABLE: ;
         default: write_error = 1'b1;
       endcase
-      if ((global_offset == REG_ITER) && ((wdata[5:0] == '0) || (wdata[5:0] > wdata[13:8]))) begin
+      if ((global_offset == REG_ITER) && ((wdata[5:0] == '0) || (wdata[5:0] > wdata[13:8]) ||
+                                          (wdata[13:8] > ITER_LIMIT))) begin
         write_error = 1'b1;
       end
     end else if (patch_space) begin
@@ -647,10 +653,20 @@ module fbp_csr
     ));
   end
 
+  // a patch that reads DISABLED takes no packet
+  for (genvar patch = 0; patch < CFG.patches; patch++) begin : g_state_check
+    disabled_view_closed_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        state_view[patch] == 3'd0 |-> !patch_enable_o[patch]);
+  end
+
   for (genvar patch = 0; patch < CFG.patches; patch++) begin : g_window_check
     commit_below_window_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) commit_q[patch] < window_q[patch]);
   end
+
+  iter_maximum_in_limit_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) maximum_q <= ITER_LIMIT);
 
   fbp_reset_check u_no_ready_in_reset (
       .clk_i  (clk_i),

@@ -342,9 +342,9 @@ module fbp_top
   // windows and dispatch
   fbp_job_request_t [P-1:0] request;
   fbp_job_grant_t grant;
-  logic job_valid;
-  logic job_ready;
-  fbp_job_flit_t job_flit;
+  logic [MAX_ENGINES-1:0] job_valid;
+  logic [MAX_ENGINES-1:0] job_ready;
+  fbp_job_flit_t [MAX_ENGINES-1:0] job_flit;
   logic commit_valid;
   logic commit_ready;
   fbp_result_flit_t commit_flit;
@@ -366,9 +366,9 @@ module fbp_top
       .flush_i       (flush),
       .request_o     (request),
       .grant_i       (grant),
-      .job_valid_o   (job_valid),
-      .job_ready_i   (job_ready),
-      .job_flit_o    (job_flit),
+      .job_valid_o   (job_valid[E-1:0]),
+      .job_ready_i   (job_ready[E-1:0]),
+      .job_flit_o    (job_flit[E-1:0]),
       .commit_valid_i(commit_valid),
       .commit_ready_o(commit_ready),
       .commit_flit_i (commit_flit),
@@ -385,6 +385,16 @@ module fbp_top
   fbp_engine_to_sched_t [E-1:0] engine_status;
   fbp_sched_to_engine_t [E-1:0] engine_control;
   logic [E-1:0][JOB_LEN_W+1:0] occupancy;
+
+  // end rounds, taken from the first beat of each round leaving the ingress
+  fbp_round_end_t round_end;
+
+  always_comb begin
+    round_end       = '0;
+    round_end.valid = round_valid && round_ready && round_beat.last_round && round_beat.beat == '0;
+    round_end.patch = round_beat.patch;
+    round_end.stamp = round_beat.stamp;
+  end
 
   fbp_fair_sched #(
       .CFG(CFG)
@@ -404,6 +414,7 @@ module fbp_top
       .period_i    (patch_period),
       .flush_i     (flush),
       .halt_i      (patch_halt),
+      .round_end_i (round_end),
       .occupancy_o (occupancy),
       .due_o       (job_due)
   );
@@ -470,6 +481,11 @@ module fbp_top
       .commit_ready_i(result_ready),
       .commit_flit_o (result_flit)
   );
+
+  if (E < MAX_ENGINES) begin : g_no_stream
+    assign job_valid[MAX_ENGINES-1:E] = '0;
+    assign job_flit[MAX_ENGINES-1:E]  = '0;
+  end
 
   // engines
   for (genvar engine = 0; engine < MAX_ENGINES; engine++) begin : g_engine
@@ -542,6 +558,7 @@ module fbp_top
     unused_top = 1'b0;
     for (int engine = E; engine < MAX_ENGINES; engine++) begin
       unused_top ^= drain[engine] ^ engine_job_valid[engine] ^ (^engine_job_flit[engine]) ^
+          job_ready[engine] ^
           engine_table_valid[engine] ^ (^engine_table_flit[engine]) ^
           engine_result_ready[engine];
     end
@@ -570,7 +587,7 @@ module fbp_top
         if (grant.valid && (32'(grant.engine) == engine)) begin
           granted_total <= granted_total + int'(request[grant.patch].flits);
         end
-        if (job_valid && job_ready && (32'(job_flit.dest) == engine)) begin
+        if (job_valid[engine] && job_ready[engine]) begin
           sent_total <= sent_total + 1;
         end
         if (drain[engine]) begin

@@ -23,9 +23,9 @@ module fbp_window_mgr #(
     output fbp_pkg::fbp_job_request_t [CFG.patches-1:0] request_o,
     input fbp_pkg::fbp_job_grant_t grant_i,
 
-    output logic      job_valid_o,
-    input  logic      job_ready_i,
-    output job_flit_t job_flit_o,
+    output logic      [CFG.engines-1:0] job_valid_o,
+    input  logic      [CFG.engines-1:0] job_ready_i,
+    output job_flit_t [CFG.engines-1:0] job_flit_o,
 
     input  logic         commit_valid_i,
     output logic         commit_ready_o,

@@ -48,6 +48,7 @@
 #define FBP_CTRL_ENABLE             (1u << 0)
 #define FBP_ITER_GUARANTEED(n)      ((uint32_t)(n) & 0x3Fu)
 #define FBP_ITER_MAXIMUM(n)         (((uint32_t)(n) & 0x3Fu) << 8)
+#define FBP_ITER_MAXIMUM_LIMIT      32u
 
 /* STORE_STATUS fields */
 #define FBP_SLOT_EMPTY              0u
@@ -57,6 +58,15 @@
 #define FBP_STORE_SLOT_STATE(v, s)  (((v) >> (2u * (s))) & 0x3u)
 #define FBP_STORE_ERROR(v)          (((v) >> 8) & 0xFu)
 #define FBP_STORE_ERROR_SLOT(v)     (((v) >> 12) & 0x3u)
+
+/* STORE_STATUS error codes */
+#define FBP_STORE_OK                0u
+#define FBP_STORE_BANK              1u
+#define FBP_STORE_RANGE             2u
+#define FBP_STORE_COUNT             3u
+#define FBP_STORE_REACH             4u
+#define FBP_STORE_LAYOUT            5u
+#define FBP_STORE_LIMIT             6u
 
 /* IRQ_STATUS and IRQ_ENABLE bits */
 #define FBP_IRQ_FAULT               (1u << 0)
@@ -107,6 +117,14 @@
 #define FBP_PROFILE_ADDR(slot, phase, table, index)                                  \
   ((((uint32_t)(slot) & 0x3u) << 20) | (((uint32_t)(phase) & 0x7u) << 17) |          \
    (((uint32_t)(table) & 0x7u) << 14) | (((uint32_t)(index) & 0x7FFu) << 3))
+
+/* phase header word */
+#define FBP_PHASE_CHECKS(n)         ((uint64_t)(n) & 0xFFFFu)
+#define FBP_PHASE_DETECTORS(n)      (((uint64_t)(n) & 0xFFFFu) << 16)
+#define FBP_PHASE_MECHANISMS(n)     (((uint64_t)(n) & 0xFFFFu) << 32)
+#define FBP_PHASE_BEATS(n)          (((uint64_t)(n) & 0xFFu) << 48)
+#define FBP_PHASE_CONTINUED(b)      ((uint64_t)1u << (56u + (uint32_t)(b)))
+#define FBP_PHASE_BEATS_MAX         7u
 
 /* frame-update record fields */
 #define FBP_RECORD_PATCH(r)         ((uint32_t)((r) & 0xFu))

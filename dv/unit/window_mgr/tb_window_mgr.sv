@@ -22,6 +22,7 @@ module tb_window_mgr;
 
   typedef struct packed {
     logic [MaxFlits*FLIT_W-1:0] data;
+    logic [31:0]                grant_cycle;
     logic [7:0]                 flits;
     engine_t                    engine;
     patch_t                     patch;
@@ -63,9 +64,9 @@ module tb_window_mgr;
   logic             [ Patches-1:0] flush_i;
   fbp_job_request_t [ Patches-1:0] request_o;
   fbp_job_grant_t                  grant_i;
-  logic                            job_valid_o;
-  logic                            job_ready_i;
-  fbp_job_flit_t                   job_flit_o;
+  logic             [ Engines-1:0] job_valid_o;
+  logic             [ Engines-1:0] job_ready_i;
+  fbp_job_flit_t    [ Engines-1:0] job_flit_o;
   logic                            commit_valid_i;
   logic                            commit_ready_o;
   fbp_result_flit_t                commit_flit_i;
@@ -142,9 +143,14 @@ module tb_window_mgr;
   int grant_delay[Patches];
   int result_delay_max[Patches];
   int ready_percent;
+  bit hold_ready[Engines];
+  fbp_job_grant_t manual_grant;
+  bit manual_grants;
 
-  packet_t expected_packets[$];
-  int flit_index;
+  packet_t expected_packets[Engines][$];
+  int flit_index[Engines];
+  int first_delay[Engines];
+  int last_delay[Engines];
   result_t results[$];
   bit result_active;
   result_t result_now;
@@ -317,7 +323,9 @@ module tb_window_mgr;
       bit busy;
       bit possible;
       busy = 1'b0;
-      foreach (expected_packets[i]) if (int'(expected_packets[i].patch) == p) busy = 1'b1;
+      for (int e = 0; e < Engines; e++) begin
+        foreach (expected_packets[e][i]) if (int'(expected_packets[e][i].patch) == p) busy = 1'b1;
+      end
       if (packet_busy_o[p] != busy) $fatal(1, "patch %0d packet_busy %0d", p, packet_busy_o[p]);
       if (int'(epoch_o[p]) != epoch_model[p] % 256) $fatal(1, "patch %0d epoch %0d", p, epoch_o[p]);
       if (final_done_o[p] != expect_final_done[p]) $fatal(1, "patch %0d final_done", p);
@@ -390,7 +398,8 @@ module tb_window_mgr;
       p = int'(grant_i.patch);
       if (!request_o[p].valid) $fatal(1, "testbench granted an idle request");
       packet = build_packet(p, grant_i.engine, entry);
-      expected_packets.push_back(packet);
+      packet.grant_cycle = 32'(cycle);
+      expected_packets[int'(grant_i.engine)].push_back(packet);
       job_log[p].push_back(entry);
       outstanding[p] = 1'b1;
       expect_count_job[p] = 1'b1;
@@ -401,39 +410,43 @@ module tb_window_mgr;
       if (request_o[q].valid) request_age[q]++;
     end
 
-    // job flits
-    if (job_valid_o && job_ready_i) begin
-      packet_t packet;
-      if (expected_packets.size() == 0) $fatal(1, "job flit without a grant");
-      packet = expected_packets[0];
-      if (job_flit_o.data != packet.data[flit_index*FLIT_W+:FLIT_W] ||
-          job_flit_o.dest != packet.engine ||
-          job_flit_o.last != (flit_index == int'(packet.flits) - 1)) begin
-        $fatal(1, "patch %0d flit %0d: %h last %0d dest %0d, expected %h", packet.patch,
-               flit_index, job_flit_o.data, job_flit_o.last, job_flit_o.dest,
-               packet.data[flit_index*FLIT_W+:FLIT_W]);
-      end
-      flit_index++;
-      flits_checked++;
-      if (job_flit_o.last) begin
-        job_log_t entry;
-        result_t  result;
-        void'(expected_packets.pop_front());
-        flit_index = 0;
-        p = int'(packet.patch);
-        entry = job_log[p][job_log[p].size()-1];
-        if (!halted[p]) begin
-          result.ready_cycle = 32'(cycle + 1 + below(result_delay_max[p] + 1));
-          result.patch = packet.patch;
-          result.epoch = epoch_t'(epoch_model[p]);
-          result.start = entry.start;
-          result.rounds = entry.rounds;
-          result.final_job = entry.final_job;
-          result.decisions = '0;
-          for (int i = 0; i < int'(entry.rounds) * MECHS_PER_ROUND / 32; i++) begin
-            result.decisions[i*32+:32] = rnd();
+    // job flits, one stream per engine
+    for (int e = 0; e < Engines; e++) begin
+      if (job_valid_o[e] && job_ready_i[e]) begin
+        packet_t packet;
+        if (expected_packets[e].size() == 0) $fatal(1, "engine %0d flit without a grant", e);
+        packet = expected_packets[e][0];
+        if (job_flit_o[e].data != packet.data[flit_index[e]*FLIT_W+:FLIT_W] ||
+            job_flit_o[e].dest != packet.engine ||
+            job_flit_o[e].last != (flit_index[e] == int'(packet.flits) - 1)) begin
+          $fatal(1, "engine %0d patch %0d flit %0d: %h last %0d dest %0d, expected %h", e,
+                 packet.patch, flit_index[e], job_flit_o[e].data, job_flit_o[e].last,
+                 job_flit_o[e].dest, packet.data[flit_index[e]*FLIT_W+:FLIT_W]);
+        end
+        if (flit_index[e] == 0) first_delay[e] = cycle - int'(packet.grant_cycle);
+        flit_index[e]++;
+        flits_checked++;
+        if (job_flit_o[e].last) begin
+          job_log_t entry;
+          result_t  result;
+          last_delay[e] = cycle - int'(packet.grant_cycle);
+          void'(expected_packets[e].pop_front());
+          flit_index[e] = 0;
+          p = int'(packet.patch);
+          entry = job_log[p][job_log[p].size()-1];
+          if (!halted[p]) begin
+            result.ready_cycle = 32'(cycle + 1 + below(result_delay_max[p] + 1));
+            result.patch = packet.patch;
+            result.epoch = epoch_t'(epoch_model[p]);
+            result.start = entry.start;
+            result.rounds = entry.rounds;
+            result.final_job = entry.final_job;
+            result.decisions = '0;
+            for (int i = 0; i < int'(entry.rounds) * MECHS_PER_ROUND / 32; i++) begin
+              result.decisions[i*32+:32] = rnd();
+            end
+            results.push_back(result);
           end
-          results.push_back(result);
         end
       end
     end
@@ -512,21 +525,39 @@ module tb_window_mgr;
     };
   endtask
 
-  // scheduler
+  function automatic int queued_packets();
+    int total = 0;
+    for (int e = 0; e < Engines; e++) total += expected_packets[e].size();
+    return total;
+  endfunction
+
+  // Scheduler. An engine is granted once its packet is out, as the scheduler's stored rule
+  // gives, except that one grant in ten may queue behind a packet still under way.
   always @(negedge clk_i) begin
     #1;
     grant_i = '0;
-    if (rst_ni && checks_on && expected_packets.size() < Engines) begin
+    if (manual_grants) begin
+      grant_i = manual_grant;
+      manual_grant = '0;
+    end else if (rst_ni && checks_on && queued_packets() < Engines) begin
       automatic int start = below(Patches);
+      automatic int engine = below(Engines);
+      automatic bit queue_behind = below(10) == 0;
+      for (int k = 0; k < Engines && !queue_behind; k++) begin
+        if (expected_packets[(engine+k)%Engines].size() == 0) begin
+          engine = (engine + k) % Engines;
+          break;
+        end
+      end
       for (int i = 0; i < Patches; i++) begin
         automatic int p = (start + i) % Patches;
         if (request_o[p].valid && !hold_grants[p] && request_age[p] >= grant_delay[p]) begin
-          grant_i = '{valid: 1'b1, patch: patch_t'(p), engine: engine_t'(below(Engines))};
+          grant_i = '{valid: 1'b1, patch: patch_t'(p), engine: engine_t'(engine)};
           break;
         end
       end
     end
-    job_ready_i = below(100) < ready_percent;
+    for (int e = 0; e < Engines; e++) job_ready_i[e] = !hold_ready[e] && below(100) < ready_percent;
   end
 
   // engines and commit unit
@@ -603,14 +634,21 @@ module tb_window_mgr;
       patch_commit_i[p] = 4'd4;
     end
     for (int i = 0; i < 3; i++) busy_prev[i] = '0;
-    expected_packets.delete();
+    for (int e = 0; e < Engines; e++) begin
+      expected_packets[e].delete();
+      flit_index[e]  = 0;
+      first_delay[e] = -1;
+      last_delay[e]  = -1;
+      hold_ready[e]  = 1'b0;
+    end
+    manual_grants = 1'b0;
+    manual_grant  = '0;
     flits_checked = 0;
     commits_seen  = 0;
     results.delete();
     result_active = 1'b0;
-    flit_index = 0;
-    expect_fault = 1'b0;
-    send_percent = 60;
+    expect_fault  = 1'b0;
+    send_percent  = 60;
     ready_percent = 70;
   endtask
 
@@ -630,7 +668,7 @@ module tb_window_mgr;
   endtask
 
   function automatic bit quiet();
-    if (expected_packets.size() != 0 || results.size() != 0 || result_active) return 1'b0;
+    if (queued_packets() != 0 || results.size() != 0 || result_active) return 1'b0;
     for (int p = 0; p < Patches; p++) begin
       if (pending_rounds[p].size() != 0 || outstanding[p]) return 1'b0;
       if (job_possible(p) && !hold_grants[p]) return 1'b0;
@@ -651,8 +689,7 @@ module tb_window_mgr;
                p, pending_rounds[p].size(), stored[p].size(), outstanding[p], job_possible(p),
                request_o[p].valid, packet_busy_o[p]);
     end
-    $display("packets %0d results %0d active %0d", expected_packets.size(), results.size(),
-             result_active);
+    $display("packets %0d results %0d active %0d", queued_packets(), results.size(), result_active);
     $fatal(1, "%s did not drain in %0d cycles", name, limit);
   endtask
 
@@ -825,11 +862,13 @@ module tb_window_mgr;
       seen = 1'b0;
       for (int i = 0; i < 20000; i++) begin
         @(negedge clk_i);
-        if (expected_packets.size() != 0 && int'(expected_packets[0].patch) == 3 && flit_index > 2)
-        begin
-          seen = 1'b1;
-          break;
+        for (int e = 0; e < Engines; e++) begin
+          if (expected_packets[e].size() != 0 && int'(expected_packets[e][0].patch) == 3 &&
+              flit_index[e] > 2) begin
+            seen = 1'b1;
+          end
         end
+        if (seen) break;
       end
       if (!seen) $fatal(1, "no packet of patch 3 to flush under");
       old_epoch = int'(epoch_o[3]);
@@ -894,10 +933,8 @@ module tb_window_mgr;
     seen = 1'b0;
     for (int i = 0; i < 20000; i++) begin
       @(negedge clk_i);
-      if (flit_index > 3 && job_valid_o) begin
-        seen = 1'b1;
-        break;
-      end
+      for (int e = 0; e < Engines; e++) if (flit_index[e] > 3 && job_valid_o[e]) seen = 1'b1;
+      if (seen) break;
     end
     if (!seen) $fatal(1, "no packet to reset under");
     #2 rst_ni = 1'b0;
@@ -906,7 +943,7 @@ module tb_window_mgr;
     clear_all();
     for (int p = 0; p < Patches; p++) set_window(p, 2, 1);
     repeat (2) @(negedge clk_i);
-    if (job_valid_o || packet_busy_o != '0) $fatal(1, "state survived reset");
+    if (job_valid_o != '0 || packet_busy_o != '0) $fatal(1, "state survived reset");
 
     // a round in the first cycle after reset
     first_cycle_round = 1'b1;
@@ -943,6 +980,127 @@ module tb_window_mgr;
              commits_seen);
   endtask
 
+  // packet timing, each engine always ready
+  localparam int FirstFlitCycles = 4;
+  localparam int LastFlitCycles = FirstFlitCycles + MaxFlits - 1;
+  localparam int GatherCycles = 8;
+
+  task automatic wait_requests(int first, int count);
+    for (int i = 0; i < 5000; i++) begin
+      bit all_raised = 1'b1;
+      for (int p = first; p < first + count; p++) if (!request_o[p].valid) all_raised = 1'b0;
+      if (all_raised) return;
+      @(negedge clk_i);
+    end
+    $fatal(1, "requests of patches %0d to %0d never rose", first, first + count - 1);
+  endtask
+
+  task automatic grant_now(int p, int engine);
+    manual_grant = '{valid: 1'b1, patch: patch_t'(p), engine: engine_t'(engine)};
+    @(negedge clk_i);
+  endtask
+
+  task automatic wait_packets_out(string name);
+    for (int i = 0; i < 2000 && queued_packets() != 0; i++) @(negedge clk_i);
+    if (queued_packets() != 0) $fatal(1, "%s: packets not out", name);
+  endtask
+
+  task automatic expect_delays(string name, int engine, int first, int last);
+    if (first_delay[engine] != first || last_delay[engine] != last) begin
+      $fatal(
+          1,
+          "%s: engine %0d first flit %0d and last flit %0d cycles after its grant, expected %0d and %0d",
+          name, engine, first_delay[engine], last_delay[engine], first, last);
+    end
+  endtask
+
+  task automatic test_aligned_wave();
+    int first_max;
+    int last_max;
+    reset_unit();
+    ready_percent = 100;
+    manual_grants = 1'b1;
+    for (int p = 0; p < Patches; p++) begin
+      set_window(p, 8, 4);
+      gap_max[p] = 0;
+      queue_experiment(p, 8, 1'b0);
+    end
+    send_percent = 100;
+    wait_requests(0, Patches);
+
+    // two waves of grants nine cycles apart, as the scheduler places them
+    first_max = 0;
+    last_max  = 0;
+    for (int wave = 0; wave < Patches / Engines; wave++) begin
+      for (int e = 0; e < Engines; e++) begin
+        grant_now(wave * Engines + e, e);
+        repeat (8) @(negedge clk_i);
+      end
+      wait_packets_out("aligned_wave");
+      for (int e = 0; e < Engines; e++) begin
+        expect_delays("aligned_wave", e, FirstFlitCycles, LastFlitCycles);
+        if (first_delay[e] > first_max) first_max = first_delay[e];
+        if (last_delay[e] > last_max) last_max = last_delay[e];
+      end
+    end
+
+    // grants in consecutive cycles share the reader, one job every eight cycles
+    drain("aligned_wave commits", 5000);
+    for (int p = 0; p < Engines; p++) begin
+      for (int i = 0; i < 4; i++) pending_rounds[p].push_back(make_round(p, 1'b0, 1'b0));
+    end
+    wait_requests(0, Engines);
+    for (int e = 0; e < Engines; e++) grant_now(e, e);
+    wait_packets_out("aligned_wave burst");
+    for (int e = 0; e < Engines; e++) begin
+      expect_delays("aligned_wave burst", e, FirstFlitCycles + (GatherCycles - 1) * e,
+                    LastFlitCycles + (GatherCycles - 1) * e);
+    end
+    manual_grants = 1'b0;
+    drain("aligned_wave", 20000);
+    expect_no_faults();
+    $display(
+        "test aligned_wave done, first flit at most %0d and last flit at most %0d cycles after the grant over %0d jobs",
+        first_max, last_max, Patches);
+  endtask
+
+  // V2: a stream held by its engine must not hold the packets of the others
+  task automatic test_v2_held_engine();
+    reset_unit();
+    ready_percent = 100;
+    manual_grants = 1'b1;
+    for (int p = 0; p < Engines; p++) begin
+      set_window(p, 8, 4);
+      gap_max[p] = 0;
+      queue_experiment(p, 8, 1'b0);
+    end
+    send_percent = 100;
+    wait_requests(0, Engines);
+    hold_ready[0] = 1'b1;
+    grant_now(0, 0);
+    repeat (200) @(negedge clk_i);
+    for (int e = 1; e < Engines; e++) begin
+      grant_now(e, e);
+      repeat (8) @(negedge clk_i);
+    end
+    repeat (40) @(negedge clk_i);
+    for (int e = 1; e < Engines; e++) begin
+      if (expected_packets[e].size() != 0) $fatal(1, "v2_held_engine: engine %0d packet held", e);
+      expect_delays("v2_held_engine", e, FirstFlitCycles, LastFlitCycles);
+    end
+    if (expected_packets[0].size() != 1 || flit_index[0] != 0 || !job_valid_o[0]) begin
+      $fatal(1, "v2_held_engine: engine 0 packet moved while held");
+    end
+    if (!packet_busy_o[0]) $fatal(1, "v2_held_engine: held packet not reported busy");
+    repeat (3000) @(negedge clk_i);
+    hold_ready[0] = 1'b0;
+    manual_grants = 1'b0;
+    drain("v2_held_engine", 20000);
+    expect_no_faults();
+    $display("test v2_held_engine done, %0d flits checked, %0d results committed", flits_checked,
+             commits_seen);
+  endtask
+
   initial begin
     int seed;
     string name;
@@ -956,7 +1114,7 @@ module tb_window_mgr;
     det_valid_i = 1'b0;
     commit_valid_i = 1'b0;
     grant_i = '0;
-    job_ready_i = 1'b0;
+    job_ready_i = '0;
     clear_all();
     if (name == "all" || name == "first_windows") test_first_windows();
     if (name == "all" || name == "r2_final_flush") test_r2_final_flush();
@@ -968,6 +1126,8 @@ module tb_window_mgr;
     if (name == "all" || name == "r1_history_fold_data") test_r1_history_fold_data();
     if (name == "all" || name == "reset_mid_packet") test_reset_mid_packet();
     if (name == "all" || name == "random") test_random();
+    if (name == "all" || name == "aligned_wave") test_aligned_wave();
+    if (name == "all" || name == "v2_held_engine") test_v2_held_engine();
     $display("PASS tb_window_mgr");
     $finish;
   end
