@@ -83,7 +83,8 @@ build() {
   read -r -a extra_flags <<<"${UNIT_VFLAGS:-}"
 
   # -O1 compiles the large generated models faster than the default -Os, and the code run once at -O0
-  for flag in ${UNIT_OPT-OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1}; do
+  # value numbering is held to 100 alias queries an access, the limit of the top-level builds
+  for flag in ${UNIT_OPT-OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OPT=--param=sccvn-max-alias-queries-per-access=100}; do
     opt_flags+=(-MAKEFLAGS "$flag")
   done
   [ -e "${waivers[0]}" ] || waivers=()

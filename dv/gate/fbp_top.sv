@@ -86,19 +86,19 @@ module fbp_top
 
   // The testbench binds its coverage into fbp_top, which reads inner nets that the netlist
   // no longer has. They are tied off here, so that coverage of the netlist counts ports alone.
-  logic                                  rst_n;
-  logic           [CFG.patches-1:0][2:0] patch_state;
-  window_t        [CFG.patches-1:0]      patch_commit;
-  iter_t                                 guaranteed;
-  logic                                  det_valid;
-  logic                                  det_ready;
-  fbp_det_round_t                        det_round;
-  logic                                  job_valid;
-  logic                                  job_ready;
-  fbp_job_flit_t                         job_flit;
-  logic                                  result_valid;
-  logic                                  result_ready;
-  fbp_result_flit_t                      result_flit;
+  logic                                    rst_n;
+  logic             [CFG.patches-1:0][2:0] patch_state;
+  window_t          [CFG.patches-1:0]      patch_commit;
+  iter_t                                   guaranteed;
+  logic                                    det_valid;
+  logic                                    det_ready;
+  fbp_det_round_t                          det_round;
+  logic             [MAX_ENGINES-1:0]      job_valid;
+  logic             [MAX_ENGINES-1:0]      job_ready;
+  fbp_job_flit_t    [MAX_ENGINES-1:0]      job_flit;
+  logic                                    result_valid;
+  logic                                    result_ready;
+  fbp_result_flit_t                        result_flit;
 
   assign rst_n        = rst_ni;
   assign patch_state  = '0;
@@ -107,8 +107,8 @@ module fbp_top
   assign det_valid    = 1'b0;
   assign det_ready    = 1'b0;
   assign det_round    = '0;
-  assign job_valid    = 1'b0;
-  assign job_ready    = 1'b0;
+  assign job_valid    = '0;
+  assign job_ready    = '0;
   assign job_flit     = '0;
   assign result_valid = 1'b0;
   assign result_ready = 1'b0;

@@ -31,18 +31,18 @@ module fbp_tb_coverage
     input logic                   s_apb_pready,
     input logic                   s_apb_pslverr,
 
-    input logic           [CFG.patches-1:0][2:0] patch_state,
-    input window_t        [CFG.patches-1:0]      patch_commit,
-    input iter_t                                 guaranteed,
-    input logic                                  det_valid,
-    input logic                                  det_ready,
-    input fbp_det_round_t                        det_round,
-    input logic                                  job_valid,
-    input logic                                  job_ready,
-    input fbp_job_flit_t                         job_flit,
-    input logic                                  result_valid,
-    input logic                                  result_ready,
-    input fbp_result_flit_t                      result_flit
+    input logic             [CFG.patches-1:0][2:0] patch_state,
+    input window_t          [CFG.patches-1:0]      patch_commit,
+    input iter_t                                   guaranteed,
+    input logic                                    det_valid,
+    input logic                                    det_ready,
+    input fbp_det_round_t                          det_round,
+    input logic             [MAX_ENGINES-1:0]      job_valid,
+    input logic             [MAX_ENGINES-1:0]      job_ready,
+    input fbp_job_flit_t    [MAX_ENGINES-1:0]      job_flit,
+    input logic                                    result_valid,
+    input logic                                    result_ready,
+    input fbp_result_flit_t                        result_flit
 );
 
   localparam int unsigned P = CFG.patches;
@@ -98,17 +98,17 @@ module fbp_tb_coverage
     end
   end
 
-  // jobs, at their header flit
-  fbp_job_header_t job_header;
-  logic            job_first;
-  logic            job_taken;
-
-  assign job_header = fbp_job_header_t'(job_flit.data);
-  assign job_taken  = rst_n && job_valid && job_ready && job_first;
+  // jobs, at their header flit on each engine's stream
+  fbp_job_header_t                   job_header;
+  logic            [MAX_ENGINES-1:0] job_first;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) job_first <= 1'b1;
-    else if (job_valid && job_ready) job_first <= job_flit.last;
+    if (!rst_n) job_first <= '1;
+    else begin
+      for (int engine = 0; engine < MAX_ENGINES; engine++) begin
+        if (job_valid[engine] && job_ready[engine]) job_first[engine] <= job_flit[engine].last;
+      end
+    end
   end
 
   covergroup job_group;
@@ -123,7 +123,14 @@ module fbp_tb_coverage
 
   job_group job_cover = new;
 
-  always @(posedge clk_i) if (job_taken) job_cover.sample();
+  always @(posedge clk_i) begin
+    for (int engine = 0; engine < MAX_ENGINES; engine++) begin
+      if (rst_n && job_valid[engine] && job_ready[engine] && job_first[engine]) begin
+        job_header = fbp_job_header_t'(job_flit[engine].data);
+        job_cover.sample();
+      end
+    end
+  end
 
   // extra iterations and revocation, at the result header
   fbp_result_header_t result_header;

@@ -146,6 +146,13 @@ package fbp_tb_pkg;
     logic        last;
   } stream_beat_t;
 
+  // result headers at the commit unit's input, written by the tap bound to the result net
+  bit result_tap_bound = 0;
+  bit header_next = 0;
+  int unsigned header_next_patch = 0;
+  int unsigned header_next_epoch = 0;
+  int unsigned result_headers[MAX_PATCHES];
+
   // xorshift generator, so that a seed gives the same stimulus in every simulator
   longint unsigned rng_state = 64'h9E37_79B9_7F4A_7C15;
 

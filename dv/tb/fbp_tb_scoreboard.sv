@@ -204,6 +204,7 @@ module fbp_tb_scoreboard
       $fatal(1, "sb: unreadable outcome line: %s", line);
     job = job_key(f[0], f[1], f[2], f[3]);
     outcome[outcome_key(job, f[4], f[5][0])] = '{observables: f[6], next: f[7]};
+    if (!allowed.exists(job)) allowed[job] = "";
     allowed[job] = {allowed[job], $sformatf(" %0d%s", f[4], f[5][0] ? "f" : "c")};
   endfunction
 

@@ -13,8 +13,11 @@ dv/formal/fbp_commit_check.sv
 dv/formal/fbp_commit_once_check.sv
 dv/tb/sva/fbp_profile_mirror.sv
 dv/tb/sva/fbp_syndrome_check.sv
+dv/tb/sva/fbp_result_tap.sv
+dv/tb/sva/fbp_load_check.sv
 dv/tb/sva/fbp_sched_bind.sv
 dv/tb/sva/fbp_commit_bind.sv
 dv/tb/sva/fbp_window_bind.sv
 dv/tb/sva/fbp_top_bind.sv
 dv/tb/sva/fbp_syndrome_bind.sv
+dv/tb/sva/fbp_result_tap_bind.sv

@@ -17,8 +17,9 @@ TOPTB_ONLY ?=
 TOPTB_CONFIG ?=
 
 # The generated models are large, so the C++ is compiled at -O1 rather than the default -Os.
-# The README of this folder gives the compile times at each level.
-TOPTB_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+# GCC's value numbering spends about half of an -O1 compile walking aliases in the large evaluation
+# functions, so its queries are capped at 100 an access. The README of this folder gives the times.
+TOPTB_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OPT=--param=sccvn-max-alias-queries-per-access=100
 TOPTB_VFLAGS ?= --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --timescale 1ns/1ps -Irtl -Idv/tb --output-groups 16
 

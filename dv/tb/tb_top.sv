@@ -751,10 +751,12 @@ module tb_top;
   endtask
 
   `include "tb_top_tests.svh"
+  `include "tb_top_register_tests.svh"
   `include "tb_top_param_tests.svh"
   `include "tb_top_cover_tests.svh"
   `include "tb_top_full_tests.svh"
   `include "tb_top_release_tests.svh"
+  `include "tb_top_flush_tests.svh"
 
   `TB_TOP_TEST(param_registers)
   `TB_TOP_TEST(param_load)

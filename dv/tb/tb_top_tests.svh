@@ -441,6 +441,11 @@ task automatic check_defaults_after_reset(int drops_patch);
   end
 endtask
 
+// a profile burst between its address and its response
+function automatic bit profile_burst_open();
+  return awvalid || wvalid || (u_axi.answered != u_axi.issued && u_axi.aw_queue.size() == 0);
+endfunction
+
 // reset with packets, bursts, records and an APB access in flight
 task automatic test_reset_midtraffic();
   logic [63:0] zero[ROUND_BEATS] = '{default: 64'h0};
@@ -463,13 +468,27 @@ task automatic test_reset_midtraffic();
     write_image(0, 1, 0, 16);
   join_none
   wait_cycles(rng_range(5500, 8000));
+
+  // Records leave the frame port at the flit rate and the image may be written by now, so the
+  // reset waits for a record on offer while one-beat bursts keep a profile burst open. Both are
+  // sampled a step after the falling edge, once the drivers have moved.
+  word = '{image_data[0][0]};
+  for (int waited = 0; waited < 8000; waited++) begin
+    wait_cycles(1);
+    #1;
+    if (frm_tvalid && profile_burst_open()) break;
+    if (u_axi.answered == u_axi.issued)
+      u_axi.burst(to_slot(image_addr[0][0], 1), word, AXI_RESP_OKAY, "burst open at reset");
+  end
+  if (!frm_tvalid || !profile_burst_open())
+    $fatal(1, "reset_midtraffic: no record on offer and profile burst open to cut by the reset");
   $display("[%0d] reset in mid-traffic: %0d records seen, axi %0d of %0d answered", cycle,
            u_sb.latency_records, u_axi.answered, u_axi.issued);
 
   // transfers are offered all through reset
   fork
     begin
-      #3;
+      #2;
       rst_ni = 1'b0;
       #1;
       check_quiet("right after reset was asserted");
@@ -747,8 +766,9 @@ endtask
 
 // Patches 0 to 3 never converge at the largest weight, their windows 20 cycles apart, so
 // each job is placed alone with no prediction standing and reserves 18 extras under rule 2.
-// Patches 4 to 7 run one experiment of eight rounds, whose only job is final and unpredicted,
-// ending 130 to 160 cycles after patch 0's window. They find every engine reserved until about
+// Patches 4 to 7 run one experiment of eight rounds, whose only job is final. They end 350 to 380
+// cycles after patch 0's window, after patches 0 to 3 are placed, so their final jobs are
+// predicted too late to hold back those extras. They find every engine reserved until about
 // 2,290 cycles after the stamps and must revoke to meet their deadlines.
 task automatic test_revocation_final_jobs();
   bring_up(1);
@@ -757,7 +777,7 @@ task automatic test_revocation_final_jobs();
   enable_patches();
   for (int p = 0; p < 8; p++) set_period(p, 600);
   for (int p = 0; p < 4; p++) u_source.begin_stream(p, 50 + 20 * p);
-  for (int p = 4; p < 8; p++) u_source.begin_stream(p, 180 + 10 * (p - 4));
+  for (int p = 4; p < 8; p++) u_source.begin_stream(p, 400 + 10 * (p - 4));
   wait_streams(60000);
   check_all_patches();
   for (int p = 0; p < 4; p++) begin

@@ -7,9 +7,9 @@ module fbp_syndrome_check
     input logic clk_i,
     input logic rst_ni,
 
-    input logic          job_valid_i,
-    input logic          job_ready_i,
-    input fbp_job_flit_t job_flit_i,
+    input logic          [CFG.engines-1:0] job_valid_i,
+    input logic          [CFG.engines-1:0] job_ready_i,
+    input fbp_job_flit_t [CFG.engines-1:0] job_flit_i,
 
     input logic             commit_valid_i,
     input logic             commit_ready_i,
@@ -24,7 +24,7 @@ module fbp_syndrome_check
   typedef logic [FLIT_W-1:0] flit_t;
 
   // job packets on their way to the engines, by patch, epoch and window start
-  flit_t job_packet[$];
+  flit_t job_packet[CFG.engines][$];
   logic [SyndromeBits-1:0] job_syndrome[longint];
   logic [SyndromeBits-1:0] job_enables[longint];
   logic [HistoryBits-1:0] job_history[longint];
@@ -52,8 +52,8 @@ module fbp_syndrome_check
     return (window * DETS_PER_ROUND + FLIT_W - 1) / FLIT_W;
   endfunction
 
-  function automatic void take_job();
-    fbp_job_header_t header = fbp_job_header_t'(job_packet[0]);
+  function automatic void take_job(int unsigned engine);
+    fbp_job_header_t header = fbp_job_header_t'(job_packet[engine][0]);
     int unsigned window = header.window_rounds;
     int unsigned n = field_flits(window);
     logic [SyndromeBits-1:0] syndrome = '0;
@@ -61,21 +61,21 @@ module fbp_syndrome_check
     logic [HistoryBits-1:0] history;
     logic [HISTORY_FLITS*FLIT_W-1:0] wide;
     longint key = job_key(header.patch, header.epoch, header.window_start);
-    if (window == 0 || window > MAX_WINDOW || job_packet.size() != job_flits(window)) begin
+    if (window == 0 || window > MAX_WINDOW || job_packet[engine].size() != job_flits(window)) begin
       fail($sformatf("job of patch %0d: W %0d with %0d flits", header.patch, window,
-                     job_packet.size()));
+                     job_packet[engine].size()));
       return;
     end
     for (int k = 0; k < int'(n); k++) begin
-      syndrome[FLIT_W*k+:FLIT_W] = job_packet[2+k];
-      enables[FLIT_W*k+:FLIT_W]  = job_packet[2+n+k];
+      syndrome[FLIT_W*k+:FLIT_W] = job_packet[engine][2+k];
+      enables[FLIT_W*k+:FLIT_W]  = job_packet[engine][2+n+k];
     end
-    for (int k = 0; k < int'(HISTORY_FLITS); k++) wide[FLIT_W*k+:FLIT_W] = job_packet[2+2*n+k];
+    for (int k = 0; k < int'(HISTORY_FLITS); k++) wide[FLIT_W*k+:FLIT_W] = job_packet[engine][2+2*n+k];
     history = wide[HistoryBits-1:0];
     job_syndrome[key] = syndrome;
     job_enables[key] = enables;
     job_history[key] = history;
-    job_tags[key] = fbp_job_tags_t'(job_packet[1]);
+    job_tags[key] = fbp_job_tags_t'(job_packet[engine][1]);
     job_window[key] = window;
     check_history(header.patch, header.epoch, header.window_start, job_tags[key].tags[0], history);
   endfunction
@@ -218,7 +218,7 @@ module fbp_syndrome_check
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_packet.delete();
+      for (int e = 0; e < int'(CFG.engines); e++) job_packet[e].delete();
       result_packet.delete();
       job_syndrome.delete();
       job_enables.delete();
@@ -230,11 +230,13 @@ module fbp_syndrome_check
         committed_epoch[p] = '0;
       end
     end else begin
-      if (job_valid_i && job_ready_i) begin
-        job_packet.push_back(job_flit_i.data);
-        if (job_flit_i.last) begin
-          take_job();
-          job_packet.delete();
+      for (int e = 0; e < int'(CFG.engines); e++) begin
+        if (job_valid_i[e] && job_ready_i[e]) begin
+          job_packet[e].push_back(job_flit_i[e].data);
+          if (job_flit_i[e].last) begin
+            take_job(e);
+            job_packet[e].delete();
+          end
         end
       end
       if (commit_valid_i && commit_ready_i) begin

@@ -1,0 +1,404 @@
+localparam int unsigned FlushHold = 2000;
+localparam int unsigned FlushPollCycles = 20000;
+localparam int unsigned FlushedPatch = 0;
+localparam int unsigned FlushedJob = 2;
+localparam int unsigned WeightCap = 63;
+localparam logic [31:0] IterAccepted = 32'h0000_2014;
+
+// Accesses driven straight onto the register port, so that a write or a read lands in a chosen
+// cycle. They bypass the request queue, so the caller must leave no queued access pending.
+task automatic wait_apb_idle();
+  wait (apb_issued == apb_done && !u_apb.busy);
+endtask
+
+task automatic direct_setup(bit write, logic [15:0] addr, logic [31:0] data);
+  u_apb.psel_o <= 1'b1;
+  u_apb.penable_o <= 1'b0;
+  u_apb.pwrite_o <= write;
+  u_apb.paddr_o <= addr;
+  u_apb.pwdata_o <= write ? data : 32'h0;
+  u_apb.pstrb_o <= write ? 4'hF : 4'h0;
+endtask
+
+task automatic direct_idle();
+  u_apb.psel_o <= 1'b0;
+  u_apb.penable_o <= 1'b0;
+endtask
+
+// access phase, called at the falling edge of its cycle
+task automatic direct_access(output logic [31:0] data, output bit error);
+  u_apb.penable_o <= 1'b1;
+  #1;
+  if (!pready) $fatal(1, "apb: pready low in an access phase");
+  data  = prdata;
+  error = pslverr;
+endtask
+
+task automatic require_result_tap();
+  if (!result_tap_bound)
+    $fatal(1, "no result tap is bound in this build, so a result header cannot be timed");
+endtask
+
+// The write to P_CTRL.flush takes effect at the rising edge after the one at which the commit
+// unit takes the count-th result header of patch p, counted from the call.
+task automatic flush_after_header(int p, int unsigned count, int unsigned limit,
+                                  output longint header_edge);
+  logic [31:0] unused;
+  bit error;
+  int unsigned seen = 0;
+  longint start = cycle;
+  require_result_tap();
+  wait_apb_idle();
+  forever begin
+    @(negedge clk_i);
+    #2;
+    if (header_next && header_next_patch == p) begin
+      seen++;
+      if (seen == count) break;
+    end
+    if (cycle - start > longint'(limit))
+      $fatal(1, "flush: no result header %0d of patch %0d within %0d cycles", count, p, limit);
+  end
+
+  // this cycle is the write's setup phase, so its access phase is the cycle after the header
+  header_edge = cycle + 1;
+  direct_setup(1, patch_reg(p, P_CTRL), p_ctrl_value(1, u_sb.window[p], u_sb.commit[p], 1));
+  $display(
+      "[%0d] flush: header of patch %0d epoch %0d taken at the coming edge, flush written in the cycle after it",
+      cycle, p, header_next_epoch);
+  @(negedge clk_i);
+  direct_access(unused, error);
+  if (error) $fatal(1, "flush: the write to P_CTRL of patch %0d got pslverr", p);
+  @(negedge clk_i);
+  direct_idle();
+endtask
+
+// Polls P_CTRL.flush until it reads clear, and returns the patch's records taken by then.
+task automatic poll_flush_end(int p, output int unsigned taken);
+  logic [31:0] data;
+  longint start = cycle;
+  forever begin
+    reg_read(patch_reg(p, P_CTRL), data);
+    if (!data[16]) break;
+    if (cycle - start > longint'(FlushPollCycles))
+      $fatal(1, "flush of patch %0d did not end within %0d cycles", p, FlushPollCycles);
+  end
+  taken = u_sb.observed[p].size();
+endtask
+
+// Patch 0 is flushed in the cycle after the commit unit takes the header of its second result,
+// with the frame port free or held from that cycle on for FlushHold cycles. Patches 1 to 3
+// decode beside it. The result may leave as a record before the flush ends, or be discarded
+// and counted in STALE, but no record of the old epoch may leave once the flush has ended, and
+// the patch's next experiment must decode as from a clean start.
+task automatic flush_in_flight_run(bit hold);
+  string what = hold ? "held port" : "free port";
+  longint header_edge;
+  int unsigned earlier;
+  int unsigned taken;
+  int unsigned late_records;
+  int unsigned records;
+  logic [31:0] stale;
+  int p = FlushedPatch;
+
+  bring_up(1);
+  foreach (result_headers[k]) result_headers[k] = 0;
+  load_scenario("flush_in_flight");
+  foreach (setting[k]) u_source.allowed[k] = 0;
+  u_consumer.ready_percent = 100;
+  enable_patches();
+  foreach (setting[k]) begin
+    if (!setting[k].used) continue;
+    set_period(k, 600);
+    u_source.begin_stream(k, 50 + 37 * k);
+  end
+
+  flush_after_header(p, FlushedJob, 20000, header_edge);
+  if (hold) begin
+    u_consumer.ready_percent = 0;
+    fork
+      begin
+        wait_cycles(FlushHold);
+        u_consumer.ready_percent = 100;
+      end
+    join_none
+  end
+  u_source.stop_stream(p);
+  earlier = u_sb.observed[p].size();
+  poll_flush_end(p, taken);
+  forget_first_experiment(p);
+  $display(
+      "[%0d] flush (%s): seen ended %0d cycles after the header, %0d records of patch %0d before it and %0d while it ran",
+      cycle, what, int'(cycle - header_edge), earlier, p, taken - earlier);
+
+  // the frame port drains before the patch starts again
+  wait_cycles(hold ? FlushHold + 1500 : 1500);
+  late_records = u_sb.observed[p].size() - taken;
+  if (late_records != 0)
+    tb_error($sformatf(
+             "flush (%s): %0d records of patch %0d's old epoch left after its flush ended",
+             what,
+             late_records,
+             p
+             ));
+
+  u_source.allowed[p] = 1;
+  u_source.begin_stream(p, 100);
+  wait_streams(60000);
+  check_all_patches();
+  report_latency(0);
+  report_syndrome_check(0);
+
+  // every result that reached the commit unit left as one record or was counted stale
+  reg_read(REG_STALE, stale);
+  foreach (setting[k]) begin
+    if (!setting[k].used) continue;
+    records = u_sb.observed[k].size();
+    $display("flush (%s): patch %0d, %0d result headers, %0d records", what, k, result_headers[k],
+             records);
+    if (k != p && result_headers[k] != records)
+      tb_error($sformatf(
+               "flush (%s): patch %0d had %0d results and %0d records",
+               what,
+               k,
+               result_headers[k],
+               records
+               ));
+  end
+  $display("flush (%s): STALE %0d", what, stale);
+  if (result_headers[p] != u_sb.observed[p].size() + stale)
+    tb_error($sformatf(
+             "flush (%s): patch %0d had %0d results, %0d records and STALE %0d",
+             what,
+             p,
+             result_headers[p],
+             u_sb.observed[p].size(),
+             stale
+             ));
+endtask
+
+task automatic test_flush_in_flight();
+  flush_in_flight_run(0);
+  flush_in_flight_run(1);
+endtask
+
+// The rounds of aligned_final_flush with P_WEIGHT at its largest value on every patch. The
+// credit is refilled by the weight at every placement and capped, so every job is placed with
+// the whole capped credit.
+task automatic test_aligned_final_flush_capped();
+  int unsigned extra = 0;
+  bring_up(1);
+  u_consumer.ready_percent = 100;
+  run_scenario("aligned_final_flush_capped", 600, 5, 1, 60000);
+  foreach (setting[p]) begin
+    if (!setting[p].used) continue;
+    if (setting[p].weight != WeightCap) $fatal(1, "patch %0d has weight %0d", p, setting[p].weight);
+    extra += u_sb.extra_records[p];
+  end
+  $display("capped: %0d records ran extra iterations", extra);
+endtask
+
+task automatic test_full_aligned_final_flush_capped();
+  use_full_profiles();
+  test_aligned_final_flush_capped();
+endtask
+
+// ITER.maximum above 32 is refused and leaves the register as it was
+task automatic test_iter_limit();
+  bring_up(1);
+  reg_write_error(REG_ITER, IterAccepted, 0, "ITER maximum 32, guaranteed 20");
+  reg_check(REG_ITER, IterAccepted, "ITER after maximum 32", 32'h0000_3F3F);
+  reg_write_error(REG_ITER, 32'h0000_210C, 1, "ITER maximum 33");
+  reg_check(REG_ITER, IterAccepted, "ITER after maximum 33", 32'h0000_3F3F);
+  reg_write_error(REG_ITER, 32'h0000_3F0C, 1, "ITER maximum 63");
+  reg_check(REG_ITER, IterAccepted, "ITER after maximum 63", 32'h0000_3F3F);
+  reg_write_error(REG_ITER, 32'h0000_2020, 0, "ITER maximum 32, guaranteed 32");
+  reg_check(REG_ITER, 32'h0000_2020, "ITER after maximum and guaranteed 32", 32'h0000_3F3F);
+endtask
+
+// Flushes an idle patch and reads P_STATUS back to back from the given cycle after the write's
+// access cycle, every second cycle. Returns the first cycle whose read shows the flush ended and
+// the state it shows. Every later read must show the same state.
+task automatic flush_status_reads(int p, bit enable, int unsigned first, output int unsigned ended,
+                                  output logic [2:0] state);
+  logic [31:0] data;
+  bit error;
+  int unsigned k = 0;
+  int unsigned reads_after = 0;
+  ended = 0;
+  wait_apb_idle();
+  @(negedge clk_i);
+  direct_setup(1, patch_reg(p, P_CTRL), p_ctrl_value(enable, 8, 4, 1));
+  @(negedge clk_i);
+  direct_access(data, error);
+  if (error) $fatal(1, "flush: the write to P_CTRL of patch %0d got pslverr", p);
+  while (reads_after < 4) begin
+    @(negedge clk_i);
+    k++;
+    if (k > 200)
+      $fatal(1, "flush of patch %0d: P_STATUS still FLUSHING 200 cycles after the write", p);
+    if (k >= first && (k - first) % 2 == 0) begin
+      direct_access(data, error);
+      if (error) $fatal(1, "P_STATUS read of patch %0d got pslverr", p);
+      if (ended != 0) begin
+        reads_after++;
+        if (data[2:0] != state)
+          tb_error($sformatf(
+                   "P_STATUS of patch %0d: state %0d %0d cycles after the flush's write, but %0d in the first read past the flush",
+                   p,
+                   data[2:0],
+                   k,
+                   state
+                   ));
+      end else if (data[2:0] != 3'(ST_FLUSHING)) begin
+        ended = k;
+        state = data[2:0];
+      end
+    end else if (k + 1 >= first && (k + 1 - first) % 2 == 0) begin
+      direct_setup(0, patch_reg(p, P_STATUS), 32'h0);
+    end else begin
+      direct_idle();
+    end
+  end
+  @(negedge clk_i);
+  direct_idle();
+endtask
+
+// The flush again, with a start packet whose first beat is offered in the given cycle after the
+// write's access cycle and a P_STATUS read whose access phase is that same cycle.
+task automatic flush_then_start(int p, bit enable, int unsigned offset, int unsigned round,
+                                output logic [2:0] state);
+  logic [63:0] zero[ROUND_BEATS] = '{default: 64'h0};
+  logic [31:0] data;
+  bit error;
+  wait_apb_idle();
+  @(negedge clk_i);
+  direct_setup(1, patch_reg(p, P_CTRL), p_ctrl_value(enable, 8, 4, 1));
+  @(negedge clk_i);
+  direct_access(data, error);
+  if (error) $fatal(1, "flush: the write to P_CTRL of patch %0d got pslverr", p);
+  for (int unsigned k = 1; k <= offset; k++) begin
+    @(negedge clk_i);
+    if (k + 1 == offset) begin
+      direct_setup(0, patch_reg(p, P_STATUS), 32'h0);
+      #2;
+      u_source.send_packet(p, round, 1, 0, zero);
+    end else if (k == offset) begin
+      direct_access(data, error);
+      state = data[2:0];
+      #1;
+      if (!(syn_tvalid && syn_tuser == u_source.user_of(p, round, 1, 0) && !syn_tlast))
+        $fatal(
+            1,
+            "the start packet's first beat is not offered %0d cycles after the flush's write",
+            offset
+        );
+    end else begin
+      direct_idle();
+    end
+  end
+  @(negedge clk_i);
+  direct_idle();
+  wait_cycles(40);
+endtask
+
+// P_STATUS in the first cycle after the flush of an idle patch ends, and a start packet whose
+// first beat is judged in that cycle. The flush ends a fixed number of cycles after its write, so
+// two runs of reads on alternate cycles find the first cycle, and a third run offers the packet
+// there. After an enabled patch's flush the packet is taken and starts an experiment. After a
+// disabled patch's flush it is dropped and counted.
+task automatic flush_end_case(int p, bit enable);
+  string what = enable ? "enabled" : "disabled";
+  int unsigned even;
+  int unsigned odd;
+  int unsigned first;
+  int unsigned round = 16'h0C00 + 16'h10 * p;
+  logic [2:0] state_even;
+  logic [2:0] state_odd;
+  logic [2:0] state;
+  logic [2:0] wanted = enable ? 3'(ST_ARMED) : 3'(ST_DISABLED);
+  logic [31:0] data;
+
+  select_profile(p);
+  reg_write(patch_reg(p, P_CTRL), p_ctrl_value(1, 8, 4, 0));
+  flush_status_reads(p, enable, 2, even, state_even);
+  flush_to(p, enable);
+  if (enable == 0) reg_write(patch_reg(p, P_CTRL), p_ctrl_value(1, 8, 4, 0));
+  flush_status_reads(p, enable, 3, odd, state_odd);
+  flush_to(p, enable);
+  first = even < odd ? even : odd;
+  $display(
+      "flush (%s patch %0d): first read past the flush %0d cycles after the write (reads on even cycles %0d, odd %0d)",
+      what, p, first, even, odd);
+  if (even - odd != 1 && odd - even != 1)
+    tb_error($sformatf(
+             "flush (%s): the two runs of reads disagree on the end (%0d and %0d)", what, even, odd
+             ));
+  if (even == first ? state_even != wanted : state_odd != wanted)
+    tb_error($sformatf(
+             "P_STATUS of the %s patch %0d in the first cycle after its flush: state %0d, expected %0d",
+             what,
+             p,
+             even == first ? state_even : state_odd,
+             wanted
+             ));
+  if (state_even != wanted || state_odd != wanted)
+    tb_error($sformatf(
+             "P_STATUS of the %s patch %0d after its flush: states %0d and %0d, expected %0d",
+             what,
+             p,
+             state_even,
+             state_odd,
+             wanted
+             ));
+
+  // a start packet judged in that first cycle
+  if (enable == 0) reg_write(patch_reg(p, P_CTRL), p_ctrl_value(1, 8, 4, 0));
+  flush_then_start(p, enable, first, round, state);
+  if (state != wanted)
+    tb_error($sformatf(
+             "P_STATUS of the %s patch %0d in the start packet's cycle: state %0d, expected %0d",
+             what,
+             p,
+             state,
+             wanted
+             ));
+  reg_read(patch_reg(p, P_STATUS), data);
+  if (enable) begin
+    if (data[2:0] != 3'(ST_RUNNING) || data[31:16] != 16'(round + 1))
+      tb_error($sformatf(
+               "%s patch %0d: start packet in the first cycle after the flush left P_STATUS %08h, expected RUNNING and round %04h",
+               what,
+               p,
+               data,
+               round + 1
+               ));
+    reg_check(patch_reg(p, P_ROUNDS), 1, $sformatf("ROUNDS of the %s patch %0d", what, p));
+    reg_check(patch_reg(p, P_DROPS), 0, $sformatf("DROPS of the %s patch %0d", what, p));
+    reg_check(patch_reg(p, P_ACTIVE), 32'(round) << 16, $sformatf(
+              "P_ACTIVE boundary of the %s patch %0d", what, p), 32'hFFFF_0000);
+  end else begin
+    if (data[2:0] != 3'(ST_DISABLED))
+      tb_error(
+          $sformatf(
+          "%s patch %0d: P_STATUS %08h after the start packet, expected DISABLED", what, p, data));
+    reg_check(patch_reg(p, P_ROUNDS), 0, $sformatf("ROUNDS of the %s patch %0d", what, p));
+    reg_check(patch_reg(p, P_DROPS), 1, $sformatf("DROPS of the %s patch %0d", what, p));
+  end
+  flush_to(p, 0);
+endtask
+
+// The scoreboard follows a flush only when it reads P_CTRL, so it sees these packets as
+// dropped. Its counters are not compared here, and the patches end disabled.
+task automatic test_flush_end_status();
+  bring_up(1);
+  u_consumer.ready_percent = 100;
+  flush_end_case(0, 1);
+  flush_end_case(1, 0);
+endtask
+
+`TB_TOP_TEST(flush_in_flight)
+`TB_TOP_TEST(aligned_final_flush_capped)
+`TB_TOP_TEST(full_aligned_final_flush_capped)
+`TB_TOP_TEST(iter_limit)
+`TB_TOP_TEST(flush_end_status)
