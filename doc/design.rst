@@ -43,7 +43,7 @@ Units
    * - ``fbp_fair_sched``
      - timetable entry, deadlines, dispatch, occupancy counts, extra-iteration admission with arrival prediction, revocation, iteration budget sideband
    * - ``fbp_eb_*``
-     - elastic buffers, channels, router, arbiter, fork and the job, table and result subnetworks
+     - elastic buffers, channels, arbiter, fork and the job, table and result subnetworks
    * - ``fbp_engine``
      - one engine: ``fbp_graph_walker``, ``fbp_bp_engine`` and ``fbp_conv_ctrl``
    * - ``fbp_commit``
@@ -75,7 +75,7 @@ flit with ``last`` set.
      - one transfer per formed round, in the order of arrival per patch
    * - window manager to job net
      - ``fbp_job_flit_t``
-     - one job packet at a time, ``dest`` the engine from the grant
+     - one packet stream per engine, ``dest`` the stream's engine
    * - job net to engine
      - ``fbp_job_flit_t``
      - per engine, a drain pulse per flit delivered goes back to the scheduler
@@ -148,7 +148,7 @@ The register unit owns each patch's ``enable``, W, C and flush request, and
 its fault latch. It sends every unit a per-patch ``halt`` (faulted or
 flushing) and a one-cycle ``flush`` pulse once the flush may proceed, that is
 once the window manager reports no job packet of the patch partly sent and the
-commit unit reports no result of the patch past its checks. Units report
+commit unit reports no result of the patch past its checks (see Commit unit). Units report
 faults as ``fbp_fault_event_t`` and count events with one-cycle pulses.
 
 The window manager holds the epochs and sends them to the commit unit. It
@@ -165,6 +165,66 @@ the guaranteed budget for the job the engine is about to receive,
 last completed iteration. The engine reports ``idle``, ``ending`` (its decision
 is fixed and it is unloading), a pulse per completed iteration, the iteration
 count and the patch.
+
+Commit unit
+-----------
+
+``fbp_commit`` takes one result flit in every cycle. A result passes through
+three stages: the header stage, which judges the result and reads the mask
+words of each decision flit as the flit is taken, the decision stage, which
+holds one flit, and the record register, which holds one record for the frame
+port. The next result's header can be taken in the cycle in which the last
+flit of the one before leaves the decision stage, so with the frame port
+ready the records of results that arrive back to back leave one packet length
+apart.
+
+.. list-table:: A result of L flits taken without gaps, header taken in cycle t
+   :header-rows: 1
+
+   * - cycle
+     - event
+   * - t
+     - header judged and stored
+   * - t + k
+     - decision flit k taken and the mask words that it covers read
+   * - t + k + 1
+     - flit k offered to the window manager, its observable parity added
+   * - t + L
+     - last flit transferred, record loaded, next header taken
+   * - t + L + 1
+     - record first offered on ``m_axis_frm``
+
+A result is kept when, at its header, its patch index is in range, the patch
+is neither halted nor flushed in that cycle, and the epoch is the patch's.
+Any other result is discarded whole and counted in ``STALE``. Only kept
+results reach the window manager, header first, and the header flit is sent
+from the stored header.
+
+A decision flit of 128 decisions covers four mask words of 32 mechanisms.
+Because 288 is a multiple of 32, the words lie in at most two committed slots,
+and four consecutive words fall in four of the nine mask RAMs. The unit
+therefore reads every mask RAM once per flit, each at the row of the profile
+and phase of the slot that its word falls in, and keeps a running word and
+slot index instead of dividing the flit index. Words of slots past the
+committed rounds are padding and are not counted.
+
+The last flit of a result is offered to the window manager only while the
+record register is empty, so the transfer of a result ends in the cycle in
+which its record is loaded and the offer never depends on ``tready``. A
+header is taken only while the record register is empty. A patch therefore
+never has two records in the unit, and a held frame port stops the result
+network at the next header without loss, duplication or reordering.
+
+``holding_o`` of a patch is high while a kept result of the patch is in the
+header stage after its header, is in the decision stage, or waits as a record
+in the record register. The register unit's flush waits for it, so a flush
+never overtakes a result that passed its checks. The header itself needs no
+cover, because a header of a halted or flushed patch is discarded.
+
+A fault record waits until no result is in the unit and then takes the record
+register. While it waits, no header is taken, so it follows every record
+already past the checks. A flush of the patch clears a fault record that has
+not yet been loaded.
 
 Memories
 --------
@@ -252,7 +312,7 @@ register files' write mask is tied high.
      - 1
      - 54 ``fakeregfile_128x64`` deep
 
-The shipped build holds 667 ``fakeregfile_128x64``, 58 ``fakeregfile_64x64``
+The shipped build holds 679 ``fakeregfile_128x64``, 58 ``fakeregfile_64x64``
 and 60 ``fakeram7_128x64``. The beat tables account for 512 of the register
 files because each 64-bit table word has a RAM of its own, and the prior
 tables are 46,080 bits of flops an engine for the same reason. Both follow
@@ -260,12 +320,13 @@ from the wrappers having no write mask.
 
 The engine's memories are sized by the longest window of the build
 (``CFG.window_rounds``, written ``W`` here) rather than by the package's eight
-rounds. The message memory holds ``8 W`` rows, every posterior bank holds
-``ceil(288 W / 128)`` entries with their decision bits, and the walker keeps
+rounds. The message memory holds ``8 W`` rows, one for each beat a window
+may have, every posterior bank holds ``ceil(289 W / 128)`` entries (the slot
+stride of the algorithm chapter) with their decision bits, and the walker keeps
 its slot registers for ``W`` slots. The ports keep the package's widths, and
 a build of a shorter window leaves the upper slots of its inputs unread. The
 history bits keep the layout of an eight-round window, so every bank still
-reads 18 entries of history, and the beat and prior tables hold whole
+reads 19 entries of history, and the beat and prior tables hold whole
 profiles whatever the window.
 
 .. list-table:: Engine memories by the longest window
@@ -276,7 +337,7 @@ profiles whatever the window.
      - posterior entries a bank
    * - 8 (shipped)
      - 64
-     - 18
+     - 19
    * - 5
      - 40
      - 12

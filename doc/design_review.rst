@@ -7,10 +7,11 @@ against the plan and the requirements, and a third (T) came from reading the
 scheduler's RTL against the scheduling chapter. A fourth (U) came from reading
 the scheduler and the convergence control, a fifth (V) from a review of the
 one-budget-per-stored-job mechanism before it was built, by a reviewer who had
-no part in it, and a sixth (W) from the top-level tests on the full-size
-profiles. Each finding that held is listed with
-the failing case, its severity, the change made and the test or run that
-covers it.
+no part in it, a sixth (W) from the top-level tests on the full-size
+profiles, and a seventh (X) from working the split checks, the final flush and
+the overlapping commit unit through concrete cases. Each finding that held is
+listed with the failing case, its severity, the change made and the test or
+run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -159,18 +160,18 @@ covers it.
    * - V2
      - After a long frame-port hold ended, the one packet sender could stall behind an engine still decoding its stored job, so other engines' packets started up to one job's decode late.
      - medium
-     - None in the RTL. Deadlines and isolation are promised only while the frame port takes every record when offered, and the top-level assertion on job ends allows 4,800 cycles after a hold.
-     - top-level test ``held_results``
+     - The scheduler places a job only on an engine that is idle or unloading, so no packet goes to an engine that still decodes, and the sender has one packet stream per engine (see V4), so a stream that waits holds only its own engine's packet. Under the timetable an engine has always ended decoding when it opens, so no decision changes. Deadlines and isolation are still promised only while the frame port takes every record when offered, and the top-level assertions on job ends and job loads allow 4,800 cycles after a hold.
+     - ``fair_sched`` unit test (held engine case: engines decoding past their reservations take no job, and the released one takes the waiting job in the cycle it unloads), ``window_mgr`` unit test (``v2_held_engine``: one engine refuses its packet for 3,200 cycles while the other three packets leave on time), top-level test ``held_results``
    * - V3
      - While an engine reported ``stored`` past its reservation end, stage 1 still counted it as ending soon and as covering predictions, so rule 4 could grant extras it would otherwise refuse during a hold.
      - medium
-     - None in the RTL, for the reason of V2. The effect is limited to frame-port holds.
-     - top-level test ``held_results``
+     - An engine whose job is pending or stored past its reservation is held. It does not end soon in the revocation test and covers no prediction.
+     - ``fair_sched`` unit test (held engine case: with one engine stored past its reservation, an urgent unpredicted job revokes another engine and meets its deadline), top-level test ``held_results``
    * - V4
      - In an aligned wave the one packet sender sends four packets back to back, so the fourth job's first flit reached its engine 74 cycles after its grant, against the 35 cycles of ``LOAD``.
      - medium
-     - None yet. The full-size top-level tests measure whether a job outlasts its reservation (see W1).
-     - top-level tests ``full_worst_case_aligned`` and ``full_aligned_final_flush``
+     - Each engine has its own packet stream, and one reader fills the streams' buffers from the detector and history memories, one job every 8 cycles. Every job placed by the scheduler has its first flit at its engine 8 cycles after its grant and its last flit 35 cycles after it (W = 8, shipped build). The top-level checker ``fbp_load_check`` asserts ``CHARGE_LOAD - MAX_JOB_FLITS + 1`` and ``CHARGE_LOAD`` in every run. The scheduler places jobs at least nine cycles apart, more than the reader's 8 cycles (``GRANT_SPACING``), so its charge no longer carries a queue term and an aligned wave's packets are charged ``LOAD`` alone. The scheduler, its bound checker and ``sched_safety`` check the spacing.
+     - ``window_mgr`` unit test (``aligned_wave``), top-level tests ``worst_case_aligned``, ``aligned_final_flush`` and ``four_engines_full_load`` (``fbp_load_check``), ``fair_sched`` unit test (spacing of every placement), ``sched_safety`` (``grant_spacing_p``)
    * - V5
      - The mechanism's text cleared the pending flag on a state it could not observe, named ``grant_extra`` in the tag rule although the scheduler never drives it, and left the walker's ``guaranteed`` input unnamed.
      - low
@@ -179,15 +180,35 @@ covers it.
    * - W1
      - On the full-size profile every job takes its whole charge. When jobs on several engines end together, the commit unit takes one result at a time, so the records of a wave leave 30 to 49 cycles apart and the last job of a wave commits after its job end (``E_p``), which the isolation argument relies on.
      - medium
-     - Not landed. A commit unit that projects decision flits as they arrive takes back-to-back results at the flit rate and passes its unit test, ``commit_order`` and three of the full-size tests, but the exactly-once proofs' lemmas read the present unit's states.
-     - top-level tests ``full_worst_case_aligned``, ``full_noisy_patch_isolation``, ``full_color_mix`` (known failures)
+     - The commit unit takes one result flit in every cycle and projects each decision flit as it arrives, so the records of a wave leave one packet length apart (see X4).
+     - ``commit`` unit test (waves of eight results), top-level tests ``full_worst_case_aligned``, ``full_noisy_patch_isolation``, ``full_color_mix``
    * - W2
      - All eight patches end one round after an aligned window on the full-size profile: two regular and two final jobs an engine take about 2,850 cycles from the wave under the charges, so four final records come up to 2,563 cycles after their last round.
      - medium
-     - None yet. The charges leave no room for this case at full size.
-     - top-level test ``full_aligned_final_flush`` (known failure)
+     - Final jobs are predicted from their end rounds (X2), the load of a job overlaps the unload of the one before, the packets of a wave go to their engines side by side (V4) and the commit unit takes a result flit every cycle (W1). The records then end 2,396 cycles after their last round at most. The timetable's own worst-case sum at eight beats a slice still exceeds the final jobs' deadline, so the margin comes from engines that finish before their charges (see the README's known issues).
+     - top-level tests ``full_aligned_final_flush`` and ``full_aligned_final_flush_capped``
    * - W3
      - Four final jobs of the full-size profile revoke the reserved extras of all four engines with deadlines within 30 cycles, but the revocations go out one at a time with the settling time between them, about 62 cycles apart, so two records are late (2,424 and 2,476 cycles).
      - medium
-     - None yet.
-     - top-level test ``full_revocation_final_jobs`` (known failure)
+     - One decision revokes as many of the latest candidates as there are urgent waiting jobs beyond the engines that end soon, counting jobs that fall urgent within 32 cycles, and a revoked engine opens 19 cycles after the decision.
+     - ``fair_sched`` unit test (joint revocation case: four final jobs with deadlines 10 cycles apart revoke four engines in one decision and all meet their deadlines), top-level test ``full_revocation_final_jobs``
+   * - X1
+     - A phase within every count limit whose mechanisms each have two edges into their own round's slice and one into the next puts 8 edges on each of 32 banks of every slice. A beat takes one edge per bank, so the slice needs 8 beats whatever its lane count, and counting lanes alone missed it.
+     - high
+     - A slice's beats are the larger of its lane bound, ``ceil(edges / 128)``, and its busiest bank's edge count. The store counts both bounds, one edge per bank in a beat (code 1) and at most 8 beats (code 3). The compiler packs checks, split where needed, into the fewest beats both bounds allow, and the posterior layout moved to the slot stride of 289. The shipped 12x18 honeycomb still needs 8 beats against the aim of 7 (known issue).
+     - ``sched_store`` unit test (``split_checks`` and ``limits``), the model's compiler tests (``dv/model/test_compiler.py``, ``make test-model``)
+   * - X2
+     - At cycle 1,067 of the aligned final flush the last second-wave job was placed with 8 extras, because final jobs were never predicted and no waiting final job's spare time fell low enough to revoke them. The last final job was placed at 2,785 and its record came at about 3,361, past 3,000.
+     - high
+     - When a patch's end-of-experiment round leaves the ingress, its next job is predicted at the later of the round's stamp plus ``FORM`` and ``E_p`` (or at the regular prediction when that is earlier), and every later regular placement of the patch keeps predicting it until the final job is placed.
+     - ``fair_sched`` unit test (aligned final flush case: no second-wave job gets extras where rule 2 alone would allow them, and every final record fits 3,000 cycles after the aligned round), top-level test ``aligned_final_flush``
+   * - X3
+     - A split check whose first part passed on only its message-sign parity read as satisfied when one edge had ``P = +2`` and ``C_old = +5`` (``V`` negative, hard decision 0). With every other check satisfied, the iteration was declared converged although that check's syndrome was not reproduced.
+     - medium
+     - The first part carries the hard-decision parity of the posteriors it read and the check's enable. The syndrome bit is counted once, and the closing beat sets the unsatisfied flag.
+     - engine vector set ``split_x3`` at message widths 5 to 8 (``make test-engine-vectors``), the model's X3 unit test, ``engine`` test ``split_checks``
+   * - X4
+     - A commit unit that overlaps results must keep a flush of a patch waiting while any result of the patch is inside it. A flush one cycle after a result's header, or while its record waits at a held frame port, would otherwise free the patch's slots before the transfer and record of a result that passed its checks.
+     - high
+     - ``holding_o`` covers every kept result from the cycle after its header until its record is taken, in the header stage, the decision stage and the record register. A header is taken only while the record register is empty, and the last flit's transfer and the record are loaded in the same cycle.
+     - ``commit`` unit test (flush one cycle after a header with the frame port free and held, then a result of the old epoch discarded and one of the new epoch recorded), proofs ``commit_order`` and ``commit_once_prove``

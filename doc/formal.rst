@@ -42,17 +42,21 @@ Proofs
      - grant only to a waiting request, only to a free engine, one sideband
        start per grant, extras within the headroom, no extras while another
        request has entered the timetable, extras within the deadline,
-       occupancy equal to the flits in the channel plus the drain events in
-       the pipe
+       grants at least ``GRANT_SPACING`` cycles apart, occupancy equal to the
+       flits in the channel plus the drain events in the pipe
    * - ``sched_wait``
      - 2 patches, 2 engines, reduced charges (see below)
      - bounded model check, depth 32
      - every waiting request is granted within 24 cycles
    * - ``commit_order``
-     - 2 patches, commit depth 1 to 2
-     - bounded model check, depth 26
+     - 2 patches, commit depth 1 to 2, reduced package (see below)
+     - bounded model check, depth 16
      - records and decision transfers owed, their fields, round order,
-       transfer length, bounded response
+       transfer length, response within 8 cycles
+   * - ``commit_order_cover``
+     - as ``commit_order``
+     - cover, depth 16
+     - a second decision record of patch 0
    * - ``commit_once``
      - window manager, its sender and the commit unit, 2 patches, 2 engines,
        W of 2 and 3, C of 1 and 2, reduced package (see below)
@@ -93,11 +97,14 @@ as shipped.
      - constants changed
    * - ``sched_wait``
      - ``CHARGE_LOAD = 3``, ``CHARGE_UNLOAD = 3``, ``PIPE_DEPTH = 4``,
-       ``WIND_DOWN = 4``, ``MAX_EXTRA = 2``
+       ``WIND_DOWN = 4``, ``MAX_EXTRA = 2``, ``BEATS_PER_SLICE = 4``
    * - every proof of ``fbp_commit_once_proof`` and ``fbp_window_once_proof``
      - ``DETS_PER_ROUND = 32``, ``MECHS_PER_ROUND = 128``,
        ``HISTORY_ROUNDS = 2``, ``DET_SLOTS = 4``, ``MAX_WINDOW = 4``,
        ``ROUND_W = 4``, ``EPOCH_W = 5``, ``STAMP_W = 4``
+   * - ``commit_order``
+     - the same but ``EPOCH_W``, which stays at 8 because stray results
+       carry epochs up to 100 flushes old
 
 The reduced charges make a job of one round with one guaranteed iteration and
 one extra cost at most 18 cycles, so a wait of several reservations fits in
@@ -115,12 +122,13 @@ stamp only feeds the deadlines, which the proof cuts.
 Scheduler
 ---------
 
-An engine is free when its reservation has ended and no job placed on it is
-pending. The checker keeps the reservation in cycles since the placement and
-compares it with the charge of the scheduling chapter,
+An engine is free when its reservation has opened (``LOAD_OVERLAP`` cycles
+before it ends), no job placed on it is pending, and it reports ``idle`` or
+``ending``. The checker keeps the reservation in cycles since the placement
+and compares it with the charge of the scheduling chapter,
 ``LOAD + (G + x) * L_max(W) + D + UNLOAD``, with ``x`` taken from the
-sideband start, and cuts it to ``REVOKE_CYCLES`` from the revocation when the
-sideband revokes the engine's job. A job is pending from its grant until the
+sideband start, and cuts it to ``REVOKE_CYCLES`` from the revocation when the sideband revokes the
+engine's job. A job is pending from its grant until the
 engine reports ``stored``, or leaves idle when it was idle at the placement,
 and an engine that reports ``stored`` is not free. Each job is charged with
 ``ITER`` as it was six cycles before its placement, the setting the scheduler
@@ -156,8 +164,10 @@ properties alone are not inductive.
      - a patch has one job outstanding, so its next request follows the
        commit of the last job, which takes at least the guaranteed iterations
    * - window length 1 or 2 (``sched_wait``: 1), ``flits`` equal to
-       ``job_flits(W)``
-     - the proof configuration's ``window_rounds``
+       ``job_flits(W)`` (``sched_wait``: 1, the ``JOB_FLITS`` parameter)
+     - the proof configuration's ``window_rounds``. The length only feeds the
+       occupancy counts, which choose among eligible engines and never hold a
+       job back, so ``sched_wait`` keeps them small
    * - a drain event only while the channel holds a flit of a placed job
      - the job channel delivers only what was sent
    * - ``sched_wait`` only: a request's deadline, when it rises, lies 0 to 40
@@ -168,7 +178,11 @@ properties alone are not inductive.
        a placement, and reports ``stored`` for fewer than 4 cycles at a time
      - an engine takes its job packet as soon as it arrives, and a stored job
        waits only for a result that the frame port takes at once
-   * - ``P_PERIOD`` is zero for every patch, and no patch is flushed
+   * - ``sched_wait`` only: an engine without a pending or stored job reports
+       ``idle`` or ``ending`` once its reservation has opened
+     - under the timetable a job has ended decoding when its engine opens
+   * - ``P_PERIOD`` is zero for every patch, no end round arrives, and no
+       patch is flushed
      - arrival prediction and flush are not covered by these proofs
    * - weights and otherwise the engine status are free
      -
@@ -186,7 +200,7 @@ is placed with the extras computed for the earlier one. The request gap keeps
 the proofs away from that case.
 
 Both scheduler proofs leave out arrival prediction and flush. The wrapper
-drives the scheduler's period, flush and halt inputs with zero, so
+drives the scheduler's period, end-round, flush and halt inputs with zero, so
 ``P_PERIOD`` is zero for every patch, no prediction is ever live, and no
 timetable entry is cleared or extra revoked for a halted patch. From the
 scheduling chapter a prediction only narrows the extras that a placement may
@@ -205,8 +219,9 @@ Commit unit
 
    * - assumption
      - reason
-   * - a patch has one job outstanding, issued only when its last result has
-       been delivered and its decisions transferred, or after a flush
+   * - a patch has one job outstanding, issued only when the decisions of its
+       last job have been transferred, or after a flush, while the record of
+       that job may still wait for the frame port
      - the window manager's job issue
    * - a job starts at the previous job's start plus its committed rounds,
        or anywhere after a final job or a flush
@@ -227,17 +242,29 @@ Commit unit
        row
      - bounded response needs progress at both outputs
    * - decision payload is an 8-bit free value repeated, no observable masks
-       are written
+       are written, and the staged decision flit, the running observables and
+       the mask words read are cut to free values
      - the payload does not steer the control
 
 A result is live when, at its header, its patch index is in range, the patch
 is not halted or being flushed, and its epoch is the patch's epoch. Every
 live result must produce exactly one decision record and one decision
-transfer with its patch, first round, rounds and final flag, within 24
+transfer with its patch, first round, rounds and final flag, within 8
 cycles of its last flit. A stale result must produce neither, since a record
 or transfer that no live result owes fails the proof. Decision records of a
 patch must start at the previous record's first round plus its rounds,
 unless the previous record was final or the patch was flushed since.
+
+The reduced package makes a result packet 2 or 3 flits long. The cover run
+``commit_order_cover`` reaches a second decision record of patch 0, after a
+first record and a second job of the patch, at step 13 (``second_record_c``),
+so depth 16 holds two jobs of one patch in sequence with a few cycles of
+stalls and gaps around them. The response bound of 8 cycles lies above the
+longest response that stalls of 2 cycles allow (about 6 cycles), and within
+the depth. The wrapper can also hold the window manager ready in every cycle
+(``WM_STALLS`` of 0), as its commit port is, and give jobs to patch 0 alone
+(``FOCUS`` of 1). Neither made the steps past 16 much cheaper, and
+``commit_order`` runs with both off.
 
 Window manager and commit unit
 ------------------------------
@@ -350,7 +377,7 @@ the cover runs, which turn them off (``LEMMAS`` of 0).
    * - the detector and history memories keep only the round field, every
        other bit reads as a free value, and the sender's syndrome, enable,
        history and tag buffers, the window manager's deadlines and the commit
-       unit's decision buffer are cut to free values
+       unit's staged decision flit and running observables are cut to free values
      - the data does not steer the control, and these bits make the model
        several times larger
 
@@ -391,16 +418,22 @@ first end round among them). With these lemmas every assertion is
        job is outstanding
    * - ``stage_l`` (``window_once_prove``)
      - a patch with a job outstanding holds it in exactly one place (the
-       grant queue, the sender, the output register as last flit, or owed by
-       the commit side), and a patch without holds it nowhere
+       grant queue, a stream of the sender, a stream's output register as
+       last flit, or owed by the commit side), and a patch without holds it
+       nowhere
    * - ``open_l`` (``window_once_prove``)
      - the checker's open job of a patch is the one whose header has gone out
    * - ``engine_l``
      - an engine is pending exactly while one packet for it is queued, being
-       sent or waiting as last flit
+       sent by its stream or waiting there as last flit
    * - ``queue_l``, ``sender_l``, ``stored_bound_l``
-     - grant queue entries packed and in range, the sender's section, index,
-       length and gather index in range, at most 4 rounds held
+     - grant queue entries packed and in range, each stream's section, index
+       and length in range and its captured rows those the reader has read
+       for it, at most 4 rounds held
+   * - ``gather_l``, ``capture_l``, ``rows_in_l``
+     - the shared reader serves a stream that is sending, with that stream's
+       patch, length and head, a captured row belongs to a sending stream, and
+       a stream reaches its history section only once all its rows are in
    * - ``header_l``
      - before its header leaves, the packet has the job's length, commit
        depth, final flag, epoch and head, and the window's first round (in
@@ -408,9 +441,9 @@ first end round among them). With these lemmas every assertion is
    * - ``header_out_l``
      - a header in the output register passes ``job_window_p``
    * - ``out_l``, ``in_packet_l``
-     - the output register holds a last flit exactly when the sender is idle
-       or has not started its header, and the checker's packet flag follows
-       the sender
+     - a stream's output register holds a last flit exactly when the stream
+       is idle or has not started its header, and the checker's packet flag
+       of that engine follows the stream
    * - ``loaded_l``
      - during a packet, the engine's copy of its header has the job's patch,
        epoch, first round, commit depth and final flag
@@ -442,20 +475,27 @@ unit.
      - a loaded engine is not pending, its job's patch and commit depth are
        in range, and the result in the network is the engine's
    * - ``receive_l``, ``kept_l``, ``discard_l``
-     - the commit unit receives or discards exactly while the network is in
-       the middle of a packet, with its header and flit count, a kept result
-       is live, and a discarded one is stale or of a halted patch
-   * - ``emit_l``, ``record_l``
-     - while emitting, the record has gone out or waits in the output
-       register with the job's fields
+     - the commit unit's header stage is inside a packet exactly while the
+       network is past its header, with its header and flit count, a kept
+       result is live, and a discarded one is stale or of a halted patch
+   * - ``decision_stage_l``
+     - the decision stage holds a flit only of a kept result, its last flit
+       exactly when the header stage has left the packet, and never a header
+       that is also the last flit
+   * - ``record_l``
+     - a waiting decision record has its patch and rounds in range, and no
+       kept result of its patch is in the header or decision stage
    * - ``records_l``, ``heads_l``, ``lag_l``
-     - the records owed and the record head follow the open job and the
-       transfer head, ahead by the job's rounds while its record has gone
-       out and its transfer has not, and behind by them in the opposite
-       case, in which the waiting record still matches the ring
+     - the records owed are the open job plus the waiting record, the record
+       head trails the transfer head by the waiting record's rounds, and the
+       waiting record matches the ring at the record head
+   * - ``transfer_packet_l``, ``transfer_fields_l``
+     - the transfer to the window manager is in progress exactly when the
+       decision stage holds a flit past the header, or is empty inside a kept
+       packet, and it carries the stored header's patch, rounds and final flag
 
-The lemmas read the sender's and the commit unit's state encodings as
-numbers, which must follow any change of their enums. Like the pointer lemmas
+The lemmas read the sender's state encoding as numbers, which must follow
+any change of its enum, and the commit unit's stage flags by name. Like the pointer lemmas
 they are in the proofs only and are not bound into simulation, while the
 properties they support are (see Simulation).
 
@@ -481,35 +521,35 @@ as long.
      - ``window_once_prove``
    * - first decision transfer
      - ``first_transfer_c``
-     - 21
+     - 17
      - 15
    * - first transfer of a final job
      - ``first_final_c``
-     - 21
+     - 17
      - 15
    * - header of the second job
      - ``second_job_c``
-     - 28
+     - 24
      - 22
    * - second transfer
      - ``second_transfer_c``
-     - 41
+     - 33
      - 29
    * - final job after a regular one
      - ``regular_then_final_c``
-     - 41
+     - 33
      - 29
    * - transfer of a new experiment after a final job
      - ``after_final_c``
-     - 41
+     - 33
      - 29
    * - transfer after a flush that dropped stored rounds
      - ``restart_c``
-     - 44
+     - 36
      - 31
    * - header of the third job
      - ``third_job_c``
-     - not by 48
+     - 40
      - 36
    * - third transfer
      - ``third_transfer_c``
@@ -522,15 +562,38 @@ fails if a change moves a case past the depth. ``window_once_cover`` enables
 every case and runs to depth 44, which checks steps 0 to 43. The other
 entries of ``commit_once`` come from ``commit_once_reach`` of ``make
 formal-extra``, which enables the first seven cases (``COVERS`` of 127) to
-depth 45. A run of it to depth 48 reached the same seven and not the third
-job, in 875 s.
+depth 45. On the streaming commit unit it reached all seven by step 36, in
+172 s. On the earlier unit it had reached them at steps 21 to 44, and a run
+to depth 48 did not reach the third job, in 875 s. A copy of it with every
+case enabled (``COVERS`` of 511) and depth 48, run outside make on the
+streaming unit, reached the header of the third job at step 40 and not the
+third transfer, in 864 s.
 
 Results
 -------
 
-The figures come from one run of ``make formal`` with ``JOBS=2`` on a machine
-shared with other jobs, with a load of 15 to 22 on 8 cores. All 13 proofs
-passed, and the run took 334 s.
+All 13 proofs passed in one run of ``make formal`` with ``JOBS=2`` on tree
+dc494ef, in 334 s on a machine shared with other builds (load 15 to 22 on 8
+cores). The units changed after that tree, and the proofs that hold them were
+run again, each alone through ``make formal-one.<proof>``.
+
+* The two scheduler proofs passed to the same depths on tree 056ea98, whose
+  charges held the packet sender's queue, in 1,055 s and 1,101 s (390 s and
+  249 s of processor time) under a heavier load. On tree ffe54fd, whose
+  charges have no queue term and whose ``sched_safety`` checks the grant
+  spacing, ``sched_safety`` passed to depth 30 in 151 s, also on a copy with
+  the package set to seven beats and ``D = 17``, and ``sched_wait`` passed to
+  depth 32 in 129 s.
+* The five proofs that hold the commit unit (``commit_order``,
+  ``commit_order_cover``, ``commit_once``, ``commit_once_prove`` and
+  ``commit_once_cover``) passed on the streaming commit unit at tree d60f7c0,
+  at loads of about 20 to 34. That tree still had the single packet sender.
+
+On the release tree, with the per-engine packet streams, eight-beat slices
+and ``D = 17``, all 14 proofs passed in one run of ``make formal`` with
+``JOBS=4`` in 343 s, and again in each CI run on a clean clone, the last of
+which took 35 min 26 s at the low priority beside the test step. The table gives the
+latest run of each proof before the release tree, with its tree.
 
 .. list-table::
    :header-rows: 1
@@ -539,35 +602,35 @@ passed, and the run took 334 s.
      - result
      - time
    * - ``sched_safety``
-     - passes to depth 30
-     - 91 s
+     - passes to depth 30 (tree ffe54fd)
+     - 151 s
    * - ``sched_wait``
-     - passes to depth 32 with a bound of 24 cycles
-     - 110 s
+     - passes to depth 32 with a bound of 24 cycles (tree ffe54fd)
+     - 129 s
    * - ``commit_order``
-     - passes to depth 26
-     - 85 s
+     - passes to depth 16 (tree d60f7c0)
+     - 27 s
+   * - ``commit_order_cover``
+     - reaches its case at step 13 (tree d60f7c0)
+     - 6 s
    * - ``commit_once``
-     - passes to depth 30
-     - 110 s
+     - passes to depth 30 (tree d60f7c0)
+     - 141 s (712 s in an earlier run at a higher load)
    * - ``commit_once_prove``
-     - passes, unbounded
-     - 23 s
+     - passes, unbounded (k-induction, base case and step of 3 cycles) (tree d60f7c0)
+     - 41 s
    * - ``window_once_prove``
-     - passes, unbounded
+     - passes, unbounded (tree dc494ef)
      - 16 s
    * - ``commit_once_cover``
-     - reaches its three cases
-     - 32 s
+     - reaches its three cases, at steps 17, 17 and 24 (tree d60f7c0)
+     - 24 s
    * - ``window_once_cover``
-     - reaches every case
+     - reaches every case (tree dc494ef)
      - 100 s
    * - ``eb_channel``, ``eb_arbiter``, ``eb_arbiter_four`` and their covers
-     - pass
+     - pass (tree dc494ef)
      - 31 s together
-
-The scheduler proofs were run against the scheduler that places jobs from
-their timetable entry, predicts arrivals and revokes extras.
 
 ``make formal-extra`` runs the proofs in ``dv/formal/extra``, each for 15
 minutes at most, outside CI. Its property-directed runs (abc pdr) give up
@@ -590,13 +653,10 @@ properties that remained open.
      - undecided after 15 minutes
      - ``granted_l``, ``pending_l``, ``drain_pipe_l``, neither ``wait_p``
    * - ``commit_once_reach``
-     - passes, the first seven cases reached by step 44, in 397 s
+     - passes, the first seven cases reached by step 36, in 172 s on the
+       streaming commit unit (by step 44, in 397 s, on the earlier unit)
      - (cover run, see the table of cases)
 
-An earlier run of ``commit_once_reach`` to depth 48, made before the wrapper
-gained the rule that a stale result is gone within 16 flushes and before the
-checker's ring was doubled, reached the same seven cases at the same steps
-and not the third job, in 875 s under a load of about 20.
 The unbounded forms of ``sched_safety`` and ``sched_wait`` remain
 undecided. The property-directed runs of the two exactly-once proofs, which
 proved only the pointer lemmas and the single-job properties in 15 minutes,
@@ -626,9 +686,12 @@ its unit test idles for 40,000 cycles to show it. The entry time of a waiting
 job had the same fault and is kept in the same way, and the unit test holds
 every engine pending for 40,000 cycles to show it.
 
-``commit_order`` passes to its depth. Depth 26 holds two jobs of one patch
-in sequence when both commit one round and neither output stalls, so the
-round order is checked on few traces. Each step past 26 cost minutes.
+``commit_order`` passes to its depth. On the earlier commit unit, which took
+one result at a time, it passed to depth 26 with the shipped package in 85 s.
+On the streaming unit, with the reduced package, the check took 521 s to
+reach step 21, and each further step 1.5 to 2 times the one before, because
+overlapped results leave many more traces at each depth. Depth 16 holds the
+case of ``commit_order_cover`` with room for stalls (see Commit unit).
 
 ``commit_once_prove`` holds for every reachable state, so the window
 manager and the commit unit together commit every accepted round of a patch
@@ -654,12 +717,12 @@ stopped, and both unbounded proofs pass with stalls of up to 999 cycles.
 
 ``window_once_cover`` reaches every case of the table, up to the third
 transfer at step 43. ``commit_once`` passes to depth 30 and reaches the
-first three cases. A second attempt, the cover run ``commit_once_reach`` with
-patch 1 idle, reached the next four at steps 41 to 44, at about 25 s a step
-from step 40, and did not reach the header of the third job or the third
-transfer by step 48. These two cases are therefore shown reachable only
-through the window manager's own wrapper. A bounded check of the later
-cases with the commit unit does not fit in CI.
+first three cases. With the commit unit, the cover runs of
+``commit_once_reach`` reached the next four by step 36 and the header of the
+third job at step 40, and not the third transfer by step 48 (see Reach). The
+third transfer is therefore shown reachable only through the window
+manager's own wrapper. A bounded check of the later cases with the commit
+unit does not fit in CI.
 
 The reduced package (see above) and the cut deadlines brought the check of
 ``commit_once`` to depth 22 from 336 s to under a minute.
@@ -682,10 +745,12 @@ failed ``job_window_p`` at step 22. A flush that leaves the head where it was
 failed ``head_l`` in the induction step, and its bounded check found no
 counterexample to step 31 before it was stopped. The window memory stays
 consistent from any head, so this copy is likely equivalent at the ports.
-``commit_once_prove`` was run against two mutated copies of the commit unit,
-one that takes a result without its epoch check and one whose record starts
-one round late, and failed its induction step on each (on ``kept_l`` and
-``record_l``). Their bounded checks were not run. The other
+``commit_once_prove`` was run against two mutated copies of the streaming
+commit unit, one that takes a result without its epoch check and one whose
+record starts one round late, and failed its induction step on each (on
+``kept_l``, ``transfer_rounds_p`` and ``transfer_single_p``, and on
+``lag_l``). Their bounded checks were not run. The copies of the earlier unit
+had also failed their induction step. The other
 proofs added since were not run against mutants.
 
 Simulation
@@ -729,7 +794,8 @@ deadlines and loads are.
 
 The unit tests of ``fair_sched``, ``window_mgr`` and ``commit`` pass with
 their checkers bound in (``make test-fair_sched``, ``make test-window_mgr``,
-``make test-commit``, three seeds each). After the single-job properties were
+``make test-commit``, three seeds each). With the streaming commit unit, ``make test-commit``
+passed for its three seeds with ``fbp_commit_check`` bound in. After the single-job properties were
 added and a flush was made to clear the checker's heads, ``make
 test-window_mgr`` passed again for its three seeds, and the top-level tests
 ``one_patch`` and ``final_flush`` passed with every checker bound in under the
