@@ -126,7 +126,7 @@ An engine is free when its reservation has opened (``LOAD_OVERLAP`` cycles
 before it ends), no job placed on it is pending, and it reports ``idle`` or
 ``ending``. The checker keeps the reservation in cycles since the placement
 and compares it with the charge of the scheduling chapter,
-``LOAD + (G + x) * L_max(W) + D + UNLOAD``, with ``x`` taken from the
+``LOAD + G * L_max(W) + X(W, x) + D + UNLOAD``, with ``x`` taken from the
 sideband start, and cuts it to ``REVOKE_CYCLES`` from the revocation when the sideband revokes the
 engine's job. A job is pending from its grant until the
 engine reports ``stored``, or leaves idle when it was idle at the placement,

@@ -18,12 +18,15 @@ the worst case for the window length, so it never depends on the window's
 profile or on how the job converges::
 
     L_max(W)     = max(B W, D)
-    charge(W, x) = LOAD + (G + x) * L_max(W) + D + UNLOAD
+    X(W, x)      = x * L_max(W) + min(x, 3) * LEG_SWITCH
+    charge(W, x) = LOAD + G * L_max(W) + X(W, x) + D + UNLOAD
 
 with ``G`` the guaranteed iterations (``ITER.guaranteed``), ``B = 8`` the
-largest number of beats of a round slice (``BEATS_PER_SLICE``) and ``D = 17``
-the pipeline depth (``PIPE_DEPTH``). An image whose slices pack into fewer
-beats is charged the same. The fixed terms follow from the packet sizes:
+largest number of beats of a round slice (``BEATS_PER_SLICE``), ``D = 17``
+the pipeline depth (``PIPE_DEPTH``) and ``LEG_SWITCH = 32`` the longest leg
+switch (``LEG_SWITCH_CYCLES``). An image whose slices pack into fewer beats is
+charged the same. ``X(W, x)`` is the time of the extras (see Extra
+iterations). The fixed terms follow from the packet sizes:
 
 .. list-table::
    :header-rows: 1
@@ -174,9 +177,12 @@ The credit falls by ``x`` at placement. The engine is told ``x`` on its
 sideband together with ``G`` and runs extra iterations only while its job has
 not converged, up to ``G + x`` in all. Extra iterations follow the restart legs
 of the profile. The guaranteed iterations never contain a leg switch, so the
-charge needs no switch time. A leg switch among the extras costs at most
-``LEG_SWITCH = 32`` cycles, which is taken from the reserved time by counting
-each switch as one iteration of the charge.
+guaranteed part of the charge needs no switch time. A job with extras can
+switch legs before each of its first three extras, and a switch costs at most
+``LEG_SWITCH = 32`` cycles on top of the iterations, so ``X(W, x)`` charges
+``min(x, 3)`` switches whether or not the profile has restart legs. The
+largest ``x`` of rules 2 and 4 is the largest whose ``X(W, x)`` fits the
+spare time.
 
 Arrival prediction
 ------------------
@@ -385,7 +391,7 @@ than one 17-bit addition or comparison.
    * - 4
      - spare time under rule 4, refilled credit
    * - 5
-     - fits of ``x * L_max(W)`` against both spare times, credit and headroom
+     - fits of ``X(W, x)`` against both spare times, credit and headroom
        masks
    * - 6
      - ``x`` from the thermometer of allowed counts

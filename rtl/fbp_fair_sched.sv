@@ -398,10 +398,8 @@ module fbp_fair_sched
   grant_ends_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       grant |-> (grant_job_end == grant_reserved + stamp_t'(WIND_DOWN)) &&
-      (grant_reserved - staged_guaranteed_end == stamp_t'(CHARGE_UNLOAD) + stamp_t'(grant_extra) *
-       stamp_t'(iteration_slots(
-      32'(staged_window)
-  ))));
+      (grant_reserved - staged_guaranteed_end == stamp_t'(CHARGE_UNLOAD) +
+       stamp_t'(extra_time(32'(grant_extra), 32'(staged_window)))));
 
   revoke_ends_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

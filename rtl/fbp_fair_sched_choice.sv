@@ -235,9 +235,9 @@ module fbp_fair_sched_choice
   always_comb begin
     for (int unsigned count = 1; count <= MAX_EXTRA; count++) begin
       allowed[count] = !d_rule2_q[ROOM_W-1] &&
-          (room_t'(count * slots_of(d_job_q.window)) <= d_rule2_q) &&
+          (room_t'(extra_time(count, 32'(d_job_q.window))) <= d_rule2_q) &&
           (!d_limited_q ||
-           (!d_rule4_q[ROOM_W-1] && (room_t'(count * slots_of(d_job_q.window)) <= d_rule4_q))) &&
+           (!d_rule4_q[ROOM_W-1] && (room_t'(extra_time(count, 32'(d_job_q.window))) <= d_rule4_q))) &&
           (CREDIT_W'(count) <= d_available_q) && (iter_t'(count) <= headroom);
     end
   end
@@ -289,7 +289,7 @@ module fbp_fair_sched_choice
     end else begin
       f_job_q        <= e_job_q;
       f_extra_q      <= extra;
-      f_extra_time_q <= CHARGE_W'(extra * slots_of(e_job_q.window));
+      f_extra_time_q <= CHARGE_W'(extra_time(32'(extra), 32'(e_job_q.window)));
       f_available_q  <= e_available_q;
       f_urgent_q     <= e_urgent_q;
     end

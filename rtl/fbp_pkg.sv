@@ -439,6 +439,17 @@ package fbp_pkg;
     return (BEATS_PER_SLICE * window > PIPE_DEPTH) ? BEATS_PER_SLICE * window : PIPE_DEPTH;
   endfunction
 
+  // A job that runs extra iterations can switch restart legs before each of the first three,
+  // so each of those is charged a leg switch on top of its iteration.
+  function automatic int unsigned leg_switch_time(int unsigned extra);
+    return ((extra < RESTART_LEGS - 1) ? extra : RESTART_LEGS - 1) * LEG_SWITCH_CYCLES;
+  endfunction
+
+  // charged time of x extra iterations of a window of W rounds
+  function automatic int unsigned extra_time(int unsigned extra, int unsigned window);
+    return extra * iteration_slots(window) + leg_switch_time(extra);
+  endfunction
+
   typedef struct packed {
     logic    valid;
     patch_t  patch;

@@ -170,7 +170,8 @@ module fbp_fair_sched_check
             elapsed_q[engine] <= elapsed_q[engine] + 1'b1;
           end
           if (started_q[engine]) begin
-            charge_q[engine] <= charge_q[engine] + count_t'(engine_o[engine].extra) * length_q[engine];
+            charge_q[engine] <= charge_q[engine] + count_t'(engine_o[engine].extra) * length_q[engine] +
+                count_t'(leg_switch_time(32'(engine_o[engine].extra)));
           end else if (engine_o[engine].revoke) begin
             charge_q[engine] <= elapsed_q[engine] + count_t'(REVOKE_CYCLES - 1);
           end
@@ -254,7 +255,8 @@ module fbp_fair_sched_check
           engine_patch_q[engine] <= grant_index;
         end else if (started_q[engine]) begin
           end_stamp_q[engine] <= end_stamp_q[engine] +
-              stamp_t'(engine_o[engine].extra) * stamp_t'(length_q[engine]);
+              stamp_t'(engine_o[engine].extra) * stamp_t'(length_q[engine]) +
+              stamp_t'(leg_switch_time(32'(engine_o[engine].extra)));
         end else if (engine_o[engine].revoke) begin
           end_stamp_q[engine] <= stamp_i - 1'b1 + stamp_t'(REVOKE_CYCLES);
         end
@@ -277,7 +279,8 @@ module fbp_fair_sched_check
           for (int engine = 0; engine < E; engine++) begin
             if (started_q[engine] && (32'(engine_patch_q[engine]) == patch)) begin
               job_end_q[patch] <= job_end_q[patch] +
-                  stamp_t'(engine_o[engine].extra) * stamp_t'(length_q[engine]);
+                  stamp_t'(engine_o[engine].extra) * stamp_t'(length_q[engine]) +
+                  stamp_t'(leg_switch_time(32'(engine_o[engine].extra)));
             end
           end
           if (cut && !job_end_passed_q[patch]) begin
@@ -357,7 +360,8 @@ module fbp_fair_sched_check
 
   assign extra_fits = (start_extra == '0) ||
       (int'(distance_t'(grant_deadline_q - grant_stamp_q)) >= int'(FIXED_CHARGE + WIND_DOWN) +
-       (int'(grant_guaranteed_q) + int'(start_extra)) * int'(grant_length_q));
+       (int'(grant_guaranteed_q) + int'(start_extra)) * int'(grant_length_q) +
+       int'(leg_switch_time(32'(start_extra))));
 
   // cycles that each candidate has waited for its grant
   logic [WAIT_W-1:0] wait_q[P];

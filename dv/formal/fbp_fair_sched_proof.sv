@@ -268,7 +268,8 @@ module fbp_fair_sched_proof
     assign since_reserved = stamp_q - u_sched.u_timetable.reserved_q[engine];
     assign expected_since = u_check.started_q[engine] ?
         stamp_t'(1) - stamp_t'(u_check.charge_q[engine]) -
-        stamp_t'(engine_control[engine].extra) * stamp_t'(u_check.length_q[engine]) :
+        stamp_t'(engine_control[engine].extra) * stamp_t'(u_check.length_q[engine]) -
+        stamp_t'(leg_switch_time(32'(engine_control[engine].extra))) :
         stamp_t'(u_check.elapsed_q[engine]) - stamp_t'(u_check.charge_q[engine]);
 
     drain_pipe_l :
@@ -289,7 +290,7 @@ module fbp_fair_sched_proof
     charge_l :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         32'(u_check.charge_q[engine]) <= CHARGE_LOAD + PIPE_DEPTH + CHARGE_UNLOAD +
-        MAXIMUM_LIMIT * iteration_slots(WINDOW_LIMIT) &&
+        MAXIMUM_LIMIT * iteration_slots(WINDOW_LIMIT) + leg_switch_time(MAXIMUM_LIMIT) &&
         32'(u_check.length_q[engine]) <= iteration_slots(WINDOW_LIMIT));
   end
 

@@ -109,14 +109,24 @@ CHAPTER_MARGIN = 8
 CHAPTER_FORM = 272
 CHAPTER_OVERLAP = 35
 CHAPTER_REVOKE = bp.PIPE_DEPTH + CHAPTER_UNLOAD
+CHAPTER_LEG_SWITCH = 32
 
 
 def chapter_slots(window):
     return max(compiler.MAX_BEATS * window, bp.PIPE_DEPTH)
 
 
-def chapter_charge(window, iterations):
-    return CHAPTER_LOAD + iterations * chapter_slots(window) + bp.PIPE_DEPTH + CHAPTER_UNLOAD
+def chapter_charge(window, iterations, extra=0):
+    # iterations counts the extras too, and each of the first three extras adds a leg switch
+    return CHAPTER_LOAD + iterations * chapter_slots(window) + min(extra, 3) * CHAPTER_LEG_SWITCH + \
+        bp.PIPE_DEPTH + CHAPTER_UNLOAD
+
+
+def chapter_extras(spare, window):
+    count = 0
+    while chapter_charge(window, count + 1, count + 1) - chapter_charge(window, 0) <= spare:
+        count += 1
+    return count
 
 
 class TimetableTest(unittest.TestCase):
@@ -132,7 +142,7 @@ class TimetableTest(unittest.TestCase):
         jobs = [timetable.TimedJob(j.patch, j.stamp, j.window, j.commit, j.final) for j in jobs]
         tt.run(jobs)
         spare = 2400 - CHAPTER_FORM - tt.latency - chapter_charge(8, 12) - CHAPTER_WIND_DOWN - CHAPTER_MARGIN
-        self.assertEqual(jobs[2].extra, min(20, spare // chapter_slots(8)))
+        self.assertEqual(jobs[2].extra, min(20, chapter_extras(spare, 8)))
 
     def test_aligned_wave_loads_during_the_unload(self):
         # placements nine cycles apart, and the second wave as the first wave's engines open
@@ -158,7 +168,7 @@ class TimetableTest(unittest.TestCase):
         placed = 100 + CHAPTER_FORM + 7
         spare = 2400 - CHAPTER_FORM - 7 - chapter_charge(8, 12) - CHAPTER_WIND_DOWN - CHAPTER_MARGIN
         self.assertEqual(jobs[0].placed, placed)
-        self.assertEqual(jobs[0].extra, min(20, spare // chapter_slots(8)))
+        self.assertEqual(jobs[0].extra, min(20, chapter_extras(spare, 8)))
         urgent = jobs[1].deadline - chapter_charge(8, 12) - CHAPTER_WIND_DOWN - CHAPTER_MARGIN \
             - CHAPTER_REVOKE - CHAPTER_MARGIN
         self.assertEqual(jobs[0].revoked, urgent)
@@ -171,7 +181,7 @@ class TimetableTest(unittest.TestCase):
         plain = jobs()
         timetable.Timetable(1, maximum=18, weights={0: 63}).run(plain)
         self.assertEqual(plain[0].extra, 6)
-        self.assertEqual(plain[1].placed, plain[0].placed + chapter_charge(8, 18) - CHAPTER_OVERLAP)
+        self.assertEqual(plain[1].placed, plain[0].placed + chapter_charge(8, 18, 6) - CHAPTER_OVERLAP)
         # halted in the guaranteed part, the engine is free after the guaranteed charge
         early = jobs()
         timetable.Timetable(1, maximum=18, weights={0: 63}, halts={0: 100 + CHAPTER_FORM + 200}).run(early)
@@ -191,7 +201,7 @@ class TimetableTest(unittest.TestCase):
                 timetable.TimedJob(2, 450, 8, 8, True), timetable.TimedJob(3, 460, 8, 8, True)]
         timetable.Timetable(2, maximum=44, weights={0: 32, 1: 32}).run(jobs)
         spare = 2400 - CHAPTER_FORM - 7 - chapter_charge(8, 12) - CHAPTER_WIND_DOWN - CHAPTER_MARGIN
-        self.assertEqual([jobs[0].extra, jobs[1].extra], [spare // chapter_slots(8)] * 2)
+        self.assertEqual([jobs[0].extra, jobs[1].extra], [chapter_extras(spare, 8)] * 2)
         urgent = jobs[2].deadline - chapter_charge(8, 12) - CHAPTER_WIND_DOWN - CHAPTER_MARGIN \
             - CHAPTER_REVOKE - CHAPTER_MARGIN
         self.assertEqual([jobs[0].revoked, jobs[1].revoked], [urgent, urgent])

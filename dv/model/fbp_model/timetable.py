@@ -15,6 +15,8 @@ SETTLE = 8
 DEADLINE = 2400
 CREDIT_CAP = 32
 JOINT_WINDOW = 32
+RESTART_LEGS = 4
+LEG_SWITCH = 32
 # an end round leaves the ingress 5 cycles after its stamp and predicts 2 cycles later
 END_LIVE = 5 + 2
 
@@ -23,8 +25,20 @@ def slot_cycles(window):
     return max(MAX_BEATS * window, PIPE)
 
 
+def extra_cycles(window, extra):
+    """Charged time of extra iterations, with a leg switch before each of the first three."""
+    return extra * slot_cycles(window) + min(extra, RESTART_LEGS - 1) * LEG_SWITCH
+
+
+def extras_within(window, spare):
+    count = 0
+    while count < CREDIT_CAP and extra_cycles(window, count + 1) <= spare:
+        count += 1
+    return count
+
+
 def charge(window, guaranteed, extra):
-    return LOAD + (guaranteed + extra) * slot_cycles(window) + PIPE + UNLOAD
+    return LOAD + guaranteed * slot_cycles(window) + extra_cycles(window, extra) + PIPE + UNLOAD
 
 
 @dataclass
@@ -217,10 +231,9 @@ class Timetable:
         return jobs
 
     def extra(self, job, t, engine, reserve, credit, predicted, others_waiting):
-        step = slot_cycles(job.window)
         base = charge(job.window, self.guaranteed, 0)
         limit = min(min(CREDIT_CAP, credit[job.patch] + self.weights.get(job.patch, 0)), self.maximum - self.guaranteed)
-        limit = min(limit, (job.deadline - t - base - WIND_DOWN - MARGIN) // step)
+        limit = min(limit, extras_within(job.window, job.deadline - t - base - WIND_DOWN - MARGIN))
         if others_waiting:
             limit = 0
         # the placed patch's own prediction keeps its rank but sets no limit
@@ -228,7 +241,7 @@ class Timetable:
         for rank, (time, patch) in enumerate(ranked, 1):
             covering = sum(1 for r in reserve if r <= time)
             if rank >= covering and patch != job.patch:
-                limit = min(limit, (time - t - base - MARGIN) // step)
+                limit = min(limit, extras_within(job.window, time - t - base - MARGIN))
                 break
         return max(limit, 0)
 

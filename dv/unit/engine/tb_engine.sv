@@ -1296,8 +1296,9 @@ module tb_engine #(
     if (u_dut.u_conv.start) switching <= 0;
   end
 
-  // a full-size window of the given beats a slot, with split checks, at 12 iterations
-  task automatic run_occupancy(int beats);
+  // A full-size window of the given beats a slot, with split checks, at 12 iterations. With
+  // extras, restart legs of one iteration each put a leg switch before each of the first three.
+  task automatic run_occupancy(int beats, int extras = 0);
     job_c job;
     longint unsigned first_flit_cycle;
     longint unsigned decoding;
@@ -1307,6 +1308,7 @@ module tb_engine #(
     int saved_gap;
     int saved_ready;
     int saved_split;
+    int charged;
     int p;
     saved_gap = job_gap_percent;
     saved_ready = result_ready_percent;
@@ -1319,6 +1321,10 @@ module tb_engine #(
     make_profile(p, 100);
     forced_beats   = 0;
     prof_phases[p] = PHASES;
+    for (int k = 1; k < RESTART_LEGS; k++) begin
+      prof_leg_iterations[p][k] = (extras != 0) ? 1 : 0;
+      prof_leg_gamma[p][k] = range(0, 15);
+    end
     load_profile(p);
     job = random_job(MAX_WINDOW, 45, 30);
     for (int s = 0; s < MAX_WINDOW; s++) begin
@@ -1326,30 +1332,43 @@ module tb_engine #(
       job.phase[s]   = s % prof_phases[p];
     end
     job.guaranteed = 12;
-    job.extras = 0;
+    job.extras = extras;
     total = 0;
     for (int s = 0; s < MAX_WINDOW; s++) total += ph_beats[p][job.phase[s]];
     length = (total > Depth) ? total : Depth;
     model_decode(job);
     if (total != MAX_WINDOW * beats) $fatal(1, "occupancy window has %0d beats", total);
-    if (job.iterations != 12) $fatal(1, "occupancy job ends after %0d iterations", job.iterations);
+    if (job.iterations != 12 + extras)
+      $fatal(1, "occupancy job ends after %0d iterations", job.iterations);
     expected.push_back(job);
     iteration_pulses = 0;
-    sched_start(job.guaranteed, 0);
+    leg_switches = 0;
+    sched_start(job.guaranteed, extras);
     first_flit_cycle = cycle;
     send_job(job, 1);
     wait_results();
     decoding  = last_complete_cycle - first_read_cycle + 1;
     occupancy = last_result_cycle - first_flit_cycle + 1;
     $display(
-        "occupancy: W 8, %0d beats, L %0d, %0d iterations (%0d pulses), %0d cycles from the first posterior read to the last completion, %0d cycles from the first job flit to the last result flit",
-        total, length, job.iterations, iteration_pulses, decoding, occupancy);
+        "occupancy: W 8, %0d beats, L %0d, %0d iterations (%0d pulses), %0d leg switches, %0d cycles from the first posterior read to the last completion, %0d cycles from the first job flit to the last result flit",
+        total, length, job.iterations, iteration_pulses, leg_switches, decoding, occupancy);
     if (iteration_pulses != job.iterations) $fatal(1, "%0d iteration pulses", iteration_pulses);
-    if (decoding != 64'(job.iterations * length + Depth)) begin
+
+    // the scheduling chapter's charge from the first job flit: 28 flits, G + x iterations of
+    // L_max(8) = 64, a 32-cycle leg switch before each of the first three extras, D and UNLOAD 37
+    charged = 28 + (12 + extras) * 64 + ((extras < 3) ? extras : 3) * 32 + Depth + 37;
+    if (occupancy > 64'(charged))
+      $fatal(1, "the job took %0d cycles of its %0d-cycle charge", occupancy, charged);
+    if (extras != 0) begin
+      if (leg_switches != ((extras < 3) ? extras : 3))
+        $fatal(1, "%0d leg switches with %0d extras", leg_switches, extras);
+      for (int k = 1; k < RESTART_LEGS; k++) prof_leg_iterations[p][k] = 0;
+      load_profile(p);
+    end else if (decoding != 64'(job.iterations * length + Depth)) begin
       $fatal(1, "%0d iterations took %0d cycles, expected %0d", job.iterations, decoding,
              job.iterations * length + Depth);
     end
-    if (decoding > 64'(12 * MAX_WINDOW * beats + Depth)) begin
+    if (extras == 0 && decoding > 64'(12 * MAX_WINDOW * beats + Depth)) begin
       $fatal(1, "12 iterations of a full window took %0d cycles", decoding);
     end
     job_gap_percent = saved_gap;
@@ -1361,6 +1380,8 @@ module tb_engine #(
   task automatic test_occupancy();
     run_occupancy(7);
     run_occupancy(BEATS_PER_SLICE);
+    run_occupancy(BEATS_PER_SLICE, 3);
+    run_occupancy(BEATS_PER_SLICE, 5);
   endtask
 
   // Split checks in every beat that can pass one on, with every beat full. Counts the beats

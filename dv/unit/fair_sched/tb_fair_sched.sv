@@ -90,8 +90,21 @@ module tb_fair_sched;
         int'(PIPE_DEPTH);
   endfunction
 
+  // extras run past a leg switch before each of the first three, each charged 32 cycles
+  function automatic int extra_cycles(int window, int extra);
+    return extra * slots(window) + ((extra < 3) ? extra : 3) * 32;
+  endfunction
+
   function automatic int charge(int window, int extra);
-    return FIXED + (int'(guaranteed) + extra) * slots(window);
+    return FIXED + int'(guaranteed) * slots(window) + extra_cycles(window, extra);
+  endfunction
+
+  // the most extras whose charged time fits in spare cycles
+  function automatic int extras_within(int spare, int window);
+    int count;
+    count = 0;
+    while (count < int'(MAX_EXTRA) && extra_cycles(window, count + 1) <= spare) count++;
+    return count;
   endfunction
 
   function automatic int later(int a, int b);
@@ -310,7 +323,7 @@ module tb_fair_sched;
 
     // the largest count is taken when only rule 1 and rule 2 bind
     spare = deadline - t - charge(w, 0) - int'(WIND_DOWN) - MARGIN;
-    cap   = (spare < 0) ? 0 : spare / slots(w);
+    cap   = (spare < 0) ? 0 : extras_within(spare, w);
     if (cap > credit[p]) cap = credit[p];
     if (cap > headroom) cap = headroom;
     if (settled_view && !others && limit == NEVER) begin
@@ -1241,7 +1254,7 @@ module tb_fair_sched;
     // rule 4 binds only while the prediction lies after the placement cycle
     deadline = prediction_at - 7 + offset - FORM + int'(DEADLINE_CYCLES);
     spare = deadline - placed_at - charge(2, 0) - int'(WIND_DOWN) - MARGIN;
-    expected = later(spare, 0) / slots(2);
+    expected = extras_within(later(spare, 0), 2);
     if (expected > 10) expected = 10;
     if (placed_at < prediction_at) begin
       while (expected > 0 && placed_at + charge(2, expected) + MARGIN > prediction_at) expected--;
@@ -1382,11 +1395,11 @@ module tb_fair_sched;
              change_at, placed_at, sent, extra, expected_guaranteed, expected_extra);
     end
     while (!due[0][0]) begin
-      if (cycle > placed_at + FIXED + 20 * slots(2) + int'(WIND_DOWN) + 2)
+      if (cycle > placed_at + FIXED + 20 * slots(2) + 3 * 32 + int'(WIND_DOWN) + 2)
         $fatal(1, "cycle %0d: ITER with extras: no job end", cycle);
       phase_quiet("ITER with extras");
     end
-    expected_end = placed_at + FIXED + (sent + extra) * slots(2) + int'(WIND_DOWN);
+    expected_end = placed_at + FIXED + sent * slots(2) + extra_cycles(2, extra) + int'(WIND_DOWN);
     if (cycle < expected_end || cycle > expected_end + 2) begin
       $fatal(1, "ITER with extras: placed at %0d, job end at %0d, expected %0d", placed_at, cycle,
              expected_end);
@@ -1527,8 +1540,8 @@ module tb_fair_sched;
 
     // rules 1 and 2 alone leave the last regular job room for extras, which the predicted final
     // jobs must take away
-    cap = (aligned + int'(DEADLINE_CYCLES) - placed[last_regular] -
-           charge(8, 0) - int'(WIND_DOWN) - MARGIN) / slots(8);
+    cap = extras_within(aligned + int'(DEADLINE_CYCLES) - placed[last_regular] -
+                        charge(8, 0) - int'(WIND_DOWN) - MARGIN, 8);
     if (cap > 16) cap = 16;
     if (cap < 1) $fatal(1, "aligned final flush: rule 2 leaves the last regular job no extras");
     latest_record = 0;
