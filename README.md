@@ -54,12 +54,12 @@ on one 600 MHz clock.
 - RAM wrappers that keep arrays of up to 4,096 bits in flops and tile larger
   ones from the ASAP7 `fakeram` and `fakeregfile` macros.
 
-The specification is in `doc/`: `interface.rst` (ports, packets, profile
-image, registers, errors), `algorithm.rst` (the arithmetic that every decision
-follows), `scheduling.rst`, `design.rst` (units and memories), `formal.rst`,
-`verification.rst` (the correctness invariants and their checks) and a chapter
-per unit. `design_review.rst` lists the review findings and the
-test that covers each.
+The specification is the reference manual in `doc/`. It holds the chapters
+Interface (ports, packets, profile image, registers, errors), Decoding
+algorithm (the arithmetic that every decision follows), Scheduling, Design
+(units and memories), Formal proofs, Verification (the correctness invariants
+and their checks) and one chapter per unit. The Design review chapter lists
+the review findings and the test that covers each.
 
 ## Layout
 
@@ -78,7 +78,7 @@ test that covers each.
 | `doc/` | reference manual in reStructuredText |
 | `syn/`, `pnr/` | constraints and layout settings |
 | `sw/` | register header |
-| `tools/` | everything that names the commercial tools, see `tools/README.rst` |
+| `tools/` | everything that names the commercial tools, described in its own Tools guide |
 
 ## Running the tests
 
@@ -92,9 +92,9 @@ sets how many builds and runs go at once. Lint, elab and the proofs run beside
 the test step, and the mutants start once the unit tests are done. The test
 step builds every unit test and the default and one-engine top-level builds
 with coverage counters and assertions on, and the other builds with assertions
-only. `make coverage` merges the counted runs. `make help` lists the other
-targets. The tools that run each step, and their versions, are given in
-`tools/README.rst`.
+only. `make coverage` merges the counted runs. `make help` lists the main
+targets. The tools that run each step, and their versions, are given in the
+Tools guide in `tools/`.
 
 Each folder `dv/unit/<name>/` is one test, run alone by `make test-<name>`.
 Its `sources.f` lists the RTL files and then the testbench files, by their
@@ -113,8 +113,8 @@ not fail `make test`.
 The top-level tests are listed in `dv/tb/tests.txt` with the build they run
 on, and the builds (the shipped eight patches and four engines, one engine,
 and three smaller or narrower sizes) in `dv/tb/configs.txt`. Each build is
-compiled once and its tests run in parallel; `dv/tb/README.rst` describes the
-builds, `TOPTB_CONFIG` and `TOPTB_ONLY`.
+compiled once and its tests run in parallel. The Top-level testbench guide in
+`dv/tb/` describes the builds, `TOPTB_CONFIG` and `TOPTB_ONLY`.
 
 ## Measured results
 
@@ -137,7 +137,7 @@ seed 1. Every row was measured on the release tree (the RTL of this commit).
 | the same, windows 300 cycles apart | 2,400 cycles | 56 records, 46 with extras, maximum 1,595 cycles, none late | `make test-top` (`worst_case_staggered`) |
 | the same on the full-size 12x18 profile (8 beats a round, every job takes its whole charge), aligned | 2,400 cycles | 56 records, 8 with extras, mean 1,589, maximum 2,324 cycles, none late | `make test-top` (`full_worst_case_aligned`) |
 | the same, windows 300 cycles apart, full-size profile | 2,400 cycles | 56 records, 46 with extras, maximum 2,282 cycles, none late | `make test-top` (`full_worst_case_staggered`) |
-| the same on the one-engine build, 3,000-cycle rounds, windows 1,500 cycles apart | 2,400 cycles | 56 records, all with extras, maximum 1,749 cycles, none late | `make test-top` (`e1_worst_case_one_engine`) |
+| the same on the one-engine build, 3,000-cycle rounds, windows 1,500 cycles apart | 2,400 cycles | 56 records, all with extras, maximum 1,749 cycles, none late | `make test-top` (`worst_case_one_engine`, build `e1`) |
 | job load, grant to the first and last flit at the engine, aligned waves of eight jobs of W = 8 | first flit by 8 cycles, last by 35 (`CHARGE_LOAD`) | checked on every job of every top-level run by `fbp_load_check`, none failing; from the sender alone 4 and 31 cycles | `make test-top`, `make test-window_mgr` (`aligned_wave`) |
 | all eight patches end one round after an aligned window, 9x12 profile | 2,400 cycles | 40 records, mean 1,276, maximum 2,201 cycles, none late | `make test-top` (`aligned_final_flush`) |
 | the same on the full-size profile | 2,400 cycles | 40 records, mean 1,629, maximum 2,396 cycles, none late (4 cycles of margin) | `make test-top` (`full_aligned_final_flush`) |
@@ -146,11 +146,11 @@ seed 1. Every row was measured on the release tree (the RTL of this commit).
 | final jobs of patches that end at different rounds | 2,400 cycles | 21 records, mean 1,074, maximum 2,715 cycles, one late (patch 0 sends a W 2, C 1 round every 150 cycles, above the load the deadline is promised for) | `make test-top` (`final_flush`) |
 | honeycomb and color-code (12x24) patches side by side at full load, 9x12 and full-size profiles | 2,400 cycles | 9x12: 80 records, maximum 1,625 cycles; full size: 80 records, mean 1,381, maximum 1,916 cycles; none late | `make test-top` (`color_mix`, `full_color_mix`) |
 | isolation, one patch never converging at the largest weight | bit-identical, at most 5% | 9x12 and full size: identical records, 35 of 35 latencies of the other patches equal (largest ratio 1.000), the noisy patch ran extras on 5 of 5 records | `make test-top` (`noisy_patch_isolation`, `full_noisy_patch_isolation`) |
-| isolation, one patch swapping its profile or converging early | bit-identical, at most 5% | swap: identical records, 34 latencies of the other patches equal, largest ratio 1.000 (also with a noisy patch beside the swap); early finish: identical records, 30 latencies equal, largest ratio 1.011 | `make test-top` (`profile_swap_isolation`, `early_finish_isolation`) |
+| isolation, one patch swapping its profile or converging early | bit-identical, at most 5% | swap: identical records, 34 latencies of the other patches equal, largest ratio 1.000 (also with a noisy patch beside the swap); early finish: identical records, 30 latencies equal, largest ratio 1.011 | `make test-top` (`profile_swap_isolation`, `noisy_swap_isolation`, `early_finish_isolation`) |
 | records at the counts charged while the frame port is held for stretches longer than a job | bit-exact, no hang | 3 of 3 seeds pass, every record matching the model at the count it reports | `make test-top` (`held_results`) |
 | records of results sent back to back, frame port and window manager ready | one result packet's length apart | every record of 4 waves of eight over seeds 1 to 3 leaves one packet length after the one before, and the result network never waits | `make test-commit` |
 | a flush written one cycle after the commit unit takes the header of the patch's second result, frame port free and then held for 2,000 cycles | no record of the old epoch after the flush, the next experiment and the other patches' records bit-exact | pass: with the port free the flush ended 13 cycles after the header, with the port held 2,005 cycles after it, the in-flight result leaving as a record before the flush ended in both, `STALE` 0, 19 of 19 records of the free-port run matching the model (records held behind the port are late by design) | `make test-top` (`flush_in_flight`) |
-| a faulted or flushed patch's extras revoked and its prediction dropped, one engine | the other patch's records as in the interface chapter | both pass | `make test-top` (`e1_fault_revocation`, `e1_flush_revocation`) |
+| a faulted or flushed patch's extras revoked and its prediction dropped, one engine | the other patch's records as in the interface chapter | both pass | `make test-top` (`fault_revocation`, `flush_revocation`, build `e1`) |
 | registers: `ITER.maximum` above 32, `P_STATUS` from the first cycle after a flush | `PSLVERR` and the register kept, `ARMED` or `DISABLED` with no cycle of `DISABLED` before `ARMED` | `iter_limit`, `iter_fields` and `flush_end_status` pass | `make test-top` (`iter_limit`, `iter_fields`, `flush_end_status`) |
 | ports of the top in reset and after it, the `p1_e1_w2_m5` build, two resets | every ready and valid low up to edge 2, `tready` from edge 2, `awready` and `pready` from edge 3, a flush of an idle patch reading `FLUSHING` and then `DISABLED` | 3 of 3 seeds pass, and mutant rows M32 (three synchroniser stages) and M37 are killed by it | `make test-top_reset` |
 | the aligned final flush and joint revocation in the scheduler alone, eight patches and four engines | every final record by 3,000 cycles, one revocation decision | 3 of 3 seeds pass, with the scheduler's own reference check of rules 1 to 4 on every grant | `make test-fair_sched` |
@@ -160,7 +160,7 @@ seed 1. Every row was measured on the release tree (the RTL of this commit).
 | every build through the synthesis lint (no latch, loop, undriven or multiply driven net) | 5 of 5 builds | 5 of 5 pass | `make elab` |
 | line and branch coverage of `rtl/`, unit runs and the default and one-engine top-level runs merged | 90%, every cover bin | lines 96.2% (1,842 of 1,914), branches 98.4% (1,039 of 1,056), 63 of 63 cover bins, two bins excluded with their reasons in `dv/coverage_exclusions.txt` | `make coverage` |
 | mutant rows | 30 rows, every row killed or proved equivalent, at most two waived | 30 rows over the joined units, `fbp_top` and `fbp_ram_1r1w` among them, all run on the release tree: 22 killed, M18, M21, M22, M26, M27 and M31 proved equivalent, M19 and M20 waived | `make mutants` |
-| top-level tests under the commercial simulator, seed 1 | pass | `registers`, `reset_midtraffic`, `flush_in_flight`, `iter_limit`, `iter_fields`, `flush_end_status`, `aligned_final_flush_capped` and `full_aligned_final_flush_capped` pass, with the records and figures of the Verilator runs; with the proof checkers bound, `one_patch`, `final_flush`, `flush_in_flight`, `iter_limit`, `flush_end_status` and `aligned_final_flush_capped` pass | the simulator targets of `tools/README.rst` |
+| top-level tests under the commercial simulator, seed 1 | pass | `registers`, `reset_midtraffic`, `flush_in_flight`, `iter_limit`, `iter_fields`, `flush_end_status`, `aligned_final_flush_capped` and `full_aligned_final_flush_capped` pass, with the records and figures of the Verilator runs; with the proof checkers bound, `one_patch`, `final_flush`, `flush_in_flight`, `iter_limit`, `flush_end_status` and `aligned_final_flush_capped` pass | the simulator targets of the Tools guide, their test lists set to these tests |
 | netlist from unknown state through reset | every control output known | pass on the full-size netlist | `make gate-reset` |
 | one top-level test on the synthesized netlist | pass | `one_patch` passes on the full-size netlist, 8 records, maximum 842 cycles, each compared with the model | `make gate-top GATE_TEST=one_patch` |
 | CI on an eight-core machine | 30 minutes | not met: 36 min 22 s at `JOBS=8` on a clean clone with an empty `HOME` (test 36 min 18 s, with lint 24 min 3 s, elab 2 min 13 s, formal 35 min 26 s and mutants 19 min 16 s beside it); 195 runs, 11 lint runs, 5 elaborations, 14 proofs and 30 mutant rows passed | `make ci` |
@@ -242,7 +242,7 @@ Each item is one line and its reason. A failing test listed here is also in
 `dv/known_failures.txt`, so that it runs and is reported without failing CI;
 at this release that file lists no run.
 
-- The shipped 12x18 honeycomb packs into 8 beats a round slice, not the 7 aimed at, after two attempts this release. Under the old posterior layout no mechanism numbering brings every bank's load to 7 (a count over each group of four banks 32 apart allows 40 indices where 40.5 are needed). The layout then moved to a slot stride of 289, so a slot shifts the banks by an odd step, and the compiler's best packing at 7 beats still left 50 bank collisions. The engine therefore keeps room for 8 beats a slice (64 message rows) and the scheduler charges `L_max(W) = max(8 W, 17)`, so 12 iterations of a full window take 785 cycles, and the model test `test_full_image_fills_seven_beats` is an expected failure (`make test-model`).
+- The shipped 12x18 honeycomb packs into 8 beats a round slice, not the 7 aimed at, after two attempts this release. Under the old posterior layout no mechanism numbering brings every bank's load to 7 (a count over each group of four banks 32 apart allows 40 indices where 40.5 are needed). The layout then moved to a slot stride of 289, so a slot shifts the banks by an odd step, and the compiler's best packing at 7 beats still left 50 bank collisions. The engine therefore keeps room for 8 beats a slice (64 message rows) and the scheduler charges `L_max(W) = max(8 W, 17)`, so 12 iterations of a full window take 785 cycles against the 650 to 780 aimed at, an engine holds such a job for 822 to 837 cycles against about 800, and the model test `test_full_image_fills_seven_beats` is an expected failure (`make test-model`).
 - At 8 beats a slice and 12 guaranteed iterations the scheduling chapter's worst-case sum for the aligned final flush gives job ends by 3,120 cycles, past the final jobs' deadline of 3,000. The full-size tests meet it with every record under 2,400 cycles (`full_aligned_final_flush` and its capped form peak at 2,396), because engines finish their jobs before their charges end, but the margin is 4 cycles and the timetable alone does not promise it.
 - The full-size `fbp_top` misses 1,667 ps in the synthesis estimate by 40 ps, after two attempts this release (-136 ps before them, -60 ps with the engine's borders registered). Its latest path runs inside the register block, from `u_csr.stamp_q` to `u_csr.counter_q[1087]`, and its latest engine border is -41.5 ps, from `u_conv.tags_q` to the walker's `tags_i`. The register block alone meets by 9 ps, and the engine alone by 8 ps flattened and 15 ps with its walker and datapath kept (`make synth SYNTH_TOP=fbp_top`).
 - The squash reaches the datapath a cycle after a job ends, so the update of that cycle still lands, which can be the first part of a split check of the next iteration. No reported decision, count or flag changes, because the decisions are taken when the job ends and the next job initialises every posterior, but the posteriors of an ended job are then not those of one iteration.
@@ -250,7 +250,7 @@ at this release that file lists no run.
 - The per-engine packet streams hold about 3,700 flops each, so the window manager grows from 8,287 to 19,151 flops, and its worst path (the grant queue's head to a stream's tags) meets the synthesis estimate by 8 ps (`make synth SYNTH_TOP=fbp_window_mgr`).
 - The job charge has no queue term because the scheduler's settling time keeps grants nine cycles apart, one more than the packet reader's eight cycles a job. The spacing is asserted in every run and proved only to depth 30 (`sched_safety`).
 - Deadlines and isolation are promised only while the frame port takes every record when offered, and the top-level job-end and job-load assertions allow 4,800 cycles after a hold.
-- Top-level test `final_flush` gives one late record: patch 0 sends a W 2, C 1 round every 150 cycles, but its jobs can follow one another only about every 367 cycles (scheduling chapter, Loads above the budget). The interface chapter promises the deadline only at one round per microsecond, and the test checks the late flag rather than the deadline.
+- Top-level test `final_flush` gives one late record (2,715 cycles): patch 0 sends a W 2, C 1 round every 150 cycles, but its jobs can follow one another only about every 367 cycles (scheduling chapter, Loads above the budget). The interface chapter promises the deadline only at one round per microsecond, and the test checks the late flag rather than the deadline.
 - A request that rises after its deadline has passed goes behind jobs that were already overdue, as the scheduling chapter states.
 - `commit_order` is proved to depth 16 on the reduced package, because its steps grow 1.5 to 2 times each past that depth; its cover reaches a second record of one patch at step 13. With the commit unit in place the exactly-once covers reach the header of a third job but not its transfer; the third transfer is reached only in the window manager's own proof.
 - The unbounded forms of `sched_safety` and `sched_wait` are undecided (`make formal-extra`), so they are claimed to depths 30 and 32. `sched_wait` ties the arrival prediction, flush and halt to zero, and the formal chapter argues from the scheduling chapter, without a proof, that neither lengthens a wait.
@@ -260,7 +260,7 @@ at this release that file lists no run.
 - The macros have one timing view, which serves both the WC and the BC corner.
 - One run of `make equiv SYNTH_TOP=fbp_eb_result_net` stopped after a second with exit 2, reporting the routed netlist missing although it was in place, and the same command passed when run again. The cause was not found.
 - The walker's prior tables take 46,080 flop bits an engine and its beat tables 512 register files, because the RAM wrappers have no write mask.
-- M31 (`fbp_ram_1r1w`) is proved equivalent only at the single-row tiled sizes of the builds, other than 640 x 14 and 640 x 16, where the changed line does not elaborate (`dv/mutants/README.rst`). M19 and M20 (`fbp_graph_walker`) are waived, the two rows allowed. M18, M21, M26 and M27 are proved equivalent with a SymbiYosys miter rather than eqy, because eqy compares reset values, and M21 only under the commit unit's rule for the length of a result packet.
+- M31 (`fbp_ram_1r1w`) is proved equivalent only at the single-row tiled sizes of the builds, other than 640 x 14 and 640 x 16, where the changed line does not elaborate (see the Mutants guide in `dv/mutants/`). M19 and M20 (`fbp_graph_walker`) are waived, the two rows allowed. M18, M21, M26 and M27 are proved equivalent with a SymbiYosys miter rather than eqy, because eqy compares reset values, and M21 only under the commit unit's rule for the length of a result packet.
 - The worst-case tests flip one check in the last round of every window so that no job converges, rather than sending dense random syndromes, because dense syndromes make the set of allowed records too large to list. Engine time does not depend on the syndrome.
 - At the sampled error rate few full-size windows converge within the guaranteed iterations, so the full-size tests exercise early convergence little.
 - Top-level records do not show the message width, so only the engine vectors check widths 5, 7 and 8 bit for bit.
@@ -270,4 +270,4 @@ at this release that file lists no run.
 - One patch's packets closer than ten cycles apart can fault it with `SHARE`, a limit stated in the interface chapter.
 - The RAM wrappers' range assertions have no reset qualifier, so a testbench must hold reset before the first clock edge. The reset checks of the frame port, the register port, the elastic buffers, the profile store and the top share one checker (`fbp_reset_check`), which starts after the first clock edge.
 - CI took 36 min 22 s at `JOBS=8` on a clean clone, past the 30 minutes aimed at, after two attempts (46 min 11 s before the second). The test step is the longest, because the default top-level build with coverage compiles for about 19 minutes before its runs start, and the proofs beside it take 35 minutes at the low priority (`make ci`).
-- The proof checkers run bound into the top-level tests under Verilator in every run, and under the commercial simulator only in the six tests of its properties row above. The simulator runs eight top-level tests and the gate-level runs, not the whole list (make targets in `tools/README.rst`).
+- The proof checkers run bound into the top-level tests under Verilator in every run, and under the commercial simulator only in the six tests of its properties row above. The simulator runs ten of the 48 top-level tests and the gate-level runs, not the whole list (make targets in the Tools guide).
