@@ -1,17 +1,16 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it,
-working concrete cases through it. A second set of cases was raised later
-against the plan and the requirements, and a third (T) came from reading the
-scheduler's RTL against the scheduling chapter. A fourth (U) came from reading
-the scheduler and the convergence control, a fifth (V) from a review of the
-one-budget-per-stored-job mechanism before it was built, by a reviewer who had
-no part in it, a sixth (W) from the top-level tests on the full-size
-profiles, and a seventh (X) from working the split checks, the final flush and
-the overlapping commit unit through concrete cases. Each finding that held is
-listed with the failing case, its severity, the change made and the test or
-run that covers it.
+The plan was reviewed independently before design work, by working concrete
+cases through it. A second set of cases was raised later against the plan and
+the requirements, and a third (T) came from reading the scheduler's RTL
+against the scheduling chapter. A fourth (U) came from reading the scheduler
+and the convergence control, a fifth (V) from an independent review of the
+one-budget-per-stored-job mechanism before it was built, a sixth (W) from the
+top-level tests on the full-size profiles, and a seventh (X) from working the
+split checks, the final flush and the overlapping commit unit through
+concrete cases. Each finding that held is listed with the failing case, its
+severity, the change made and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -161,12 +160,12 @@ run that covers it.
      - After a long frame-port hold ended, the one packet sender could stall behind an engine still decoding its stored job, so other engines' packets started up to one job's decode late.
      - medium
      - The scheduler places a job only on an engine that is idle or unloading, so no packet goes to an engine that still decodes, and the sender has one packet stream per engine (see V4), so a stream that waits holds only its own engine's packet. Under the timetable an engine has always ended decoding when it opens, so no decision changes. Deadlines and isolation are still promised only while the frame port takes every record when offered, and the top-level assertions on job ends and job loads allow 4,800 cycles after a hold.
-     - ``fair_sched`` unit test (held engine case: engines decoding past their reservations take no job, and the released one takes the waiting job in the cycle it unloads), ``window_mgr`` unit test (``v2_held_engine``: one engine refuses its packet for 3,200 cycles while the other three packets leave on time), top-level test ``held_results``
+     - ``fair_sched`` unit test (held engine case: engines decoding past their reservations take no job for 300 cycles, and the released one takes the waiting job within two cycles of starting to unload), ``window_mgr`` unit test (``v2_held_engine``: one engine refuses its packet for 3,200 cycles while the other three packets leave on time), top-level test ``held_results``
    * - V3
      - While an engine reported ``stored`` past its reservation end, stage 1 still counted it as ending soon and as covering predictions, so rule 4 could grant extras it would otherwise refuse during a hold.
      - medium
      - An engine whose job is pending or stored past its reservation is held. It does not end soon in the revocation test and covers no prediction.
-     - ``fair_sched`` unit test (held engine case: with one engine stored past its reservation, an urgent unpredicted job revokes another engine and meets its deadline), top-level test ``held_results``
+     - ``fair_sched`` unit test (held engine case: with one engine stored past its reservation, an urgent unpredicted job revokes another engine and meets its deadline). Top-level test ``held_results`` runs such holds but compares each record at the count it reports, so it cannot show an extra granted wrongly
    * - V4
      - In an aligned wave the one packet sender sends four packets back to back, so the fourth job's first flit reached its engine 74 cycles after its grant, against the 35 cycles of ``LOAD``.
      - medium
@@ -201,14 +200,14 @@ run that covers it.
      - At cycle 1,067 of the aligned final flush the last second-wave job was placed with 8 extras, because final jobs were never predicted and no waiting final job's spare time fell low enough to revoke them. The last final job was placed at 2,785 and its record came at about 3,361, past 3,000.
      - high
      - When a patch's end-of-experiment round leaves the ingress, its next job is predicted at the later of the round's stamp plus ``FORM`` and ``E_p`` (or at the regular prediction when that is earlier), and every later regular placement of the patch keeps predicting it until the final job is placed.
-     - ``fair_sched`` unit test (aligned final flush case: no second-wave job gets extras where rule 2 alone would allow them, and every final record fits 3,000 cycles after the aligned round), top-level test ``aligned_final_flush``
+     - ``fair_sched`` unit test (aligned final flush case: no second-wave job gets extras where rule 2 alone would allow them, and every final record fits 3,000 cycles after the aligned round). At the shipped 8 beats a slice the case runs 10 guaranteed iterations, because 12 do not fit two regular and two final jobs an engine in 3,000 cycles (see W2). Top-level tests ``aligned_final_flush`` and ``aligned_final_flush_capped``
    * - X3
      - A split check whose first part passed on only its message-sign parity read as satisfied when one edge had ``P = +2`` and ``C_old = +5`` (``V`` negative, hard decision 0). With every other check satisfied, the iteration was declared converged although that check's syndrome was not reproduced.
      - medium
      - The first part carries the hard-decision parity of the posteriors it read and the check's enable. The syndrome bit is counted once, and the closing beat sets the unsatisfied flag.
-     - engine vector set ``split_x3`` at message widths 5 to 8 (``make test-engine-vectors``), the model's X3 unit test, ``engine`` test ``split_checks``
+     - engine vector set ``split_x3`` at message widths 5 to 8 (``make test-engine-vectors``), the model's X3 unit test (``test_split_check_uses_hard_decisions_not_signs``), and the ``engine`` test ``split_checks``, whose own decoder judges convergence on the posteriors' hard decisions over random split checks
    * - X4
      - A commit unit that overlaps results must keep a flush of a patch waiting while any result of the patch is inside it. A flush one cycle after a result's header, or while its record waits at a held frame port, would otherwise free the patch's slots before the transfer and record of a result that passed its checks.
-     - high
+     - medium
      - ``holding_o`` covers every kept result from the cycle after its header until its record is taken, in the header stage, the decision stage and the record register. A header is taken only while the record register is empty, and the last flit's transfer and the record are loaded in the same cycle.
      - ``commit`` unit test (flush one cycle after a header with the frame port free and held, then a result of the old epoch discarded and one of the new epoch recorded), proofs ``commit_order`` and ``commit_once_prove``
