@@ -572,72 +572,48 @@ third transfer, in 864 s.
 Results
 -------
 
-All 13 proofs passed in one run of ``make formal`` with ``JOBS=2`` on tree
-dc494ef, in 334 s on a machine shared with other builds (load 15 to 22 on 8
-cores). The units changed after that tree, and the proofs that hold them were
-run again, each alone through ``make formal-one.<proof>``.
-
-* The two scheduler proofs passed to the same depths on tree 056ea98, whose
-  charges held the packet sender's queue, in 1,055 s and 1,101 s (390 s and
-  249 s of processor time) under a heavier load. On tree ffe54fd, whose
-  charges have no queue term and whose ``sched_safety`` checks the grant
-  spacing, ``sched_safety`` passed to depth 30 in 151 s, also on a copy with
-  the package set to seven beats and ``D = 17``, and ``sched_wait`` passed to
-  depth 32 in 129 s.
-* The five proofs that hold the commit unit (``commit_order``,
-  ``commit_order_cover``, ``commit_once``, ``commit_once_prove`` and
-  ``commit_once_cover``) passed on the streaming commit unit at tree d60f7c0,
-  at loads of about 20 to 34. That tree still had the single packet sender.
-
-On the release tree, with the per-engine packet streams, eight-beat slices
-and ``D = 17``, all 14 proofs passed in one run of ``make formal`` with
-``JOBS=4`` in 343 s, and again in each CI run on a clean clone, the last of
-which took 35 min 26 s at the low priority beside the test step. The table gives the
-latest run of each proof before the release tree, with its tree.
+On the release tree every proof of ``make formal`` passes. The 14 proofs took
+343 s in one run alone with ``JOBS=4``, and 35 min 26 s at the low priority
+beside the test step of ``make ci`` on a clean clone.
 
 .. list-table::
    :header-rows: 1
 
    * - proof
      - result
-     - time
    * - ``sched_safety``
-     - passes to depth 30 (tree ffe54fd)
-     - 151 s
+     - passes to depth 30
    * - ``sched_wait``
-     - passes to depth 32 with a bound of 24 cycles (tree ffe54fd)
-     - 129 s
+     - passes to depth 32 with a bound of 24 cycles
    * - ``commit_order``
-     - passes to depth 16 (tree d60f7c0)
-     - 27 s
+     - passes to depth 16
    * - ``commit_order_cover``
-     - reaches its case at step 13 (tree d60f7c0)
-     - 6 s
+     - reaches its case at step 13
    * - ``commit_once``
-     - passes to depth 30 (tree d60f7c0)
-     - 141 s (712 s in an earlier run at a higher load)
+     - passes to depth 30
    * - ``commit_once_prove``
-     - passes, unbounded (k-induction, base case and step of 3 cycles) (tree d60f7c0)
-     - 41 s
+     - passes, unbounded (k-induction, base case and step of 3 cycles)
    * - ``window_once_prove``
-     - passes, unbounded (tree dc494ef)
-     - 16 s
+     - passes, unbounded (k-induction, base case and step of 3 cycles)
    * - ``commit_once_cover``
-     - reaches its three cases, at steps 17, 17 and 24 (tree d60f7c0)
-     - 24 s
+     - reaches its three cases at steps 17, 17 and 24
    * - ``window_once_cover``
-     - reaches every case (tree dc494ef)
-     - 100 s
-   * - ``eb_channel``, ``eb_arbiter``, ``eb_arbiter_four`` and their covers
-     - pass (tree dc494ef)
-     - 31 s together
+     - reaches every case within depth 44
+   * - ``eb_channel``, ``eb_arbiter``, ``eb_arbiter_four``
+     - pass, unbounded (abc pdr)
+   * - ``eb_channel_cover``, ``eb_arbiter_cover``
+     - reach their cases within depth 24
 
 ``make formal-extra`` runs the proofs in ``dv/formal/extra``, each for 15
 minutes at most, outside CI. Its property-directed runs (abc pdr) give up
 after that time, but the engine reports every property that it proves on the
 way, and these are listed below. A property proved there holds in every
 reachable state of the proof's environment, without the help of the
-properties that remained open.
+properties that remained open. The figures of these runs, and those of the
+runs against mutated copies further below, come from the units as each
+paragraph names them (the earlier or the pipelined scheduler, the earlier or
+the streaming commit unit), and no run of them on the release tree is
+recorded.
 
 .. list-table::
    :header-rows: 1
@@ -758,9 +734,9 @@ Simulation
 
 The checkers are bound into the design by the files in ``dv/tb/sva``, which the
 top-level testbench lists, and the unit tests of ``fair_sched``,
-``window_mgr`` and ``commit`` list the ones of their unit. ``tools/README.rst``
-names the target that runs top-level tests with them under the commercial
-simulator.
+``window_mgr`` and ``commit`` list the ones of their unit. The Tools guide
+in ``tools/`` names the target that runs top-level tests with them under the
+commercial simulator.
 
 .. list-table::
    :header-rows: 1
@@ -792,21 +768,13 @@ because the window manager withdraws the request of a halted patch. The
 bounds in simulation are far above the proofs' because the shipped charges,
 deadlines and loads are.
 
-The unit tests of ``fair_sched``, ``window_mgr`` and ``commit`` pass with
-their checkers bound in (``make test-fair_sched``, ``make test-window_mgr``,
-``make test-commit``, three seeds each). With the streaming commit unit, ``make test-commit``
-passed for its three seeds with ``fbp_commit_check`` bound in. After the single-job properties were
-added and a flush was made to clear the checker's heads, ``make
-test-window_mgr`` passed again for its three seeds, and the top-level tests
-``one_patch`` and ``final_flush`` passed with every checker bound in under the
-commercial simulator (its make target is given in ``tools/README.rst``). The unit tests of
-``fair_sched`` and ``commit`` and the Verilator runs of the top-level tests
-were not repeated after that change. After the checker's ring was doubled,
-``make test-window_mgr`` passed for its three seeds, and ``one_patch`` and
-``final_flush`` passed under Verilator (``make test-top`` with
-``TOPTB_ONLY`` set to the two tests and ``TOPTB_CONFIG=default``). Before
-that change, a bound checker could fail ``record_rounds_a`` falsely when the
-frame output held a record past its transfer while the patch's memory was
+The unit tests of ``fair_sched``, ``window_mgr`` and ``commit`` run with
+their checkers bound in, and every top-level run under Verilator with every
+checker bound in. All of them passed in the CI run of the release tree. Under
+the commercial simulator, the top-level tests named for it in the measured
+results of the README pass with every checker bound in. Before the checker's
+ring was doubled, a bound checker could fail ``record_rounds_a`` falsely when
+the frame output held a record past its transfer while the patch's memory was
 nearly full. No run is known to have hit this case.
 
 The binds were shown to be active under the commercial simulator. With
