@@ -518,7 +518,7 @@ as long.
    * - case on patch 0
      - cover
      - ``commit_once``
-     - ``window_once_prove``
+     - ``window_once_cover``
    * - first decision transfer
      - ``first_transfer_c``
      - 17
@@ -598,7 +598,7 @@ beside the test step of ``make ci`` on a clean clone.
    * - ``commit_once_cover``
      - reaches its three cases at steps 17, 17 and 24
    * - ``window_once_cover``
-     - reaches every case within depth 44
+     - reaches every case, at the steps of the table of cases
    * - ``eb_channel``, ``eb_arbiter``, ``eb_arbiter_four``
      - pass, unbounded (abc pdr)
    * - ``eb_channel_cover``, ``eb_arbiter_cover``
