@@ -4,9 +4,9 @@ Verification
 The block is verified by unit testbenches for the units with the most state,
 a top-level testbench that drives the five ports against the Python reference
 model, SymbiYosys proofs at small sizes, and a table of deliberate one-line
-faults. The top-level testbench and its builds are described in
-``dv/tb/README.rst``, the proofs in the chapter on formal proofs and the
-mutant table in ``dv/mutants/README.rst``.
+faults. The top-level testbench and its builds are described in the
+Top-level testbench guide, the proofs in the chapter on formal proofs and the
+mutant table in the Mutants guide.
 
 Expected values come from the reference model or from the testbench's own
 rules, never from the design. Every test runs with the design's concurrent
