@@ -528,6 +528,128 @@ module tb_fair_sched;
   endfunction
 
 
+  // engine choice of every scheduler, kept from the ports the testbench drives and sees
+  localparam int SCHEDULERS = RUNS + 2;
+  localparam int STALL_SCHEDULER = RUNS;
+  localparam int HALT_SCHEDULER = RUNS + 1;
+  localparam int JOB_STAGES = int'(CFG.job_stages);
+
+  int choice_reserved[SCHEDULERS][E];
+  int choice_guaranteed_end[SCHEDULERS][E];
+  int choice_placed[SCHEDULERS][E];
+  int choice_window[SCHEDULERS][E];
+  bit choice_pending[SCHEDULERS][E];
+  bit choice_idle_at_grant[SCHEDULERS][E];
+  int choice_occupancy[SCHEDULERS][E];
+  bit [JOB_STAGES-1:0] choice_drains[SCHEDULERS][E];
+  int choice_grants[SCHEDULERS];
+  int choice_ties;
+  int choice_by_occupancy;
+
+  function automatic bit choice_eligible(int k, int t, int e, fbp_engine_to_sched_t engine_status);
+    return t >= choice_reserved[k][e] - OVERLAP && !choice_pending[k][e] && !engine_status.stored &&
+        (engine_status.idle || engine_status.ending);
+  endfunction
+
+  // One call a cycle, after the inputs are driven and before the clock edge. A start or revoke
+  // on the sideband belongs to the decision of the cycle before.
+  task automatic choice_step(int k, string name, int t, bit in_reset, fbp_job_grant_t placement,
+                             fbp_job_request_t [P-1:0] jobs_asked,
+                             fbp_engine_to_sched_t [E-1:0] engine_status, logic [E-1:0] drained,
+                             fbp_sched_to_engine_t [E-1:0] sideband,
+                             logic [E-1:0][OCCUPANCY_W-1:0] occupancy_seen);
+    int pick;
+    bit tied;
+    bit by_occupancy;
+
+    // reset frees every engine
+    if (in_reset) begin
+      for (int e = 0; e < E; e++) begin
+        choice_reserved[k][e] = 0;
+        choice_guaranteed_end[k][e] = 0;
+        choice_pending[k][e] = 1'b0;
+        choice_idle_at_grant[k][e] = 1'b0;
+        choice_occupancy[k][e] = 0;
+        choice_drains[k][e] = '0;
+      end
+      return;
+    end
+
+    // reservations from the starts and revocations
+    for (int e = 0; e < E; e++) begin
+      if (sideband[e].start) begin
+        int w;
+        int g;
+        w = choice_window[k][e];
+        g = int'(sideband[e].guaranteed);
+        choice_reserved[k][e] = choice_placed[k][e] + FIXED + g * slots(w) +
+            extra_cycles(w, int'(sideband[e].extra));
+        choice_guaranteed_end[k][e] = choice_placed[k][e] + int'(CHARGE_LOAD) + g * slots(w) +
+            int'(PIPE_DEPTH);
+      end
+      // a halted patch's job keeps its guaranteed part, and any other revoked job has ended it
+      if (sideband[e].revoke) begin
+        choice_reserved[k][e] = later(t - 1 + REVOKE,
+                                      choice_guaranteed_end[k][e] + int'(CHARGE_UNLOAD));
+      end
+    end
+
+    for (int e = 0; e < E; e++) begin
+      if (int'(occupancy_seen[e]) != choice_occupancy[k][e]) begin
+        $fatal(1, "cycle %0d: %s: engine %0d occupancy %0d, the flits placed and drained give %0d",
+               t, name, e, occupancy_seen[e], choice_occupancy[k][e]);
+      end
+    end
+
+    // the eligible engine with the lowest occupancy, then the lowest index
+    if (placement.valid) begin
+      pick = -1;
+      for (int e = 0; e < E; e++) begin
+        if (!choice_eligible(k, t, e, engine_status[e])) continue;
+        if (pick < 0 || choice_occupancy[k][e] < choice_occupancy[k][pick]) pick = e;
+      end
+      if (pick < 0) begin
+        $fatal(1, "cycle %0d: %s: patch %0d placed on engine %0d with no engine eligible", t, name,
+               placement.patch, placement.engine);
+      end
+      if (pick != int'(placement.engine)) begin
+        for (int e = 0; e < E; e++) begin
+          $display("  engine %0d: eligible %0d, reserved to %0d, pending %0d, idle %0d, ending %0d, stored %0d, occupancy %0d",
+                   e, choice_eligible(k, t, e, engine_status[e]), choice_reserved[k][e],
+                   choice_pending[k][e], engine_status[e].idle, engine_status[e].ending,
+                   engine_status[e].stored, choice_occupancy[k][e]);
+        end
+        $fatal(1, "cycle %0d: %s: patch %0d placed on engine %0d, the eligible engines give %0d", t,
+               name, placement.patch, placement.engine, pick);
+      end
+      tied = 1'b0;
+      by_occupancy = 1'b0;
+      for (int e = 0; e < E; e++) begin
+        if (!choice_eligible(k, t, e, engine_status[e]) || e == pick) continue;
+        if (choice_occupancy[k][e] == choice_occupancy[k][pick]) tied = 1'b1;
+        else by_occupancy = 1'b1;
+      end
+      if (tied) choice_ties++;
+      if (by_occupancy) choice_by_occupancy++;
+      choice_grants[k]++;
+      choice_placed[k][pick] = t;
+      choice_window[k][pick] = int'(jobs_asked[int'(placement.patch)].window);
+      choice_idle_at_grant[k][pick] = engine_status[pick].idle;
+    end
+
+    // pending flags and occupancy counts for the next cycle
+    for (int e = 0; e < E; e++) begin
+      bit placed_here;
+      placed_here = placement.valid && int'(placement.engine) == e;
+      if (placed_here) choice_pending[k][e] = 1'b1;
+      else if (engine_status[e].stored || (choice_idle_at_grant[k][e] && !engine_status[e].idle))
+        choice_pending[k][e] = 1'b0;
+      if (placed_here) choice_occupancy[k][e] += job_flits(choice_window[k][e]);
+      if (choice_drains[k][e][JOB_STAGES-1]) choice_occupancy[k][e]--;
+      choice_drains[k][e] = (choice_drains[k][e] << 1) | JOB_STAGES'(drained[e]);
+    end
+  endtask
+
   // directed cases on schedulers of their own: a stalled engine and a halted patch
   localparam int STALL_ENGINE = 2;
   localparam int STALL_RELEASE = 2000;
@@ -841,6 +963,10 @@ module tb_fair_sched;
 
   // an engine that takes its starts reports the job stored for two cycles, one cycle after the start
   task automatic phase_clock();
+    for (int run = 0; run < RUNS; run++) begin
+      choice_step(run, $sformatf("run %0d", run), cycle, !rst_n, grant[run], request[run],
+                  status[run], drain[run], control[run], occupancy[run]);
+    end
     for (int e = 0; e < E; e++) begin
       if (control[0][e].start) begin
         phase_starts[e]++;
@@ -1716,6 +1842,43 @@ module tb_fair_sched;
              held, cycle - 2 - released_at);
   endtask
 
+  // An engine that opens again with its job's flits still counted loses to an empty engine of
+  // higher index. No flit drains in these phases, so the count stays up.
+  task automatic occupancy_phase();
+    int patch;
+    int first;
+    int engine;
+    int placed_at;
+
+    phase_reset();
+    guaranteed = iter_t'(4);
+    maximum = iter_t'(4);
+    weight = '0;
+    period = '0;
+    phase_idle = '1;
+    phase_take = '1;
+
+    phase_request[0] = phase_job(cycle);
+    phase_request[0].window = window_t'(2);
+    phase_request[0].flits = JOB_LEN_W'(job_flits(2));
+    phase_wait_grant("occupancy", cycle + FIRST_PLACEMENT, patch, first);
+    placed_at = cycle - 2;
+    if (patch != 0 || first != 0)
+      $fatal(1, "occupancy: patch %0d placed on engine %0d, expected engine 0", patch, first);
+
+    while (cycle < placed_at + charge(2, 0) - OVERLAP) phase_quiet("occupancy");
+    phase_request[1] = phase_job(cycle);
+    phase_request[1].window = window_t'(2);
+    phase_request[1].flits = JOB_LEN_W'(job_flits(2));
+    phase_wait_grant("occupancy", cycle + FIRST_PLACEMENT, patch, engine);
+    if (patch != 1 || engine != 1) begin
+      $fatal(1, "occupancy: patch %0d placed on engine %0d, expected engine 1 past engine 0 with %0d flits",
+             patch, engine, job_flits(2));
+    end
+    $display("occupancy: engine 0 open with %0d flits counted, next job placed on engine %0d",
+             job_flits(2), engine);
+  endtask
+
   // main loop
   int seed;
   int grant_cycle;
@@ -1869,6 +2032,17 @@ module tb_fair_sched;
         $fatal(1, "cycle %0d: sidebands differ between the runs", cycle);
       end
 
+      for (int run = 0; run < RUNS; run++) begin
+        choice_step(run, $sformatf("run %0d", run), cycle, !rst_n, grant[run], request[run],
+                    status[run], drain[run], control[run], occupancy[run]);
+      end
+      if (cycle < DIRECTED_END) begin
+        choice_step(STALL_SCHEDULER, "stalled case", cycle, !rst_n, stall_grant, stall_request,
+                    stall_status, '0, stall_control, stall_occupancy);
+        choice_step(HALT_SCHEDULER, "halt case", cycle, !rst_n, halt_grant, halt_request,
+                    halt_status, '0, halt_control, halt_occupancy);
+      end
+
       // entry of the model's jobs
       for (int p = 0; p < P; p++) begin
         int j;
@@ -1955,17 +2129,25 @@ module tb_fair_sched;
                old_setting, new_setting);
     end
 
+    occupancy_phase();
+
     $display("%0d grants, %0d with extras, %0d exact under rule 2, %0d of them after a prediction",
              grants, extras_granted, rule2_exact, passed_exact);
     $display("%0d limited by rule 4, %0d revocations (%0d decisions with more than one), %0d flushes",
              rule4_limited, revocations, joint_revocations, flushes);
     $display("%0d placements near an end round checked without rule 4", end_ambiguous);
+    $display("engine choice checked on %0d, %0d, %0d and %0d grants, %0d on a tie, %0d past a fuller engine",
+             choice_grants[0], choice_grants[1], choice_grants[STALL_SCHEDULER],
+             choice_grants[HALT_SCHEDULER], choice_ties, choice_by_occupancy);
     if (flushes == 0) $fatal(1, "no flush");
     if (grants < 200) $fatal(1, "only %0d grants", grants);
     if (extras_granted == 0) $fatal(1, "no extra iteration was reserved");
     if (rule2_exact == 0) $fatal(1, "no placement was checked exactly");
     if (rule4_limited == 0) $fatal(1, "rule 4 never limited the extras");
     if (revocations == 0) $fatal(1, "no revocation");
+    if (choice_ties == 0 || choice_by_occupancy == 0)
+      $fatal(1, "engine choice: %0d grants on a tie, %0d past a fuller engine", choice_ties,
+             choice_by_occupancy);
     $display("PASS tb_fair_sched");
     $finish;
   end
