@@ -41,7 +41,7 @@ run that covers it.
      - With eight aligned patches, the one engine that was eligible took four jobs while three engines went idle, and the last commit came about 4,500 cycles after its round.
      - high
      - An engine is eligible only when no job is pending for it, and a job that finds no eligible engine waits in the scheduler.
-     - ``fair_sched`` unit test (every grant checked against the eligible engine with the lowest occupancy)
+     - ``fair_sched`` unit test (every grant of its schedulers checked against the eligible engine with the lowest occupancy and the lowest index on a tie, from reservations, pending flags and occupancy counts that the testbench keeps from its own stimulus, and a case in which an empty engine wins over a fuller one of lower index)
    * - R5
      - Deadlines counted from a stamp taken up to 265 cycles after arrival, and admission left out the result wait and the commit, so a record was 29 cycles late.
      - high
