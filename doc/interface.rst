@@ -703,12 +703,20 @@ ended.
    * - 6
      - a phase above its limits: more than 288 checks, 96 detectors or 288 mechanisms in its header, or more than 864 valid lanes over its beats
 
-The checks cover the phases below the phase count. The phase that a term or
-lane reads is the profile's phase ``k`` steps earlier, modulo the phase count.
-When several checks fail, the lowest code is reported. A phase whose busiest
-bank has more than 8 edges cannot be placed in 8 beats, so it is refused
-either with code 3 (a beat count above 8) or with code 1 (two edges of one
-bank in a beat).
+The checks cover the phases below the phase count, and in each phase the
+detectors below its detector count and the beats below its beat count. The
+phase that a term or lane reads is the profile's phase ``k`` steps earlier,
+modulo the phase count. When several checks fail, the lowest code is reported,
+with these exceptions. A phase count that fails code 3 stops every other
+check, and the lanes of a phase whose beat count fails code 3 are not read. A
+term whose offset, or a lane whose ``back``, is above the limit on reaching
+back takes no part in the index and bank checks.
+
+A phase within the edge limit needs at most 7 beats by its lane count (864
+edges over 128 lanes), so only its bank load can need 8. A phase whose
+busiest bank has more than 8 edges cannot be placed in 8 beats, so it is
+refused either with code 3 (a beat count above 8) or with code 1 (two edges
+of one bank in a beat). A phase that needs exactly 8 beats is accepted.
 
 Profile selection
 ~~~~~~~~~~~~~~~~~
@@ -930,7 +938,7 @@ write.
      - 0, 1, 2
      - ``fault``, ``late``, ``store``
      - 0
-     - set when a patch faults, a late record is emitted, or an activation fails; a write of 1 clears the bit
+     - set when a patch faults, a late record is emitted, or an activation fails, and cleared by a write of 1
    * - ``IRQ_ENABLE``
      - 0, 1, 2
      - ``fault``, ``late``, ``store``
@@ -1057,13 +1065,17 @@ The counters are 32 bits and stop at 0xFFFF_FFFF. The per-patch counters and
 ``MALFORMED`` and ``STALE`` by reset only.
 
 A write to ``ITER`` with ``guaranteed`` 0 or above ``maximum``, or with
-``maximum`` above 32, gets ``PSLVERR`` and leaves ``ITER`` as it was. ``W``
-and ``C`` may be changed only while the patch is ``DISABLED`` or ``ARMED``.
-A write that changes them in another state, or that breaks the limits given
-under Jobs and windows, gets ``PSLVERR``. The reset values keep those limits
-in every supported configuration. Setting ``enable`` needs a pending or an
-active profile selection, otherwise ``PSLVERR``. A write of ``flush`` while a
-flush runs is ignored.
+``maximum`` above 32, gets ``PSLVERR`` and leaves ``ITER`` as it was. A
+maximum above 32 is refused, not clamped. The top-level tests ``iter_fields``
+and ``iter_limit`` check this rule (``make test-top``, see Top-level
+testbench, Tests).
+
+``W`` and ``C`` may be changed only while the patch is ``DISABLED`` or
+``ARMED``. A write that changes them in another state, or that breaks the
+limits given under Jobs and windows, gets ``PSLVERR``. The reset values keep
+those limits in every supported configuration. Setting ``enable`` needs a
+pending or an active profile selection, otherwise ``PSLVERR``. A write of
+``flush`` while a flush runs is ignored.
 
 ``P_STATUS`` reads the state against which the first beat of a round packet
 of the patch is judged in the same cycle. It reads ``ARMED`` from the first
@@ -1072,7 +1084,9 @@ first cycle in which ``P_CTRL.flush`` reads 0 after a flush, it reads
 ``ARMED`` when ``P_CTRL.enable`` is set and ``DISABLED`` when it is clear, so
 a start packet whose first beat arrives in that cycle is accepted by an
 enabled patch. No packet of a patch is accepted in a cycle in which its
-``P_STATUS`` reads ``DISABLED``.
+``P_STATUS`` reads ``DISABLED``. Note that a clear ``CTRL.enable`` drops every
+packet without changing any state, so ``P_STATUS`` then reads the state that
+would judge the packet if ``CTRL.enable`` were set.
 
 Requests that meet
 ------------------
@@ -1112,20 +1126,27 @@ the engine 2 to 10 cycles after the patch enters ``FAULTED`` or ``FLUSHING``,
 and the engine stops the job at the first iteration it completes at or past
 ``ITER.guaranteed``. From 8 cycles after the patch enters either state, its
 predicted next job no longer limits the extra iterations of other patches'
-jobs. Writing
-``P_CTRL.flush`` moves the patch to ``FLUSHING``. The flush waits until no job
-packet of the patch is partly sent and the commit unit holds no result of the
-patch that has passed its checks, including the transfer of its decisions to
-the window manager. It then clears the patch's ingress share, check history,
-detector memory, committed history and counters (the profile selection is
-kept), advances its epoch (so any
-result of an older job is discarded) and returns it to ``ARMED``, or to
-``DISABLED`` when ``enable`` is clear. A fault record of the patch that has
-not left the frame port when the flush ends is discarded with the rest, so a
-fault that software flushes while the frame port is held can end without its
-record. No round, job or result of the patch from
-before the flush changes any state after it, and no flush or fault of one
-patch changes any state of another.
+jobs.
+
+Writing ``P_CTRL.flush`` moves the patch to ``FLUSHING``. The flush waits
+until no job packet of the patch is waiting to be sent or partly sent, and
+until the commit unit holds no result of the patch that has passed its
+checks. A result is held from its header until its decisions have been handed
+to the window manager and its record has been taken at the frame port, so
+while the frame port is held the flush waits for any such result of the
+patch. The flush then clears the patch's
+ingress share, check history, detector memory, committed history and counters
+(the profile selection is kept), advances its epoch (so any result of an older
+job is discarded) and returns the patch to ``ARMED``, or to ``DISABLED`` when
+``enable`` is clear.
+
+A fault record does not hold the flush. One that is still waiting in the
+commit unit when the flush ends is discarded with the rest, so a fault that
+software flushes while the frame port is held can end without its record. One
+that is already offered on the frame port stays offered, as the stream
+protocol requires, and is taken after the flush has ended. No round, job or
+result of the patch from before the flush changes any state after it, and no
+flush or fault of one patch changes any state of another.
 
 .. list-table::
    :header-rows: 1
