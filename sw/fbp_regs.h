@@ -49,6 +49,7 @@
 #define FBP_ITER_GUARANTEED(n)      ((uint32_t)(n) & 0x3Fu)
 #define FBP_ITER_MAXIMUM(n)         (((uint32_t)(n) & 0x3Fu) << 8)
 #define FBP_ITER_MAXIMUM_LIMIT      32u
+#define FBP_TIME_STAMP(v)           ((v) & 0xFFFFu)
 
 /* STORE_STATUS fields */
 #define FBP_SLOT_EMPTY              0u
@@ -88,6 +89,11 @@
 #define FBP_P_ACTIVE_PENDING        (1u << 8)
 #define FBP_P_ACTIVE_BOUNDARY(v)    (((v) >> 16) & 0xFFFFu)
 
+/* P_PERIOD, MAX_LATENCY and P_WEIGHT fields */
+#define FBP_P_PERIOD_CYCLES(n)      ((uint32_t)(n) & 0xFFFFu)
+#define FBP_P_MAX_LATENCY_CYCLES(v) ((v) & 0xFFFFu)
+#define FBP_P_WEIGHT_CREDIT(n)      ((uint32_t)(n) & 0x3Fu)
+
 /* P_STATUS fields */
 #define FBP_P_STATUS_STATE(v)       ((v) & 0x7u)
 #define FBP_P_STATUS_FAULT(v)       (((v) >> 4) & 0x7u)
@@ -118,13 +124,49 @@
   ((((uint32_t)(slot) & 0x3u) << 20) | (((uint32_t)(phase) & 0x7u) << 17) |          \
    (((uint32_t)(table) & 0x7u) << 14) | (((uint32_t)(index) & 0x7FFu) << 3))
 
+/* table sizes in words */
+#define FBP_TABLE_DETECTORS_WORDS   288u
+#define FBP_TABLE_BEATS_WORDS       512u
+#define FBP_TABLE_PRIORS_WORDS      24u
+#define FBP_TABLE_OBSERVABLES_WORDS 9u
+
+/* slot header word */
+#define FBP_SLOT_PHASES(n)          ((uint64_t)(n) & 0xFu)
+#define FBP_SLOT_ALPHA(n)           (((uint64_t)(n) & 0xFu) << 8)
+#define FBP_SLOT_LEG_ITERATIONS(k, n) (((uint64_t)(n) & 0x3Fu) << (16u * (uint32_t)(k)))
+#define FBP_SLOT_LEG_GAMMA(k, n)    (((uint64_t)(n) & 0xFu) << (16u * (uint32_t)(k) + 8u))
+#define FBP_SLOT_PHASES_MAX         6u
+
 /* phase header word */
 #define FBP_PHASE_CHECKS(n)         ((uint64_t)(n) & 0xFFFFu)
 #define FBP_PHASE_DETECTORS(n)      (((uint64_t)(n) & 0xFFFFu) << 16)
 #define FBP_PHASE_MECHANISMS(n)     (((uint64_t)(n) & 0xFFFFu) << 32)
 #define FBP_PHASE_BEATS(n)          (((uint64_t)(n) & 0xFFu) << 48)
 #define FBP_PHASE_CONTINUED(b)      ((uint64_t)1u << (56u + (uint32_t)(b)))
-#define FBP_PHASE_BEATS_MAX         7u
+#define FBP_PHASE_BEATS_MAX         8u
+#define FBP_PHASE_CHECKS_MAX        288u
+#define FBP_PHASE_DETECTORS_MAX     96u
+#define FBP_PHASE_MECHANISMS_MAX    288u
+#define FBP_PHASE_EDGES_MAX         864u
+
+/* detector term, 16 bits, four to a word */
+#define FBP_TERM_CHECK(n)           ((uint32_t)(n) & 0x1FFu)
+#define FBP_TERM_OFFSET(n)          (((uint32_t)(n) & 0x7u) << 9)
+#define FBP_TERM_START_DISABLE      (1u << 12)
+#define FBP_TERM_SWAP_RULE(n)       (((uint32_t)(n) & 0x3u) << 13)
+#define FBP_TERM_VALID              (1u << 15)
+#define FBP_SWAP_KEEP               0u
+#define FBP_SWAP_DROP               1u
+#define FBP_SWAP_DISABLE            2u
+
+/* beat lane, 32 bits, two to a word */
+#define FBP_LANE_MECH(n)            ((uint32_t)(n) & 0x1FFu)
+#define FBP_LANE_BACK(n)            (((uint32_t)(n) & 0x7u) << 9)
+#define FBP_LANE_FIRST              (1u << 12)
+#define FBP_LANE_KEEP               (1u << 13)
+#define FBP_LANE_VALID              (1u << 14)
+#define FBP_LANE_DET(n)             (((uint32_t)(n) & 0x7Fu) << 16)
+#define FBP_LOOKBACK_MAX            6u
 
 /* frame-update record fields */
 #define FBP_RECORD_PATCH(r)         ((uint32_t)((r) & 0xFu))
