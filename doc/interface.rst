@@ -709,14 +709,16 @@ phase that a term or lane reads is the profile's phase ``k`` steps earlier,
 modulo the phase count. When several checks fail, the lowest code is reported,
 with these exceptions. A phase count that fails code 3 stops every other
 check, and the lanes of a phase whose beat count fails code 3 are not read. A
-term whose offset, or a lane whose ``back``, is above the limit on reaching
-back takes no part in the index and bank checks.
+term whose offset is above the limit on reaching back is left out of the
+``check`` index test, and a lane whose ``back`` is above it is left out of the
+``mech`` index test and the bank test.
 
 A phase within the edge limit needs at most 7 beats by its lane count (864
 edges over 128 lanes), so only its bank load can need 8. A phase whose
 busiest bank has more than 8 edges cannot be placed in 8 beats, so it is
 refused either with code 3 (a beat count above 8) or with code 1 (two edges
-of one bank in a beat). A phase that needs exactly 8 beats is accepted.
+of one bank in a beat). A phase of 8 beats that passes the other checks is
+accepted.
 
 Profile selection
 ~~~~~~~~~~~~~~~~~
@@ -1134,11 +1136,10 @@ until the commit unit holds no result of the patch that has passed its
 checks. A result is held from its header until its decisions have been handed
 to the window manager and its record has been taken at the frame port, so
 while the frame port is held the flush waits for any such result of the
-patch. The flush then clears the patch's
-ingress share, check history, detector memory, committed history and counters
-(the profile selection is kept), advances its epoch (so any result of an older
-job is discarded) and returns the patch to ``ARMED``, or to ``DISABLED`` when
-``enable`` is clear.
+patch. The flush then clears the patch's ingress share, check history,
+detector memory, committed history and counters (the profile selection is
+kept), advances its epoch (so any result of an older job is discarded) and
+returns the patch to ``ARMED``, or to ``DISABLED`` when ``enable`` is clear.
 
 A fault record does not hold the flush. One that is still waiting in the
 commit unit when the flush ends is discarded with the rest, so a fault that
