@@ -125,7 +125,7 @@ run() {
     "${plusargs[@]}" </dev/null >"$log" 2>&1
   rc=$?
   took=$(echo "$start $(date +%s.%N)" | awk '{printf "%.1f s", $2 - $1}')
-  passes=$(grep -cx "PASS $top" "$log")
+  passes=$(grep -cx "PASS $top" "$log" 2>/dev/null) || true
   if [ $rc -eq 124 ] || [ $rc -eq 137 ]; then
     record "$seed" fail "(wall-clock limit of $timeout_s s, see $log)"
     return 3
@@ -133,8 +133,8 @@ run() {
     record "$seed" fail "(exit $rc, see $log)"
     grep -m 3 -E '%(Error|Fatal)|[Ff]atal|[Ee]rror' "$log" | sed 's/^/        /'
     return 1
-  elif [ "$passes" -ne 1 ]; then
-    record "$seed" fail "(exit 0 but $passes lines 'PASS $top', see $log)"
+  elif [ "$passes" != 1 ]; then
+    record "$seed" fail "(exit 0 but ${passes:-no} lines 'PASS $top', see $log)"
     return 1
   fi
   record "$seed" pass "($took)"

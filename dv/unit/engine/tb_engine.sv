@@ -1333,6 +1333,7 @@ module tb_engine #(
     end
     job.guaranteed = 12;
     job.extras = extras;
+    job.grants_on_start = 1;
     total = 0;
     for (int s = 0; s < MAX_WINDOW; s++) total += ph_beats[p][job.phase[s]];
     length = (total > Depth) ? total : Depth;
