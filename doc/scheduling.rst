@@ -255,8 +255,8 @@ jobs with the most reserved cycles left, and the lowest index breaks a tie.
 Unpredicted jobs whose deadlines lie close together therefore get all their
 engines in one decision, rather than one settling time and one placement
 apart. Each revoked ``R_e`` is cut to ``t + REVOKE``, ``E_p`` of its patch to
-``t + REVOKE + WIND_DOWN``, and a ``revoke`` pulse goes out on each revoked
-engine's sideband in the same cycle. The patches' credits are not returned.
+``t + REVOKE + WIND_DOWN``, and a ``revoke`` pulse is on each revoked
+engine's sideband in the next cycle. The patches' credits are not returned.
 A revoked engine opens ``REVOKE - LOAD_OVERLAP`` cycles after the decision.
 
 The engine ends a revoked job at once if it has completed at least ``G``
