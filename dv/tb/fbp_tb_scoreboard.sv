@@ -58,6 +58,10 @@ module fbp_tb_scoreboard
   bit faulted_since_flush[MaxPatches];
   int unsigned malformed_count;
 
+  // The flush bit is not defined for the flush that clearing enable starts, so the end of that
+  // flush is taken from P_STATUS alone.
+  bit implicit_flush[MaxPatches];
+
   // A round holds its share slot for at least seven cycles after its last beat, so a first beat
   // within ShareHeld cycles of it surely finds it there. Later releases depend on the former's
   // load, so only tests that send one patch's packets back to back rely on this rule.
@@ -132,6 +136,7 @@ module fbp_tb_scoreboard
       share_arrival[p].delete();
       memory_check[p] = 0;
       stored[p] = 0;
+      implicit_flush[p] = 0;
     end
     ctrl_enable = 1;
     malformed_count = 0;
@@ -320,14 +325,16 @@ module fbp_tb_scoreboard
         commit[p] = data[11:8];
         if (data[16]) begin
           if (!(state[p] inside {ST_FLUSHING, ST_FAULTED})) halt_time[p] = now;
+          if (state[p] != ST_FLUSHING) implicit_flush[p] = 0;
           state[p]  = ST_FLUSHING;
           enable[p] = data[0];
           return;
         end
         if (data[0] && !enable[p] && state[p] == ST_DISABLED) state[p] = ST_ARMED;
-        if (!data[0] && enable[p] && state[p] inside {ST_ARMED, ST_RUNNING, ST_ENDING}) begin
-          state[p] = ST_DISABLED;
-          clear_counters(p);
+        if (!data[0] && enable[p] && state[p] inside {ST_ARMED, ST_RUNNING, ST_ENDING, ST_FAULTED}) begin
+          if (state[p] != ST_FAULTED) halt_time[p] = now;
+          state[p] = ST_FLUSHING;
+          implicit_flush[p] = 1;
         end
         enable[p] = data[0];
       end
@@ -351,18 +358,22 @@ module fbp_tb_scoreboard
     if (addr >= REG_PATCH_BASE && addr < REG_PATCH_BASE + REG_PATCH_STRIDE * 16'(Patches)) begin
       int p = int'((addr - REG_PATCH_BASE) / REG_PATCH_STRIDE);
       logic [15:0] offset = (addr - REG_PATCH_BASE) % REG_PATCH_STRIDE;
-      if (offset == P_CTRL && state[p] == ST_FLUSHING && !data[16]) begin
-        state[p] = enable[p] ? ST_ARMED : ST_DISABLED;
-        clear_counters(p);
-        fault_due[p] = 0;
-        fault_reported[p] = 0;
-        sequence_open[p] = 0;
-        end_seen[p] = 0;
-        record_experiment[p] = experiment[p] + 1;
-        share_arrival[p].delete();
-        stored[p] = 0;
-      end
+      if (offset == P_CTRL && state[p] == ST_FLUSHING && !data[16] && !implicit_flush[p]) end_flush(p);
+      if (offset == P_STATUS && state[p] == ST_FLUSHING && data[2:0] != 3'(ST_FLUSHING)) end_flush(p);
     end
+  endfunction
+
+  function automatic void end_flush(int p);
+    state[p] = enable[p] ? ST_ARMED : ST_DISABLED;
+    clear_counters(p);
+    fault_due[p] = 0;
+    fault_reported[p] = 0;
+    sequence_open[p] = 0;
+    end_seen[p] = 0;
+    record_experiment[p] = experiment[p] + 1;
+    share_arrival[p].delete();
+    stored[p] = 0;
+    implicit_flush[p] = 0;
   endfunction
 
   // records of the faulted experiment that never come
