@@ -402,3 +402,446 @@ endtask
 `TB_TOP_TEST(full_aligned_final_flush_capped)
 `TB_TOP_TEST(iter_limit)
 `TB_TOP_TEST(flush_end_status)
+
+localparam int unsigned PacketFlushOffset = 5;
+localparam int unsigned BusyFlushDelay = 160;
+localparam int unsigned StaleWait = 5000;
+
+// grants and job packets of one patch, sampled between the edges
+bit job_watch = 0;
+int unsigned job_grants;
+longint job_grant_cycle;
+int unsigned job_engine;
+longint job_first_flit;
+longint job_last_flit;
+
+task automatic watch_job_packets(int p);
+  job_grants = 0;
+  job_grant_cycle = -1;
+  job_first_flit = -1;
+  job_last_flit = -1;
+  job_watch = 1;
+  fork
+    begin
+      bit in_packet[MAX_ENGINES] = '{default: 0};
+      bit ours[MAX_ENGINES] = '{default: 0};
+      while (job_watch) begin
+        @(negedge clk_i);
+        #1;
+        if (!rst_ni) continue;
+        if (u_dut.u_load_check.grant_i.valid && int'(u_dut.u_load_check.grant_i.patch) == p) begin
+          job_grants++;
+          if (job_grants == 1) begin
+            job_grant_cycle = cycle;
+            job_engine = int'(u_dut.u_load_check.grant_i.engine);
+          end
+        end
+        for (int e = 0; e < int'(CFG.engines); e++) begin
+          if (!(u_dut.u_coverage.job_valid[e] && u_dut.u_coverage.job_ready[e])) continue;
+          if (!in_packet[e]) begin
+            fbp_job_header_t header = fbp_job_header_t'(u_dut.u_coverage.job_flit[e].data);
+            ours[e] = int'(header.patch) == p;
+            if (ours[e] && job_first_flit < 0) job_first_flit = cycle;
+          end
+          in_packet[e] = !u_dut.u_coverage.job_flit[e].last;
+          if (ours[e] && !in_packet[e] && job_last_flit < 0) job_last_flit = cycle;
+        end
+      end
+    end
+  join_none
+endtask
+
+// P_CTRL read in alternate cycles until the flush bit reads clear, returning that read's cycle
+task automatic poll_ctrl_direct(int p, int unsigned limit, output longint ended);
+  logic [31:0] data;
+  bit error;
+  longint start = cycle;
+  wait_apb_idle();
+  @(negedge clk_i);
+  direct_setup(0, patch_reg(p, P_CTRL), 32'h0);
+  forever begin
+    @(negedge clk_i);
+    direct_access(data, error);
+    if (error) $fatal(1, "P_CTRL read of patch %0d got pslverr", p);
+    if (!data[16]) break;
+    if (cycle - start > longint'(limit))
+      $fatal(1, "flush of patch %0d did not end within %0d cycles", p, limit);
+    @(negedge clk_i);
+    direct_setup(0, patch_reg(p, P_CTRL), 32'h0);
+  end
+  ended = cycle;
+  @(negedge clk_i);
+  direct_idle();
+endtask
+
+task automatic wait_result_headers(int p, int unsigned count, int unsigned limit);
+  for (int k = 0; k < int'(limit) && result_headers[p] < count; k++) @(negedge clk_i);
+  if (result_headers[p] < count)
+    tb_error($sformatf("patch %0d: %0d result headers within %0d cycles, expected %0d", p,
+                       result_headers[p], limit, count));
+  wait_cycles(50);
+endtask
+
+task automatic check_other_results(int p, string what);
+  foreach (setting[k]) begin
+    if (!setting[k].used || k == p) continue;
+    if (result_headers[k] != u_sb.observed[k].size())
+      tb_error($sformatf("%s: patch %0d had %0d results and %0d records", what, k, result_headers[k],
+                         u_sb.observed[k].size()));
+  end
+endtask
+
+// Patch 0 is flushed a few cycles after the grant of its first job, while the job's packet is
+// being sent. The flush must wait for the packet's last flit, the job's result must be discarded
+// and counted in STALE, and the next experiment must decode as from a clean start.
+task automatic test_flush_packet_in_flight();
+  int p = FlushedPatch;
+  int unsigned run_seed = 1;
+  int unsigned offset;
+  longint flush_edge;
+  longint ended;
+  longint start;
+  logic [31:0] data;
+  bit error;
+
+  void'($value$plusargs("seed=%d", run_seed));
+  offset = run_seed == 1 ? PacketFlushOffset : rng_range(PacketFlushOffset + 1, 20);
+
+  bring_up(1);
+  foreach (result_headers[k]) result_headers[k] = 0;
+  load_scenario("flush_in_flight");
+  foreach (setting[k]) u_source.allowed[k] = 0;
+  u_consumer.ready_percent = 100;
+  enable_patches();
+  watch_job_packets(p);
+  foreach (setting[k]) begin
+    if (!setting[k].used) continue;
+    set_period(k, 600);
+    u_source.begin_stream(k, 50 + 37 * k);
+  end
+
+  // write set up so that it takes effect offset cycles after the grant, once the packet has begun
+  wait_apb_idle();
+  start = cycle;
+  forever begin
+    @(negedge clk_i);
+    #2;
+    if (job_grants != 0 && job_first_flit >= 0 && cycle + 1 >= job_grant_cycle + offset) break;
+    if (cycle - start > 20000) $fatal(1, "flush: no job packet of patch %0d began", p);
+  end
+  flush_edge = cycle + 1;
+  direct_setup(1, patch_reg(p, P_CTRL), p_ctrl_value(1, 8, 4, 1));
+  @(negedge clk_i);
+  direct_access(data, error);
+  if (error) $fatal(1, "flush: the write to P_CTRL of patch %0d got pslverr", p);
+  u_source.stop_stream(p);
+  @(negedge clk_i);
+  direct_idle();
+  #2;
+  $display(
+      "[%0d] flush: write takes effect %0d cycles after the grant of patch %0d on engine %0d, first flit %0d cycles after the grant",
+      cycle, int'(flush_edge - job_grant_cycle), p, job_engine, int'(job_first_flit - job_grant_cycle));
+  if (job_last_flit >= 0 && job_last_flit <= flush_edge)
+    $fatal(1, "flush: the job packet of patch %0d was sent before the flush took effect", p);
+
+  poll_ctrl_direct(p, FlushPollCycles, ended);
+  $display("[%0d] flush: ended by cycle %0d, the packet's last flit left in cycle %0d", cycle, ended,
+           job_last_flit);
+  if (job_last_flit < 0 || ended <= job_last_flit)
+    tb_error($sformatf(
+             "flush of patch %0d read as ended in cycle %0d, before the last flit of its job packet (cycle %0d)",
+             p,
+             ended,
+             job_last_flit
+             ));
+  forget_first_experiment(p);
+  check_patch(p);
+
+  // the job's result reaches the commit unit and is discarded
+  wait_result_headers(p, 1, StaleWait);
+  if (job_grants != 1) tb_error($sformatf("patch %0d: %0d grants, expected 1", p, job_grants));
+  if (u_sb.observed[p].size() != 0)
+    tb_error($sformatf("patch %0d: %0d records of the flushed experiment", p, u_sb.observed[p].size()));
+  reg_check(REG_STALE, 1, "STALE after the flushed job's result");
+  job_watch = 0;
+
+  u_source.allowed[p] = 1;
+  u_source.begin_stream(p, 100);
+  wait_streams(60000);
+  check_all_patches();
+  report_latency(0);
+  report_syndrome_check(0);
+  check_other_results(p, "packet flush");
+  reg_check(REG_STALE, 1, "STALE after the next experiment");
+endtask
+
+// P_CTRL in alternate cycles from the given cycle after the flush write's access cycle, returning
+// the first cycle whose read shows the flush bit clear. Every later read must show it clear.
+task automatic flush_ctrl_reads(int p, bit enable, int unsigned first, output int unsigned ended);
+  logic [31:0] data;
+  bit error;
+  int unsigned k = 0;
+  int unsigned reads_after = 0;
+  ended = 0;
+  wait_apb_idle();
+  @(negedge clk_i);
+  direct_setup(1, patch_reg(p, P_CTRL), p_ctrl_value(enable, 8, 4, 1));
+  @(negedge clk_i);
+  direct_access(data, error);
+  if (error) $fatal(1, "flush: the write to P_CTRL of patch %0d got pslverr", p);
+  while (reads_after < 4) begin
+    @(negedge clk_i);
+    k++;
+    if (k > FlushPollCycles) $fatal(1, "flush of patch %0d did not end within %0d cycles", p, k);
+    if (k >= first && (k - first) % 2 == 0) begin
+      direct_access(data, error);
+      if (error) $fatal(1, "P_CTRL read of patch %0d got pslverr", p);
+      if (ended != 0) begin
+        reads_after++;
+        if (data[16]) tb_error($sformatf("P_CTRL.flush of patch %0d set again %0d cycles after the write", p, k));
+      end else if (!data[16]) begin
+        ended = k;
+      end
+    end else if (k + 1 >= first && (k + 1 - first) % 2 == 0) begin
+      direct_setup(0, patch_reg(p, P_CTRL), 32'h0);
+    end else begin
+      direct_idle();
+    end
+  end
+  @(negedge clk_i);
+  direct_idle();
+endtask
+
+// The flush again, with a P_STATUS read and the given packet's first beat both in the given cycle
+// after the write's access cycle.
+task automatic flush_then_packet(int p, int unsigned offset, round_packet_t packet,
+                                 output logic [2:0] state);
+  stream_beat_t list[$];
+  logic [31:0] data;
+  bit error;
+  for (int k = 0; k < ROUND_BEATS; k++)
+    list.push_back(beat(p, packet.round, packet.start, packet.last_round, k == ROUND_BEATS - 1,
+                        packet.data[k]));
+  wait_apb_idle();
+  @(negedge clk_i);
+  direct_setup(1, patch_reg(p, P_CTRL), p_ctrl_value(1, 8, 4, 1));
+  @(negedge clk_i);
+  direct_access(data, error);
+  if (error) $fatal(1, "flush: the write to P_CTRL of patch %0d got pslverr", p);
+  for (int unsigned k = 1; k <= offset; k++) begin
+    @(negedge clk_i);
+    if (k + 1 == offset) begin
+      direct_setup(0, patch_reg(p, P_STATUS), 32'h0);
+      #2;
+      u_source.send_beats(list);
+    end else if (k == offset) begin
+      direct_access(data, error);
+      state = data[2:0];
+      #1;
+      if (!(syn_tvalid && syn_tuser == list[0].user && !syn_tlast))
+        $fatal(1, "the start packet's first beat is not offered %0d cycles after the flush's write",
+               offset);
+    end else begin
+      direct_idle();
+    end
+  end
+  @(negedge clk_i);
+  direct_idle();
+  wait_cycles(40);
+endtask
+
+task automatic check_started(int p, int unsigned round, string what);
+  logic [31:0] data;
+  reg_read(patch_reg(p, P_STATUS), data);
+  if (data[2:0] != 3'(ST_RUNNING) || data[31:16] != 16'(round + 1))
+    tb_error($sformatf("%s: P_STATUS %08h after the start packet, expected RUNNING and round %04h",
+                       what, data, 16'(round + 1)));
+  reg_check(patch_reg(p, P_ROUNDS), 1, $sformatf("ROUNDS of patch %0d (%s)", p, what));
+  reg_check(patch_reg(p, P_DROPS), 0, $sformatf("DROPS of patch %0d (%s)", p, what));
+endtask
+
+// Patch 0 holds nine rounds and its first job is on an engine when the flush is written, and
+// the other patches of the scenario stay armed without rounds. The three runs from the same seed
+// and reset differ only in their reads.
+task automatic busy_flush_run(int unsigned run_seed);
+  @(negedge clk_i);
+  #3;
+  rng_seed(run_seed);
+  bring_up(1);
+  foreach (result_headers[k]) result_headers[k] = 0;
+  load_scenario("flush_in_flight");
+  foreach (setting[k]) u_source.allowed[k] = 0;
+  u_consumer.ready_percent = 100;
+  enable_patches();
+  for (int k = 1; k < 4; k++) forget_first_experiment(k);
+  set_period(0, 600);
+  u_source.begin_stream(0, 50);
+  wait_sent(0, 9);
+  u_source.stop_stream(0);
+  wait_cycles(BusyFlushDelay);
+  $display("[%0d] busy flush: %0d rounds sent, %0d result headers", cycle, u_source.sent[0],
+           result_headers[0]);
+endtask
+
+// The end of a flush found from P_CTRL.flush read in every cycle over two runs, then P_STATUS and
+// a start packet in the first cycle that reads it clear, for an idle patch and for one with
+// stored rounds and a job on an engine.
+task automatic test_flush_end_control();
+  logic [2:0] state;
+  int unsigned even;
+  int unsigned odd;
+  int unsigned first;
+  int unsigned round = 16'h0C40;
+  int unsigned stale;
+  int unsigned headers;
+  round_packet_t packet;
+  logic [31:0] data;
+  int unsigned run_seed = 1;
+
+  void'($value$plusargs("seed=%d", run_seed));
+
+  // idle
+  bring_up(1);
+  u_consumer.ready_percent = 100;
+  select_profile(1);
+  reg_write(patch_reg(1, P_CTRL), p_ctrl_value(1, 8, 4, 0));
+  flush_ctrl_reads(1, 1, 2, even);
+  flush_ctrl_reads(1, 1, 3, odd);
+  first = even < odd ? even : odd;
+  $display("flush (idle): flush bit first read clear %0d cycles after the write (%0d, %0d)", first,
+           even, odd);
+  if (even - odd != 1 && odd - even != 1)
+    tb_error($sformatf("flush (idle): the two runs of reads disagree on the end (%0d and %0d)", even, odd));
+  flush_then_start(1, 1, first, round, state);
+  if (state != 3'(ST_ARMED))
+    tb_error($sformatf("flush (idle): P_STATUS state %0d in the first cycle with the flush bit clear", state));
+  check_started(1, round, "idle flush");
+
+  // busy
+  busy_flush_run(run_seed);
+  flush_ctrl_reads(0, 1, 2, even);
+  busy_flush_run(run_seed);
+  flush_ctrl_reads(0, 1, 3, odd);
+  first = even < odd ? even : odd;
+  $display("flush (busy): flush bit first read clear %0d cycles after the write (%0d, %0d)", first,
+           even, odd);
+  if (even - odd != 1 && odd - even != 1)
+    tb_error($sformatf("flush (busy): the two runs of reads disagree on the end (%0d and %0d)", even, odd));
+  busy_flush_run(run_seed);
+  forget_first_experiment(0);
+  packet = u_source.stream[0].pop_front();
+  if (!packet.start) $fatal(1, "flush (busy): the second experiment does not begin with a start packet");
+  flush_then_packet(0, first, packet, state);
+  if (state != 3'(ST_ARMED))
+    tb_error($sformatf("flush (busy): P_STATUS state %0d in the first cycle with the flush bit clear", state));
+  check_started(0, packet.round, "busy flush");
+  u_source.allowed[0] = 1;
+  u_source.period[0] = 600;
+  u_source.begin_stream(0, 500);
+
+  // the old job's result is discarded before the new experiment's first job
+  wait_cycles(3000);
+  reg_read(REG_STALE, data);
+  stale = data;
+  headers = result_headers[0];
+  $display("flush (busy): %0d result headers, %0d records and STALE %0d of the flushed experiment",
+           headers, u_sb.observed[0].size(), stale);
+  if (headers != u_sb.observed[0].size() + stale || stale > 1)
+    tb_error($sformatf("flush (busy): %0d result headers, %0d records and STALE %0d", headers,
+                       u_sb.observed[0].size(), stale));
+  wait_streams(60000);
+  check_patch(0);
+  report_latency(0);
+  report_syndrome_check(0);
+endtask
+
+// P_CTRL.enable is cleared, with the flush bit clear, while patch 0's first job is on an engine.
+// The implicit flush must end in DISABLED with the counters cleared, the job's result must be
+// discarded and counted in STALE, and the patch must decode its next experiment once enabled.
+task automatic test_enable_clear_flush();
+  int p = FlushedPatch;
+  logic [31:0] data;
+  bit error;
+  longint written;
+  int unsigned flushing_reads = 0;
+  int unsigned reads = 0;
+  longint start;
+
+  bring_up(1);
+  foreach (result_headers[k]) result_headers[k] = 0;
+  load_scenario("flush_in_flight");
+  foreach (setting[k]) u_source.allowed[k] = 0;
+  u_consumer.ready_percent = 100;
+  enable_patches();
+  watch_job_packets(p);
+  foreach (setting[k]) begin
+    if (!setting[k].used) continue;
+    set_period(k, 600);
+    u_source.begin_stream(k, 50 + 37 * k);
+  end
+
+  // the write lands 100 cycles after the packet's last flit, well inside the guaranteed iterations
+  start = cycle;
+  while (job_last_flit < 0 || cycle < job_last_flit + 100) begin
+    @(negedge clk_i);
+    if (cycle - start > 20000) $fatal(1, "enable clear: no job packet of patch %0d was sent", p);
+  end
+  if (result_headers[p] != 0) $fatal(1, "enable clear: patch %0d's job ended before the write", p);
+  wait_apb_idle();
+  @(negedge clk_i);
+  direct_setup(1, patch_reg(p, P_CTRL), p_ctrl_value(0, 8, 4, 0));
+  @(negedge clk_i);
+  direct_access(data, error);
+  if (error) $fatal(1, "enable clear: the write to P_CTRL of patch %0d got pslverr", p);
+  written = cycle;
+  u_source.stop_stream(p);
+
+  // P_STATUS in alternate cycles until the flush has ended
+  forever begin
+    @(negedge clk_i);
+    direct_setup(0, patch_reg(p, P_STATUS), 32'h0);
+    @(negedge clk_i);
+    direct_access(data, error);
+    if (error) $fatal(1, "P_STATUS read of patch %0d got pslverr", p);
+    reads++;
+    if (data[2:0] != 3'(ST_FLUSHING)) break;
+    flushing_reads++;
+    if (cycle - written > longint'(FlushPollCycles))
+      $fatal(1, "enable clear: patch %0d still FLUSHING %0d cycles after the write", p, FlushPollCycles);
+  end
+  @(negedge clk_i);
+  direct_idle();
+  $display("[%0d] enable clear: %0d of %0d reads FLUSHING, then state %0d", cycle, flushing_reads,
+           reads, data[2:0]);
+  if (data[2:0] != 3'(ST_DISABLED))
+    tb_error($sformatf("enable clear: patch %0d in state %0d after its implicit flush, expected DISABLED",
+                       p, data[2:0]));
+  reg_check(patch_reg(p, P_CTRL), p_ctrl_value(0, 8, 4, 0), "P_CTRL after the implicit flush");
+  forget_first_experiment(p);
+  check_patch(p);
+  reg_check(patch_reg(p, P_JOBS), 0, "JOBS after the implicit flush");
+
+  // the job's result reaches the commit unit and is discarded
+  wait_result_headers(p, 1, StaleWait);
+  if (job_grants != 1) tb_error($sformatf("patch %0d: %0d grants, expected 1", p, job_grants));
+  if (u_sb.observed[p].size() != 0)
+    tb_error($sformatf("patch %0d: %0d records of the flushed experiment", p, u_sb.observed[p].size()));
+  reg_check(REG_STALE, 1, "STALE after the flushed job's result");
+  check_patch(p);
+  job_watch = 0;
+
+  reg_write(patch_reg(p, P_CTRL), p_ctrl_value(1, 8, 4, 0));
+  reg_check(patch_reg(p, P_STATUS), ST_ARMED, "P_STATUS after enable", 32'h7);
+  u_source.allowed[p] = 1;
+  u_source.begin_stream(p, 100);
+  wait_streams(60000);
+  check_all_patches();
+  report_latency(0);
+  report_syndrome_check(0);
+  check_other_results(p, "enable clear");
+  reg_check(REG_STALE, 1, "STALE after the next experiment");
+endtask
+
+`TB_TOP_TEST(flush_packet_in_flight)
+`TB_TOP_TEST(flush_end_control)
+`TB_TOP_TEST(enable_clear_flush)
