@@ -70,6 +70,7 @@ MUTANT_TABLE := dv/mutants/table.csv
 MUTANT_JOINED := dv/mutants/joined.txt
 SEED ?=
 COUNT ?= 30
+KIND ?= both
 
 # synthesis, layout and equivalence
 SYNTH_TOP ?= fbp_top
@@ -413,7 +414,7 @@ mutants-all:
 
 mutants-draw:
 	@if [ -z "$(SEED)" ]; then echo "mutants-draw: give SEED=N"; exit 1; fi
-	@$(PYTHON) scripts/mutants.py draw --table $(MUTANT_TABLE) --list $(RTL_LIST) --seed $(SEED) --count $(COUNT)
+	@$(PYTHON) scripts/mutants.py draw --table $(MUTANT_TABLE) --list $(RTL_LIST) --seed $(SEED) --count $(COUNT) --kind $(KIND)
 
 mutants-prune:
 	@$(PYTHON) scripts/mutants.py prune --table $(MUTANT_TABLE)

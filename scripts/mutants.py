@@ -187,12 +187,17 @@ def draw(args):
             texts[key] = line
             (control if CONTROL.search(code_part(line)) else other).append(key)
 
-    want_control = args.count // 2
-    want_other = args.count - want_control
-    if len(control) < want_control:
-        want_other += want_control - len(control)
-    if len(other) < want_other:
-        want_control += want_other - len(other)
+    if args.kind == "control":
+        want_control, want_other = args.count, 0
+    elif args.kind == "other":
+        want_control, want_other = 0, args.count
+    else:
+        want_control = args.count // 2
+        want_other = args.count - want_control
+        if len(control) < want_control:
+            want_other += want_control - len(control)
+        if len(other) < want_other:
+            want_control += want_other - len(other)
     with tempfile.TemporaryDirectory() as work:
         picked = shuffle(control, want_control, args.seed, work) + \
             shuffle(other, want_other, args.seed, work)
@@ -210,7 +215,7 @@ def draw(args):
                      "new": new, "test": test, "status": "open" if test else "no-test"})
         added += 1
     write_table(table_path, rows)
-    print(f"mutants: drew {added} rows with seed {args.seed} "
+    print(f"mutants: drew {added} rows with seed {args.seed}, kind {args.kind} "
           f"({len(control)} control and {len(other)} other lines to draw from)")
     return 0
 
@@ -440,6 +445,7 @@ def main():
     drawing.add_argument("--list", required=True)
     drawing.add_argument("--seed", type=int, required=True)
     drawing.add_argument("--count", type=int, default=30)
+    drawing.add_argument("--kind", choices=["both", "control", "other"], default="both")
     running = commands.add_parser("run")
     running.add_argument("--table", required=True)
     running.add_argument("--build", required=True)
