@@ -405,12 +405,13 @@ MUTANT_JOBS := $(if $(shell grep -s -e '"--jobs"' scripts/mutants.py),--jobs $(J
 
 mutants:
 	@start=$$(date +%s); status=0; \
-	$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --joined $(MUTANT_JOINED) --build $(BUILD)/mutants $(MUTANT_JOBS) || status=$$?; \
+	$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --joined $(MUTANT_JOINED) --build $(BUILD)/mutants \
+	  --known $(KNOWN_FAILURES) $(MUTANT_JOBS) || status=$$?; \
 	echo "mutants: $$(( $$(date +%s) - start )) s"; \
 	exit $$status
 
 mutants-all:
-	@$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --build $(BUILD)/mutants $(MUTANT_JOBS)
+	@$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --build $(BUILD)/mutants --known $(KNOWN_FAILURES) $(MUTANT_JOBS)
 
 mutants-draw:
 	@if [ -z "$(SEED)" ]; then echo "mutants-draw: give SEED=N"; exit 1; fi

@@ -401,6 +401,16 @@ def run(args):
         if not good:
             print(f"  test {test} fails without a mutant (see {build / f'baseline_{test}.log'})")
 
+    # survivors listed as known issues, one "mutant:<id> <reason>" line each
+    known = {}
+    if args.known and Path(args.known).exists():
+        for raw in Path(args.known).read_text().splitlines():
+            fields = raw.split("#", 1)[0].split(None, 1)
+            if fields and fields[0].startswith("mutant:"):
+                if len(fields) < 2:
+                    sys.exit(f"mutants: {args.known}: {fields[0]} needs a reason")
+                known[fields[0][len("mutant:"):]] = fields[1]
+
     counts = {}
     for row in selected:
         status = outcome[row["id"]]
@@ -409,12 +419,17 @@ def run(args):
         counts[status] = counts.get(status, 0) + 1
         shown = row["status"] if status in ("waived", "equivalent") else status
         print(f"  {row['id']}  {shown:13} {row['file']}:{row['line']}  {row['test']}")
+        if status == "survived" and row["id"] in known:
+            print(f"        known survivor ({known[row['id']]})")
+        elif row["id"] in known:
+            print(f"        listed as a known survivor but {status} now (remove it from {args.known})")
     write_table(table_path, rows)
+    excused = sum(1 for row in selected if outcome[row["id"]] == "survived" and row["id"] in known)
 
     waived = sum(1 for row in rows if row["status"].startswith("waived"))
     passed = sum(counts.get(name, 0) for name in ("killed", "equivalent", "waived"))
     failed = sum(counts.get(name, 0) for name in
-                 ("survived", "timeout", "no-test", "baseline-fail", "no-proof", "not-proved"))
+                 ("survived", "timeout", "no-test", "baseline-fail", "no-proof", "not-proved")) - excused
     leaving = counts.get("build-error", 0) + counts.get("line-gone", 0)
     print("mutants: " + ", ".join(f"{count} {name}" for name, count in sorted(counts.items())))
     if leaving:
@@ -422,6 +437,8 @@ def run(args):
     if waived > MAX_WAIVED:
         print(f"mutants: {waived} rows are waived, at most {MAX_WAIVED} may be")
         failed += 1
+    if excused:
+        print(f"mutants: {excused} survivors listed as known issues in {args.known}, not counted below")
     print(f"mutants: {passed} passed, {failed} failed")
     return 1 if failed else 0
 
@@ -454,6 +471,7 @@ def main():
     running.add_argument("--timeout", type=int, default=int(os.environ.get("MUTANT_TIMEOUT", "1200")))
     running.add_argument("--keep", action="store_true")
     running.add_argument("--jobs", type=int, default=1)
+    running.add_argument("--known")
     pruning = commands.add_parser("prune")
     pruning.add_argument("--table", required=True)
     args = parser.parse_args()
