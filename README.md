@@ -275,7 +275,7 @@ at this release that file lists no test run and one mutant row, M42.
 - Not tested at the top: a fault record already offered on a held frame port, which the interface chapter states outlives a flush; the zero fields of a fault record; requests that meet in one cycle (an `IRQ_STATUS` clear with a new event, a counter update at the end of a flush, writes during a flush); a write to a slot that only stored rounds or jobs still use.
 - `flush_in_flight` accepts either a record or a `STALE` count for the result whose header was taken just before the flush, where the interface chapter says the result completes. The commit unit's own test requires the record.
 - A planted change that drops the commit unit's hold of a flush while a result packet is open and its decision stage is empty did not fail `flush_in_flight` (seeds 1 and 2), because in that test the decision stage never empties inside a result. Whether the result network can leave such a gap was not checked.
-- Mutant row M42 (`fbp_bp_bank`, `<=` in place of `<` on the read entry) survives the engine test. A read of entry `Entries` reaches the datapath only for a history lane, whose posterior is ignored, so no test at a port can kill it, and the miter over `fbp_bp_engine` that would prove it was not run because the front end did not get through one copy of the engine in 20 minutes. It is listed in `dv/known_failures.txt`, so `make mutants` reports it without failing.
+- Mutant row M42 (`fbp_bp_bank`, `<=` in place of `<` on the read entry) survives the engine test. A read of entry `Entries` reaches the datapath only for a history lane, whose posterior is ignored, so no test at a port can kill it. A SymbiYosys miter of two copies of the reduced core (32 lanes, W 2, the message memory and check tree cut out, active lanes' entries below `Entries` assumed) passed its base case, but its induction step did not end within 10 minutes in two attempts, and a miter over the whole engine did not get through the front end in 20 minutes. It is listed in `dv/known_failures.txt`, so `make mutants` reports it without failing.
 - M31 (`fbp_ram_1r1w`) is proved equivalent only at the single-row tiled sizes of the builds, other than 640 x 14 and 640 x 16, where the changed line does not elaborate (see the Mutants guide in `dv/mutants/`). M19 and M20 (`fbp_graph_walker`) are waived, the two rows allowed. M18, M21, M26 and M27 are proved equivalent with a SymbiYosys miter rather than eqy, because eqy compares reset values, and M21 only under the commit unit's rule for the length of a result packet.
 - The worst-case tests flip one check in the last round of every window so that no job converges, rather than sending dense random syndromes, because dense syndromes make the set of allowed records too large to list. Engine time does not depend on the syndrome.
 - At the sampled error rate few full-size windows converge within the guaranteed iterations, so the full-size tests exercise early convergence little.
