@@ -61,7 +61,8 @@ ENGINE_STEPS = env ENGINE_VECTORS=$(ENGINE_VECTORS) ENGINE_UNIT_WIDTH=$(ENGINE_U
 # and at the lower priority its build waited behind the top-level builds for most of the test step.
 FILL_NICE ?= 10
 FILL := nice -n $(FILL_NICE)
-TEST_TIMEOUT ?= 300
+# a unit seed's wall-clock limit; the engine's seeds took up to 239 s with coverage on a loaded machine
+TEST_TIMEOUT ?= 600
 KNOWN_FAILURES := dv/known_failures.txt
 export TEST_TIMEOUT VERILATOR
 

@@ -468,7 +468,7 @@ def main():
     running.add_argument("--build", required=True)
     running.add_argument("--joined")
     running.add_argument("--ids")
-    running.add_argument("--timeout", type=int, default=int(os.environ.get("MUTANT_TIMEOUT", "1200")))
+    running.add_argument("--timeout", type=int, default=int(os.environ.get("MUTANT_TIMEOUT", "2400")))
     running.add_argument("--keep", action="store_true")
     running.add_argument("--jobs", type=int, default=1)
     running.add_argument("--known")

@@ -182,6 +182,16 @@ endtask
 // placed on a free engine long after the halt, while patch 0's predicted next job lies less than
 // charge(8, 18) ahead of it. With that prediction dropped, rules 1 to 3 alone set patch 1's
 // extras, and patch 1 never converges, so its first record reports them.
+// the most extras whose iterations, with a 32-cycle leg switch before each of the first
+// three, fit in spare cycles
+function automatic int unsigned extras_within(longint spare, int unsigned step);
+  int unsigned count = 0;
+  while (count < MaximumIterations &&
+         longint'(count + 1) * step + longint'((count + 1 < 3) ? count + 1 : 3) * 32 <= spare)
+    count++;
+  return count;
+endfunction
+
 task automatic halt_prediction(bit flush);
   int unsigned Period = 600;
   int unsigned Lead0 = 50;
@@ -243,12 +253,12 @@ task automatic halt_prediction(bit flush);
            halt - stamp0, entry1 - stamp0);
 
   // rule 2 at the earliest and the latest placement, and what the live prediction would allow
-  most = int'((stamp1 + DEADLINE_CYCLES - (entry1 + 7) - RegularCharge - WIND_DOWN - 8) / Step);
-  fewest = int'((stamp1 + DEADLINE_CYCLES - (entry1 + 16) - RegularCharge - WIND_DOWN - 8) / Step);
+  most = extras_within(stamp1 + DEADLINE_CYCLES - (entry1 + 7) - RegularCharge - WIND_DOWN - 8, Step);
+  fewest = extras_within(stamp1 + DEADLINE_CYCLES - (entry1 + 16) - RegularCharge - WIND_DOWN - 8, Step);
   if (most > MaximumIterations - Guaranteed) most = MaximumIterations - Guaranteed;
   if (fewest > most) fewest = most;
   predicted0 = stamp0 + 4 * Period + FORM_ALLOWANCE;
-  live_limit = int'((predicted0 - (entry1 + 7) - RegularCharge - 8) / Step);
+  live_limit = extras_within(predicted0 - (entry1 + 7) - RegularCharge - 8, Step);
   if (live_limit >= fewest)
     $fatal(1, "%s: patch 0's prediction would allow %0d extras, not fewer than %0d", what, live_limit,
            fewest);

@@ -765,11 +765,11 @@ task automatic test_prediction_refuses_extra();
 endtask
 
 // Patches 0 to 3 never converge at the largest weight, their windows 20 cycles apart, so
-// each job is placed alone with no prediction standing and reserves 18 extras under rule 2.
+// each job is placed alone with no prediction standing and reserves 17 extras under rule 2.
 // Patches 4 to 7 run one experiment of eight rounds, whose only job is final. They end 350 to 380
 // cycles after patch 0's window, after patches 0 to 3 are placed, so their final jobs are
 // predicted too late to hold back those extras. They find every engine reserved until about
-// 2,290 cycles after the stamps and must revoke to meet their deadlines.
+// 2,320 cycles after the stamps and must revoke to meet their deadlines.
 task automatic test_revocation_final_jobs();
   bring_up(1);
   u_consumer.ready_percent = 100;

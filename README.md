@@ -135,15 +135,15 @@ seed 1. Every row was measured on the release tree (the RTL of this commit).
 | the same for the color code | within 10% relative | 935 against 932 (+0.3%) | `make accuracy` |
 | commit deadline at full load, sampled syndromes (eight patches, four engines, 9x12 profile) | 2,400 cycles | 56 records, mean 1,130, maximum 1,654 cycles, none late | `make test-top` (`four_engines_full_load`) |
 | commit deadline at worst-case density, eight patches never converging at the largest weight, aligned, 9x12 profile | 2,400 cycles | 56 records (8 with extras, which the admission refuses while other jobs wait), maximum 1,981 cycles, none late | `make test-top` (`worst_case_aligned`) |
-| the same, windows 300 cycles apart | 2,400 cycles | 56 records, 46 with extras, maximum 1,595 cycles, none late | `make test-top` (`worst_case_staggered`) |
-| the same on the full-size 12x18 profile (8 beats a round, every job takes its whole charge), aligned | 2,400 cycles | 56 records, 8 with extras, mean 1,589, maximum 2,324 cycles, none late | `make test-top` (`full_worst_case_aligned`) |
-| the same, windows 300 cycles apart, full-size profile | 2,400 cycles | 56 records, 46 with extras, maximum 2,282 cycles, none late | `make test-top` (`full_worst_case_staggered`) |
-| the same on the one-engine build, 3,000-cycle rounds, windows 1,500 cycles apart | 2,400 cycles | 56 records, all with extras, maximum 1,749 cycles, none late | `make test-top` (`worst_case_one_engine`, build `e1`) |
+| the same, windows 300 cycles apart | 2,400 cycles | 56 records, 46 with extras, maximum 1,627 cycles, none late | `make test-top` (`worst_case_staggered`) |
+| the same on the full-size 12x18 profile (8 beats a round, every job takes its whole charge), aligned | 2,400 cycles | 56 records, 8 with extras, mean 1,576, maximum 2,269 cycles, none late | `make test-top` (`full_worst_case_aligned`) |
+| the same, windows 300 cycles apart, full-size profile | 2,400 cycles | 56 records, 46 with extras, maximum 2,218 cycles, none late | `make test-top` (`full_worst_case_staggered`) |
+| the same on the one-engine build, 3,000-cycle rounds, windows 1,500 cycles apart | 2,400 cycles | 56 records, all with extras, maximum 1,696 cycles, none late | `make test-top` (`worst_case_one_engine`, build `e1`) |
 | job load, grant to the first and last flit at the engine, aligned waves of eight jobs of W = 8 | first flit by 8 cycles, last by 35 (`CHARGE_LOAD`) | checked on every job of every top-level run by `fbp_load_check`, none failing; from the sender alone 4 and 31 cycles | `make test-top`, `make test-window_mgr` (`aligned_wave`) |
 | all eight patches end one round after an aligned window, 9x12 profile | 2,400 cycles | 40 records, mean 1,276, maximum 2,201 cycles, none late | `make test-top` (`aligned_final_flush`) |
 | the same on the full-size profile | 2,400 cycles | 40 records, mean 1,629, maximum 2,396 cycles, none late (4 cycles of margin) | `make test-top` (`full_aligned_final_flush`) |
-| the same with `P_WEIGHT` 63 on every patch, so every credit stands at its cap, 9x12 and full-size profiles | 2,400 cycles, every record in the model's allowed set | 9x12: 40 records, mean 1,342, maximum 2,201 cycles; full size: 40 records, 4 with extras, mean 1,684, maximum 2,396 cycles; none late, every record in the model's allowed set | `make test-top` (`aligned_final_flush_capped`, `full_aligned_final_flush_capped`) |
-| final jobs revoking the reserved extras of every engine, 9x12 and full-size profiles | no late record, revoked records bit-exact | 9x12: 16 records, maximum 2,006 cycles, none late; full size: 16 records, mean 2,151, maximum 2,303 cycles, none late | `make test-top` (`revocation_final_jobs`, `full_revocation_final_jobs`) |
+| the same with `P_WEIGHT` 63 on every patch, so every credit stands at its cap, 9x12 and full-size profiles | 2,400 cycles, every record in the model's allowed set | 9x12: 40 records, 3 with extras, mean 1,340, maximum 2,201 cycles; full size: 40 records, 4 with extras, mean 1,677, maximum 2,396 cycles; none late, every record in the model's allowed set | `make test-top` (`aligned_final_flush_capped`, `full_aligned_final_flush_capped`) |
+| final jobs revoking the reserved extras of every engine, 9x12 and full-size profiles | no late record, revoked records bit-exact | 9x12: 16 records, maximum 2,006 cycles, none late; full size: 16 records, mean 2,119, maximum 2,303 cycles, none late | `make test-top` (`revocation_final_jobs`, `full_revocation_final_jobs`) |
 | final jobs of patches that end at different rounds | 2,400 cycles | 21 records, mean 1,074, maximum 2,715 cycles, one late (patch 0 sends a W 2, C 1 round every 150 cycles, above the load the deadline is promised for) | `make test-top` (`final_flush`) |
 | honeycomb and color-code (12x24) patches side by side at full load, 9x12 and full-size profiles | 2,400 cycles | 9x12: 80 records, maximum 1,625 cycles; full size: 80 records, mean 1,381, maximum 1,916 cycles; none late | `make test-top` (`color_mix`, `full_color_mix`) |
 | isolation, one patch never converging at the largest weight | bit-identical, at most 5% | 9x12 and full size: identical records, 35 of 35 latencies of the other patches equal (largest ratio 1.000), the noisy patch ran extras on 5 of 5 records | `make test-top` (`noisy_patch_isolation`, `full_noisy_patch_isolation`) |
