@@ -165,7 +165,7 @@ seed 1. Every row was measured on the release tree (the RTL of this commit).
 | top-level tests under the commercial simulator, seed 1 | pass | `registers`, `reset_midtraffic`, `flush_in_flight`, `iter_limit`, `iter_fields`, `flush_end_status`, `aligned_final_flush_capped` and `full_aligned_final_flush_capped` pass, with the records and figures of the Verilator runs; with the proof checkers bound, `one_patch`, `final_flush`, `flush_in_flight`, `iter_limit`, `flush_end_status` and `aligned_final_flush_capped` pass | the simulator targets of the Tools guide, their test lists set to these tests |
 | netlist from unknown state through reset | every control output known | pass on the full-size netlist | `make gate-reset` |
 | one top-level test on the synthesized netlist | pass | `one_patch` passes on the full-size netlist, 8 records, maximum 842 cycles, each compared with the model | `make gate-top GATE_TEST=one_patch` |
-| CI on an eight-core machine | 30 minutes | not met: 36 min 22 s at `JOBS=8` on a clean clone with an empty `HOME` (test 36 min 18 s, with lint 24 min 3 s, elab 2 min 13 s, formal 35 min 26 s and mutants 19 min 16 s beside it); 195 runs, 11 lint runs, 5 elaborations, 14 proofs and 30 mutant rows passed | `make ci` |
+| CI on an eight-core machine | 30 minutes | not met: 55 min 2 s at `JOBS=8` on a clean clone with an empty `HOME` (test 54 min 57 s, with lint 24 min 50 s, elab 2 min 6 s, formal 53 min 37 s and mutants 30 min 59 s beside it); 201 runs, 11 lint runs, 5 elaborations, 14 proofs and 35 mutant rows passed, M42 reported as a known survivor | `make ci` |
 
 Synthesis at the ASAP7 slow corner against `syn/fbp_top.sdc` (1,667 ps).
 "Estimate" is the synthesis tool's own figure, which allows for the buffering
@@ -285,5 +285,5 @@ at this release that file lists no test run and one mutant row, M42.
 - Min-sum rarely converges when an error lies in the last window slot (honeycomb) or the last four (color code), because mechanisms there share columns inside the window, so most records at realistic error rates carry `failed` and use their whole budget.
 - One patch's packets closer than ten cycles apart can fault it with `SHARE`, a limit stated in the interface chapter.
 - The RAM wrappers' range assertions have no reset qualifier, so a testbench must hold reset before the first clock edge. The reset checks of the frame port, the register port, the elastic buffers, the profile store and the top share one checker (`fbp_reset_check`), which starts after the first clock edge.
-- CI took 36 min 22 s at `JOBS=8` on a clean clone, past the 30 minutes aimed at, after two attempts (46 min 11 s before the second). The test step is the longest, because the default top-level build with coverage compiles for about 19 minutes before its runs start, and the proofs beside it take 35 minutes at the low priority (`make ci`).
+- CI took 55 min 2 s at `JOBS=8` on a clean clone, past the 30 minutes aimed at, after two attempts (46 min 11 s before the second, 36 min 22 s after it, before this release's last tests were added). The test step is the longest, because the default top-level build with coverage compiles for about 20 minutes before its runs start, and the proofs beside it take 54 minutes at the low priority (`make ci`).
 - The proof checkers run bound into the top-level tests under Verilator in every run, and under the commercial simulator only in the six tests of its properties row above. The simulator runs ten of the 48 top-level tests and the gate-level runs, not the whole list (make targets in the Tools guide).
