@@ -9,7 +9,10 @@ package fbp_pkg;
   localparam int unsigned MECHS_PER_ROUND = 288;
   localparam int unsigned EDGES_PER_ROUND = 864;
   localparam int unsigned LANES = 128;
-  localparam int unsigned BEATS_PER_SLICE = 8;
+  localparam int unsigned BANKS = 160;
+  localparam int unsigned BEATS_PER_SLICE = 7;
+  // beat words of a phase in the profile image and the tables, one beat more than a slice may use
+  localparam int unsigned IMAGE_BEATS = 8;
   localparam int unsigned MAX_WINDOW_BEATS = MAX_WINDOW * BEATS_PER_SLICE;
   localparam int unsigned DET_TERMS = 12;
   localparam int unsigned MAX_LOOKBACK = 6;
@@ -34,22 +37,40 @@ package fbp_pkg;
   localparam int unsigned DET_W = $clog2(DETS_PER_ROUND);
   localparam int unsigned MECH_W = $clog2(MECHS_PER_ROUND);
   localparam int unsigned LOOKBACK_W = 3;
-  localparam int unsigned BEAT_W = $clog2(BEATS_PER_SLICE);
+  localparam int unsigned BEAT_W = $clog2(IMAGE_BEATS);
   localparam int unsigned WINDOW_W = 4;
   localparam int unsigned SLOT_W = $clog2(DET_SLOTS);
   localparam int unsigned SINCE_W = 3;
-  localparam int unsigned BANK_W = $clog2(LANES);
-  localparam int unsigned BANK_ENTRIES = MAX_WINDOW * MECHS_PER_ROUND / LANES;
-  localparam int unsigned ENTRY_W = $clog2(BANK_ENTRIES);
+  localparam int unsigned BANK_W = $clog2(BANKS);
 
-  // Posteriors of consecutive window slots are 289 apart, so that a slot moves the banks by
-  // an odd step. Index 288 of every slot is unused.
+  // Mechanism m of window slot t has the linear index g = 289 t + m and sits in bank g mod B
+  // at entry g div B. Index 288 of every slot is unused. History rounds have t from -6 to -1,
+  // so their entries are negative.
   localparam int unsigned SLOT_STRIDE = MECHS_PER_ROUND + 1;
 
-  // entries of a bank that hold the given window, for a build of the given lanes
-  function automatic int unsigned bank_entries(int unsigned window, int unsigned lanes);
-    return (window * SLOT_STRIDE + lanes - 1) / lanes;
+  // entries of a bank that hold the given window, for a build of the given banks
+  function automatic int unsigned bank_entries(int unsigned window, int unsigned banks);
+    return (window * SLOT_STRIDE + banks - 1) / banks;
   endfunction
+
+  // negative entries of a bank that hold the history rounds
+  function automatic int unsigned history_entries(int unsigned banks);
+    return (HISTORY_ROUNDS * SLOT_STRIDE + banks - 1) / banks;
+  endfunction
+
+  // bank and entry offsets of window slot s, (289 s) mod B and (289 s) div B, for constant
+  // arguments only
+  function automatic int unsigned slot_bank_offset(int unsigned slot, int unsigned banks);
+    return (slot * SLOT_STRIDE) % banks;
+  endfunction
+
+  function automatic int unsigned slot_entry_offset(int unsigned slot, int unsigned banks);
+    return (slot * SLOT_STRIDE) / banks;
+  endfunction
+
+  localparam int unsigned BANK_ENTRIES = bank_entries(MAX_WINDOW, BANKS);
+  localparam int unsigned HISTORY_ENTRIES = history_entries(BANKS);
+  localparam int unsigned ENTRY_W = $clog2(BANK_ENTRIES);
   localparam int unsigned GAMMA_W = 4;
   localparam int unsigned ALPHA_W = 4;
 
@@ -79,6 +100,9 @@ package fbp_pkg;
   localparam int unsigned MAX_RESULT_FLITS =
       RESULT_HEADER_FLITS + (MAX_WINDOW * MECHS_PER_ROUND + FLIT_W - 1) / FLIT_W;
   localparam int unsigned JOB_LEN_W = $clog2(MAX_JOB_FLITS + 1);
+  // decision rows of a result, one a flit after the header
+  localparam int unsigned DECISION_ROWS = MAX_RESULT_FLITS - RESULT_HEADER_FLITS;
+  localparam int unsigned DECISION_ROW_W = $clog2(DECISION_ROWS);
 
   // configuration
   typedef struct packed {
@@ -354,7 +378,7 @@ package fbp_pkg;
 
   // continued[b]: the last check of beat b goes on in lane 0 of beat b + 1
   typedef struct packed {
-    logic [BEATS_PER_SLICE-1:0] continued;
+    logic [IMAGE_BEATS-1:0]     continued;
     logic [7:0]                 beats;
     logic [15:0]                mechanisms;
     logic [15:0]                detectors;
