@@ -8,12 +8,13 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
 from fbp_model import codes, compiler, noise  # noqa: E402
 
-FULL_IMAGE = pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases" / "honeycomb_12x18_profile.txt"
+CASES = pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases"
+FULL_IMAGE = CASES / "honeycomb_12x18_profile.txt"
 
 # limits of a phase from the interface chapter
 LANES = 128
-BEAT_LIMIT = 8
-SHIFT = 289 % 128
+BANKS = 160
+BEAT_LIMIT = 7
 CHECK_LANES = 12
 LIMITS = {"checks": 288, "detectors": 96, "mechanisms": 288, "lanes": 864}
 
@@ -35,7 +36,7 @@ def load_faults(profile, p):
 
     segments = []
     for b, lanes in enumerate(beats):
-        banks = [(lane.mech - SHIFT * lane.back) % LANES for lane in lanes]
+        banks = [(lane.mech - 289 * lane.back) % BANKS for lane in lanes]
         if len(banks) != len(set(banks)):
             faults.add(1)
         if any(lane.mech >= profile.phases[(p - lane.back) % period].mechanisms or lane.det >= len(phase.detectors)
@@ -66,9 +67,9 @@ def load_faults(profile, p):
     return faults
 
 
-def stored_words():
+def stored_words(path=FULL_IMAGE):
     words = []
-    for line in FULL_IMAGE.read_text().splitlines():
+    for line in path.read_text().splitlines():
         if line.startswith("#") or not line.strip():
             continue
         address, data = (int(field, 16) for field in line.split())
@@ -94,13 +95,15 @@ def split_problem():
 class BankTest(unittest.TestCase):
     def test_bank_function(self):
         self.assertEqual(compiler.SLOT_STRIDE, 289)
-        self.assertEqual(compiler.BANK_SHIFT, 33)
-        self.assertEqual(compiler.bank(0, 1), 95)
-        self.assertEqual(compiler.bank(5, 4), 1)
+        self.assertEqual(compiler.BANKS, 160)
+        self.assertEqual(compiler.bank(0, 1), 31)
+        self.assertEqual(compiler.bank(5, 4), 129)
+        self.assertEqual(compiler.bank(0, 1, banks=128), 95)
+        self.assertEqual(compiler.bank(5, 4, banks=128), 1)
         for slot in range(8):
-            for mech in (0, 1, 127, 200, 287):
+            for mech in (0, 1, 127, 159, 160, 200, 287):
                 g = 289 * slot + mech
-                self.assertEqual(compiler.bank(mech, 7 - slot), (g - 289 * 7) % 128)
+                self.assertEqual(compiler.bank(mech, 7 - slot), (g - 289 * 7) % 160)
 
 
 class LayoutTest(unittest.TestCase):
@@ -139,7 +142,7 @@ class LayoutTest(unittest.TestCase):
         lanes = [(c, back, int(number[0][mech])) for c, check in order[0] for back, mech in check]
         self.assertEqual(sorted(c for c, _, _ in lanes), sorted(c for c in range(21) for _ in range(12)))
         for beat in (lanes[:128], lanes[128:]):
-            banks = [(mech - SHIFT * back) % LANES for _, back, mech in beat]
+            banks = [(mech - 289 * back) % BANKS for _, back, mech in beat]
             self.assertEqual(len(banks), len(set(banks)))
         self.assertEqual(lanes[127][0], lanes[128][0])
 
@@ -178,7 +181,7 @@ class ImageTest(unittest.TestCase):
         phase.beats[1][0].det = 11
         self.assertIn(5, load_faults(compiler.Profile([phase]), 0))
         phase = self.split_phase()
-        phase.beats[1][2].mech = 129 + 33
+        phase.beats[1][2].mech = 98
         phase.beats[1][2].back = 1
         self.assertIn(1, load_faults(compiler.Profile([phase]), 0))
         phase = self.split_phase()
@@ -201,12 +204,10 @@ class StoredImageTest(unittest.TestCase):
         profile = compiler.read_image(words)[0]
         self.assertEqual(len(profile.phases), 6)
         for p, phase in enumerate(profile.phases):
-            self.assertEqual(load_faults(profile, p) - {3}, set(), f"phase {p}")
+            self.assertEqual(load_faults(profile, p), set(), f"phase {p}")
             self.assertEqual(sum(len(lanes) for lanes in phase.beats), 864)
         self.assertEqual(sorted(compiler.image_words(profile, 0)), sorted(words))
 
-    # the stored image has 8 beats a round until a 7-beat packing of the 12x18 torus is found
-    @unittest.expectedFailure
     def test_full_image_fills_seven_beats(self):
         profile = compiler.read_image(stored_words())[0]
         for p, phase in enumerate(profile.phases):

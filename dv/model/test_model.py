@@ -91,8 +91,8 @@ class PosteriorLayoutTest(unittest.TestCase):
                     continue
                 for mech in range(MECHS):
                     bank, _ = bp.posterior_address(slot - back, mech)
-                    self.assertEqual((bank - base) % compiler.LANES, compiler.bank(mech, back))
-        self.assertEqual(bp.posterior_address(7, MECHS - 1), ((7 * 289 + 287) % 128, 18))
+                    self.assertEqual((bank - base) % 160, compiler.bank(mech, back))
+        self.assertEqual(bp.posterior_address(7, MECHS - 1), ((7 * 289 + 287) % 160, 14))
 
 
 class NoiseTest(unittest.TestCase):

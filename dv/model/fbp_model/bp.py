@@ -2,7 +2,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from .compiler import LANES, SLOT_STRIDE, continued_flags
+from .compiler import BANKS, LANES, SLOT_STRIDE, continued_flags
 
 PIPE_DEPTH = 17
 MECHS_PER_ROUND = 288
@@ -17,7 +17,7 @@ def posterior_index(slot, mech):
 def posterior_address(slot, mech):
     """(bank, entry) of a mechanism's posterior."""
     index = posterior_index(slot, mech)
-    return index % LANES, index // LANES
+    return index % BANKS, index // BANKS
 
 
 @dataclass

@@ -6,11 +6,11 @@ from .codes import Term
 from .noise import Mechanism
 
 LANES = 128
-MAX_BEATS = 8
+BANKS = 160
+MAX_BEATS = 7
 TARGET_BEATS = 7
 MECHS_PER_ROUND = 288
 SLOT_STRIDE = 289
-BANK_SHIFT = SLOT_STRIDE % LANES
 
 TABLE_SLOT_HEADER = 0
 TABLE_PHASE_HEADER = 1
@@ -61,8 +61,8 @@ class Profile:
     legs: list = field(default_factory=lambda: [(0, 0), (0, 0), (0, 0)])
 
 
-def bank(mech, back):
-    return (mech - BANK_SHIFT * back) % LANES
+def bank(mech, back, banks=BANKS):
+    return (mech - SLOT_STRIDE * back) % banks
 
 
 def continued_flags(phase):
@@ -108,17 +108,18 @@ def beat_sizes(lengths, beats):
     return sizes
 
 
-def _index_counts(terms, counts, ranges, beats, rng, steps=20000):
+def _index_counts(terms, counts, ranges, beats, rng, steps=20000, banks=BANKS):
     """Mechanisms per bank and phase that keep the estimated bank loads of every slice within beats.
 
     terms lists (slice, back, source phase, edges per mechanism). Returns the counts and the
     largest estimated load.
     """
     period = len(counts)
-    capacity = [np.bincount(np.arange(r) % LANES, minlength=LANES) for r in ranges]
+    shift = SLOT_STRIDE % banks
+    capacity = [np.bincount(np.arange(r) % banks, minlength=banks) for r in ranges]
     x = []
     for q in range(period):
-        row = np.zeros(LANES, np.int64)
+        row = np.zeros(banks, np.int64)
         for _ in range(counts[q]):
             free = np.flatnonzero(row < capacity[q])
             low = free[row[free] == row[free].min()]
@@ -126,10 +127,10 @@ def _index_counts(terms, counts, ranges, beats, rng, steps=20000):
         x.append([int(v) for v in row])
     capacity = [[int(v) for v in c] for c in capacity]
 
-    load = [[0.0] * LANES for _ in range(period)]
+    load = [[0.0] * banks for _ in range(period)]
     for p, back, q, weight in terms:
-        for k in range(LANES):
-            load[p][k] += weight * x[q][(k + BANK_SHIFT * back) % LANES]
+        for k in range(banks):
+            load[p][k] += weight * x[q][(k + shift * back) % banks]
 
     def cost(value):
         return 1000.0 * max(value - beats, 0.0) + value * value
@@ -140,13 +141,13 @@ def _index_counts(terms, counts, ranges, beats, rng, steps=20000):
     temperature = 30.0
     for _ in range(steps if free else 0):
         q = free[int(rng.integers(len(free)))]
-        source, target = (int(v) for v in rng.integers(LANES, size=2))
+        source, target = (int(v) for v in rng.integers(banks, size=2))
         if source == target or x[q][source] == 0 or x[q][target] == capacity[q][target]:
             continue
         change = {}
         for p, back, weight in reads[q]:
             for bank_index, sign in ((source, -1), (target, 1)):
-                key = (p, (bank_index - BANK_SHIFT * back) % LANES)
+                key = (p, (bank_index - shift * back) % banks)
                 change[key] = change.get(key, 0.0) + sign * weight
         delta = sum(cost(load[p][k] + d) - cost(load[p][k]) for (p, k), d in change.items())
         if delta <= 1e-9 or rng.random() < np.exp(-delta / temperature):
@@ -165,8 +166,10 @@ class _Packing:
     while checks of equal length trade slots.
     """
 
-    def __init__(self, phase_edges, ranges, number, sizes, rng):
+    def __init__(self, phase_edges, ranges, number, sizes, rng, banks=BANKS):
         self.period = len(phase_edges)
+        self.banks = banks
+        self.shift = SLOT_STRIDE % banks
         self.ranges = ranges
         self.rng = rng
         self.index = [list(map(int, n)) for n in number]
@@ -214,14 +217,14 @@ class _Packing:
         self.beat_start = [[sum(n[:b]) for b in range(len(n) + 1)] for n in sizes]
         self.number_greedily()
         self.order_checks()
-        self.occupancy = [0] * (self.period * self.stride * LANES)
+        self.occupancy = [0] * (self.period * self.stride * banks)
         self.cells = [[0] * len(source) for source in self.source]
         self.hot = set()
         self.cost = self.touch([(p, o) for p in range(self.period) for o in range(len(self.source[p]))], 1)
 
     def number_greedily(self):
         """Give each mechanism in turn the index of its phase's pool that adds the fewest collisions."""
-        occupancy = np.zeros((self.period, self.stride, LANES), np.int64)
+        occupancy = np.zeros((self.period, self.stride, self.banks), np.int64)
         for q in range(self.period):
             pool = np.array(sorted(self.index[q]), np.int64)
             free = np.ones(pool.size, bool)
@@ -229,14 +232,14 @@ class _Packing:
                 lanes = self.lanes_of[q][m]
                 cost = np.zeros(pool.size, np.int64)
                 for p, o in lanes:
-                    cost += occupancy[p, self.beat[p][o], (pool - BANK_SHIFT * self.back[p][o]) % LANES] > 0
+                    cost += occupancy[p, self.beat[p][o], (pool - self.shift * self.back[p][o]) % self.banks] > 0
                 cost[~free] = 1 << 20
                 best = np.flatnonzero(cost == cost.min())
                 k = int(best[self.rng.integers(best.size)])
                 free[k] = False
                 self.index[q][m] = int(pool[k])
                 for p, o in lanes:
-                    occupancy[p, self.beat[p][o], (pool[k] - BANK_SHIFT * self.back[p][o]) % LANES] += 1
+                    occupancy[p, self.beat[p][o], (pool[k] - self.shift * self.back[p][o]) % self.banks] += 1
             self.holder[q] = [-1] * self.ranges[q]
             for m, i in enumerate(self.index[q]):
                 self.holder[q][i] = m
@@ -257,7 +260,7 @@ class _Packing:
                 for c in left:
                     if len(lanes[c]) != n:
                         continue
-                    cost = sum((self.index[q][m] - BANK_SHIFT * b) % LANES in used[beat]
+                    cost = sum((self.index[q][m] - self.shift * b) % self.banks in used[beat]
                                for (q, m, b), beat in zip(lanes[c], beats))
                     if best is None or cost < best:
                         best, choice = cost, [c]
@@ -266,7 +269,7 @@ class _Packing:
                 c = choice[int(self.rng.integers(len(choice)))]
                 left.remove(c)
                 for (q, m, b), beat in zip(lanes[c], beats):
-                    used[beat].add((self.index[q][m] - BANK_SHIFT * b) % LANES)
+                    used[beat].add((self.index[q][m] - self.shift * b) % self.banks)
                     for array, value in zip(arrays, (q, m, b, c)):
                         array.append(value)
             self.source[p], self.mech[p], self.back[p], self.check[p] = (list(a) for a in arrays)
@@ -277,7 +280,7 @@ class _Packing:
 
     def cell(self, p, o):
         index = self.index[self.source[p][o]][self.mech[p][o]]
-        return (p * self.stride + self.beat[p][o]) * LANES + (index - BANK_SHIFT * self.back[p][o]) % LANES
+        return (p * self.stride + self.beat[p][o]) * self.banks + (index - self.shift * self.back[p][o]) % self.banks
 
     def touch(self, lanes, sign):
         occupancy, hot, cost = self.occupancy, self.hot, 0
@@ -327,8 +330,8 @@ class _Packing:
         rng = self.rng
         if self.hot and rng.random() < 0.7:
             k = list(self.hot)[int(rng.integers(len(self.hot)))]
-            p, rest = divmod(k, self.stride * LANES)
-            beat, slot_bank = divmod(rest, LANES)
+            p, rest = divmod(k, self.stride * self.banks)
+            beat, slot_bank = divmod(rest, self.banks)
             cells = self.cells[p]
             on = [o for o in range(self.beat_start[p][beat], self.beat_start[p][beat + 1]) if cells[o] == k]
             o = on[int(rng.integers(len(on)))]
@@ -364,6 +367,7 @@ class _Packing:
     def anneal(self, steps, temperature=0.6):
         rng = self.rng
         for step in range(steps):
+            self.steps = step
             if self.cost == 0:
                 return True
             move = self.propose()
@@ -380,6 +384,7 @@ class _Packing:
                 undo()
                 self.touch(lanes, 1)
             temperature = max(0.05, temperature * 0.99995)
+        self.steps = steps
         return self.cost == 0
 
     def recount(self):
@@ -408,23 +413,24 @@ def _repeat(phase_edges, counts):
     return period
 
 
-def allocate(phase_edges, counts, seed=0, steps=40000, limit=MAX_BEATS, share=True):
+def allocate(phase_edges, counts, seed=0, steps=40000, limit=MAX_BEATS, share=True, banks=BANKS, log=None):
     """Fewest beats, from the lane bound up to limit, for which a packing is found.
 
     phase_edges[p] lists the edges (back, mech) of each check of slice p, counts[p] the mechanisms
     of phase p. Returns the new index of every mechanism per phase, and per slice the checks in
-    lane order, each as (check, edges in lane order), with the lanes of each beat.
+    lane order, each as (check, edges in lane order), with the lanes of each beat. log, when given,
+    is called with a line on every annealing run.
     """
     rng = np.random.default_rng(seed)
     period = len(phase_edges)
     base = _repeat(phase_edges, counts) if share else period
     if base < period:
-        number, order, sizes = allocate(phase_edges[:base], counts[:base], seed, steps, limit, share)
+        number, order, sizes = allocate(phase_edges[:base], counts[:base], seed, steps, limit, share, banks, log)
         return ([number[p % base] for p in range(period)], [order[p % base] for p in range(period)],
                 [sizes[p % base] for p in range(period)])
 
     # bank counts are found on the repeating part, which is much easier, and copied to every repeat
-    ranges = [counts[q] if counts[q] <= LANES else MECHS_PER_ROUND for q in range(period)]
+    ranges = [counts[q] if counts[q] <= banks else MECHS_PER_ROUND for q in range(period)]
     repeat = _repeat(phase_edges, counts)
     weight = {}
     for p, checks in enumerate(phase_edges[:repeat]):
@@ -438,19 +444,23 @@ def allocate(phase_edges, counts, seed=0, steps=40000, limit=MAX_BEATS, share=Tr
         sizes = [beat_sizes([len(e) for e in checks], beats) for checks in phase_edges]
         if any(s is None for s in sizes):
             continue
-        x, load = _index_counts(terms, counts[:repeat], ranges[:repeat], beats, rng, 20000 * repeat)
+        x, load = _index_counts(terms, counts[:repeat], ranges[:repeat], beats, rng, 20000 * repeat, banks)
         if load > beats:
-            x, load = _index_counts(terms, counts[:repeat], ranges[:repeat], beats, rng, 200000)
+            x, load = _index_counts(terms, counts[:repeat], ranges[:repeat], beats, rng, 200000, banks)
         if load > beats:
             continue
         x = [x[q % repeat] for q in range(period)]
         for attempt in range(2 if beats == limit else 1):
             number = []
             for q in range(period):
-                slots = [k + LANES * t for k in range(LANES) for t in range(x[q][k])]
+                slots = [k + banks * t for k in range(banks) for t in range(x[q][k])]
                 number.append(rng.permutation(slots))
-            packing = _Packing(phase_edges, ranges, number, sizes, rng)
-            if packing.anneal(steps * (5 if beats == limit else 1)):
+            packing = _Packing(phase_edges, ranges, number, sizes, rng, banks)
+            packed = packing.anneal(steps * (5 if beats == limit else 1))
+            if log:
+                log(f"{beats} beats a slice, {banks} banks, estimated bank load {load:.2f}: "
+                    f"{packing.cost} collisions after {packing.steps} annealing steps")
+            if packed:
                 if packing.recount():
                     raise RuntimeError("the packing's collision count drifted from its lanes")
                 return [np.array(n, np.int64) for n in packing.index], packing.order(), sizes
@@ -473,7 +483,7 @@ def _placeholders(model, number):
 
 
 def compile_profile(model, prior_scale=2.0, alpha=12, legs=None, swap_keep=False, seed=0, steps=40000,
-                    limit=MAX_BEATS, share=True):
+                    limit=MAX_BEATS, share=True, banks=BANKS, log=None):
     """Profile of an error model: detector definitions, beats, priors and observable masks per phase.
 
     The model's mechanisms are renumbered in place so that sampled errors keep matching the profile.
@@ -489,9 +499,9 @@ def compile_profile(model, prior_scale=2.0, alpha=12, legs=None, swap_keep=False
         phase_edges.append([edges[d] for d in checks[-1]])
     counts = [model.count(p) for p in range(period)]
     # profiles of one code at other error rates have the same edges, so they reuse the packing
-    key = (repr(phase_edges), tuple(counts), seed, steps, limit, share)
+    key = (repr(phase_edges), tuple(counts), seed, steps, limit, share, banks)
     if key not in _packings:
-        _packings[key] = allocate(phase_edges, counts, seed, steps, limit, share)
+        _packings[key] = allocate(phase_edges, counts, seed, steps, limit, share, banks, log)
     number, order, sizes = _packings[key]
 
     model.renumber(_placeholders(model, number))

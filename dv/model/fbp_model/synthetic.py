@@ -48,7 +48,7 @@ def build_phase(rng, sizes, counts, index, fixed=None, avoid=(), backs=(0, 1, 3,
     for b in range(beat_count):
         lanes = range(compiler.LANES * b, min(total, compiler.LANES * (b + 1)))
         taken = {compiler.bank(edges[q][1], edges[q][0]) for q in lanes if edges[q]}
-        free = [k for k in rng.permutation(compiler.LANES) if k not in taken]
+        free = [k for k in rng.permutation(compiler.BANKS) if k not in taken]
         for q in lanes:
             if edges[q]:
                 continue
@@ -57,8 +57,8 @@ def build_phase(rng, sizes, counts, index, fixed=None, avoid=(), backs=(0, 1, 3,
                 options = []
                 for back in backs:
                     source = (index - back) % period
-                    base = (bank + compiler.BANK_SHIFT * back) % compiler.LANES
-                    options += [(back, mech) for mech in range(base, counts[source], compiler.LANES)
+                    base = (bank + compiler.SLOT_STRIDE * back) % compiler.BANKS
+                    options += [(back, mech) for mech in range(base, counts[source], compiler.BANKS)
                                 if mech not in avoid and (back, mech) not in same_check]
                 if options:
                     edges[q] = options[int(rng.integers(len(options)))]
