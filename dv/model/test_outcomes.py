@@ -110,10 +110,11 @@ CHAPTER_FORM = 272
 CHAPTER_OVERLAP = 35
 CHAPTER_REVOKE = bp.PIPE_DEPTH + CHAPTER_UNLOAD
 CHAPTER_LEG_SWITCH = 32
+CHAPTER_SLICE_BEATS = 7
 
 
 def chapter_slots(window):
-    return max(compiler.MAX_BEATS * window, bp.PIPE_DEPTH)
+    return max(CHAPTER_SLICE_BEATS * window, bp.PIPE_DEPTH)
 
 
 def chapter_charge(window, iterations, extra=0):
@@ -193,6 +194,36 @@ class TimetableTest(unittest.TestCase):
         timetable.Timetable(1, maximum=18, weights={0: 63}, halts={0: late_halt}).run(late)
         self.assertEqual(late[0].revoked, late_halt)
         self.assertEqual(late[1].placed, late_halt + CHAPTER_REVOKE - CHAPTER_OVERLAP)
+
+    def test_engine_pace_counts_its_leg_switches(self):
+        # 7 beats a slot at W = 8 is 56 cycles an iteration, and a switch takes 8 + 23 cycles
+        legs = [(3, 8), (2, 4), (0, 0)]
+        ended = CHAPTER_LOAD + bp.PIPE_DEPTH + CHAPTER_UNLOAD + 12
+
+        jobs = [timetable.TimedJob(0, 100, 8, 4, False)]
+        timetable.Timetable(1, maximum=18, weights={0: 63}, beats=7, legs=legs).run(jobs)
+        self.assertEqual((jobs[0].extra, jobs[0].iterations), (6, 18))
+        self.assertEqual(jobs[0].record, jobs[0].placed + ended + 18 * 56 + 2 * 31)
+
+        jobs = [timetable.TimedJob(0, 100, 8, 4, False, converges=14)]
+        timetable.Timetable(1, maximum=18, weights={0: 63}, beats=7, legs=legs).run(jobs)
+        self.assertEqual(jobs[0].record, jobs[0].placed + ended + 14 * 56 + 31)
+
+        jobs = [timetable.TimedJob(0, 100, 8, 4, False)]
+        timetable.Timetable(1, maximum=18, weights={0: 63}, beats=7).run(jobs)
+        self.assertEqual(jobs[0].record, jobs[0].placed + ended + 18 * 56)
+
+        jobs = [timetable.TimedJob(0, 100, 8, 4, False)]
+        timetable.Timetable(1, maximum=18, weights={0: 63}, beats=1, legs=legs).run(jobs)
+        self.assertEqual(jobs[0].record, jobs[0].placed + ended + 18 * 17 + 2 * 31)
+
+        # revoked 796 cycles into decoding, iteration 13 ends at 12 * 56 + 31 + 56 = 759 and 14 at 815
+        placed = 100 + CHAPTER_FORM + 7
+        jobs = [timetable.TimedJob(0, 100, 8, 4, False)]
+        halt = placed + CHAPTER_LOAD + 796
+        timetable.Timetable(1, maximum=18, weights={0: 63}, beats=7, legs=legs, halts={0: halt}).run(jobs)
+        self.assertEqual((jobs[0].placed, jobs[0].revoked, jobs[0].iterations), (placed, halt, 13))
+        self.assertEqual(jobs[0].record, placed + ended + 13 * 56 + 31)
 
     def test_joint_revocation(self):
         # two final jobs seen after the extras fall urgent 10 cycles apart, and one decision

@@ -1,8 +1,8 @@
 from dataclasses import dataclass, field
 
-from .bp import PIPE_DEPTH
-from .compiler import MAX_BEATS
+from .bp import PIPE_DEPTH, leg_plan
 
+SLICE_BEATS = 7
 LOAD = 7 + 28
 UNLOAD = 18 + 19
 PIPE = PIPE_DEPTH
@@ -17,12 +17,24 @@ CREDIT_CAP = 32
 JOINT_WINDOW = 32
 RESTART_LEGS = 4
 LEG_SWITCH = 32
+# the engine's own switch from the last slot of a leg to the first slot of the next
+SWITCH_BASE = 23
 # an end round leaves the ingress 5 cycles after its stamp and predicts 2 cycles later
 END_LIVE = 5 + 2
 
 
 def slot_cycles(window):
-    return max(MAX_BEATS * window, PIPE)
+    return max(SLICE_BEATS * window, PIPE)
+
+
+def switches(legs, guaranteed, budget, iterations):
+    """Leg switches the engine runs within its first iterations of a job with the given budget."""
+    count, begun = 0, 0
+    for leg, (length, _) in enumerate(leg_plan(legs, guaranteed, budget)):
+        if leg and begun < iterations:
+            count += 1
+        begun += length
+    return count
 
 
 def extra_cycles(window, extra):
@@ -83,6 +95,8 @@ class Timetable:
     periods: dict = field(default_factory=dict)
     latency: int = 7
     beats: int = 5
+    # restart legs 1 to 3 of the profile as (iterations, gamma)
+    legs: list = field(default_factory=lambda: [(0, 0), (0, 0), (0, 0)])
     record_delay: int = 12
     predict: bool = True
     # cycle from which a patch is halted (faulted or flushing), by patch
@@ -247,12 +261,19 @@ class Timetable:
 
     def finish(self, job):
         """Iterations and record time from the engine's own pace."""
-        step = max(self.beats * job.window, 16)
+        step = max(self.beats * job.window, PIPE)
+        switch = job.window + SWITCH_BASE
         start = job.placed + LOAD
         budget = self.guaranteed + job.extra
+
+        def elapsed(iterations):
+            return iterations * step + switches(self.legs, self.guaranteed, budget, iterations) * switch
+
         runs = budget if job.converges is None else min(job.converges, budget)
         if job.revoked is not None:
-            done = (job.revoked - start) // step
+            done = 0
+            while done < budget and start + elapsed(done + 1) <= job.revoked:
+                done += 1
             runs = min(runs, max(done, self.guaranteed))
         job.iterations = runs
-        job.record = start + runs * step + PIPE + UNLOAD + self.record_delay
+        job.record = start + elapsed(runs) + PIPE + UNLOAD + self.record_delay
