@@ -10,6 +10,7 @@ from fbp_model import codes, compiler, noise  # noqa: E402
 
 CASES = pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases"
 FULL_IMAGE = CASES / "honeycomb_12x18_profile.txt"
+EIGHT_BEAT_IMAGE = CASES / "honeycomb_12x18_8beat_profile.txt"
 
 # limits of a phase from the interface chapter
 LANES = 128
@@ -213,6 +214,20 @@ class StoredImageTest(unittest.TestCase):
         for p, phase in enumerate(profile.phases):
             self.assertEqual(len(phase.beats), compiler.TARGET_BEATS, f"phase {p}")
             self.assertNotIn(3, load_faults(profile, p))
+
+    def test_eight_beat_image_is_refused(self):
+        # the 128-bank image keeps its own bank rule, so its only fault is the beat count
+        words = stored_words(EIGHT_BEAT_IMAGE)
+        profile = compiler.read_image(words)[0]
+        self.assertEqual(len(profile.phases), 6)
+        for p, phase in enumerate(profile.phases):
+            self.assertEqual(len(phase.beats), 8, f"phase {p}")
+            self.assertIn(3, load_faults(profile, p))
+            self.assertEqual(sum(len(lanes) for lanes in phase.beats), 864)
+            for lanes in phase.beats:
+                banks = [(lane.mech - 289 * lane.back) % 128 for lane in lanes]
+                self.assertEqual(len(banks), len(set(banks)), f"phase {p}")
+        self.assertEqual(sorted(compiler.image_words(profile, 0)), sorted(words))
 
 
 if __name__ == "__main__":
