@@ -94,7 +94,7 @@ class Timetable:
     weights: dict = field(default_factory=dict)
     periods: dict = field(default_factory=dict)
     latency: int = 7
-    beats: int = 5
+    beats: int = 4
     # restart legs 1 to 3 of the profile as (iterations, gamma)
     legs: list = field(default_factory=lambda: [(0, 0), (0, 0), (0, 0)])
     record_delay: int = 12
