@@ -35,6 +35,7 @@ module fbp_fair_sched
   localparam int unsigned CREDIT_W = $clog2(MAX_EXTRA + 1);
   localparam int unsigned MARGIN = 8;
   localparam int unsigned SETTLE = 8;
+  localparam int unsigned CHARGE_W = $clog2((2 ** ITER_W - 1) * iteration_slots(MAX_WINDOW) + 1);
 
   typedef logic signed [STAMP_W-1:0] distance_t;
   typedef logic [PATCH_INDEX_W-1:0] patch_index_t;
@@ -105,7 +106,7 @@ module fbp_fair_sched
   logic [PATCHES-1:0] uncovered;
   logic [ENGINES-1:0] chosen_revoke_mask;
   logic chosen_revoke_need;
-  logic [12:0] guaranteed_time[MAX_WINDOW+1];
+  logic [CHARGE_W-1:0] guaranteed_time[MAX_WINDOW+1];
 
   fbp_fair_sched_order #(
       .CFG(CFG)

@@ -6,7 +6,8 @@ module fbp_fair_sched_choice
     localparam int unsigned ENGINES = CFG.engines,
     localparam int unsigned PATCH_INDEX_W = (PATCHES > 1) ? $clog2(PATCHES) : 1,
     localparam int unsigned CREDIT_W = $clog2(MAX_EXTRA + 1),
-    localparam int unsigned CHARGE_W = 13
+    // the longest guaranteed time, which no extra time reaches
+    localparam int unsigned CHARGE_W = $clog2((2 ** ITER_W - 1) * iteration_slots(MAX_WINDOW) + 1)
 ) (
     input logic   clk_i,
     input logic   rst_ni,
@@ -59,7 +60,7 @@ module fbp_fair_sched_choice
     output logic    [     CHARGE_W-1:0] guaranteed_time_o  [MAX_WINDOW+1]
 );
 
-  localparam int unsigned SLOTS_W = 7;
+  localparam int unsigned SLOTS_W = $clog2(iteration_slots(MAX_WINDOW) + 1);
   localparam int unsigned ROOM_W = STAMP_W + 2;
   localparam int unsigned SPAN_W = 20;
   localparam int unsigned FIXED_CHARGE = CHARGE_LOAD + PIPE_DEPTH + CHARGE_UNLOAD;
@@ -97,7 +98,8 @@ module fbp_fair_sched_choice
       guaranteed_q <= guaranteed_i;
       maximum_q    <= maximum_i;
       for (int window = 0; window <= MAX_WINDOW; window++) begin
-        guaranteed_time_q[window] <= CHARGE_W'(guaranteed_i * slots_of(window_t'(window)));
+        guaranteed_time_q[window] <=
+            CHARGE_W'(guaranteed_i) * CHARGE_W'(slots_of(window_t'(window)));
       end
     end
   end

@@ -5,7 +5,8 @@ module fbp_fair_sched_order
     localparam int unsigned PATCHES = CFG.patches,
     localparam int unsigned ENGINES = CFG.engines,
     localparam int unsigned PATCH_INDEX_W = (PATCHES > 1) ? $clog2(PATCHES) : 1,
-    localparam int unsigned CHARGE_W = 13
+    // the longest guaranteed time, which no extra time reaches
+    localparam int unsigned CHARGE_W = $clog2((2 ** ITER_W - 1) * iteration_slots(MAX_WINDOW) + 1)
 ) (
     input logic   clk_i,
     input logic   rst_ni,
@@ -162,8 +163,13 @@ module fbp_fair_sched_order
           end else if (overdue[patch] != overdue[other]) begin
             before_q[patch][other] <= overdue[patch];
           end else begin
-            before_q[patch][other] <=
-                distance_t'(request_i[patch].deadline - request_i[other].deadline) < 0;
+            // Deadlines exactly half the stamp range apart read as earlier both ways, which only
+            // two jobs falling due together can reach, so the lower index goes first then.
+            distance_t apart;
+            distance_t back;
+            apart = distance_t'(request_i[patch].deadline - request_i[other].deadline);
+            back = distance_t'(request_i[other].deadline - request_i[patch].deadline);
+            before_q[patch][other] <= (apart < 0) && ((patch < other) || (back >= 0));
           end
           predicted_before_o[patch][other] <=
               distance_t'(prediction_i[patch] - prediction_i[other]) < 0;
@@ -297,5 +303,93 @@ module fbp_fair_sched_order
       revoke_need_o <= revoke_need;
     end
   end
+
+`ifndef SYNTHESIS
+  // requests that the order matrix was taken from
+  logic [PATCHES-1:0] ordered_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ordered_q <= '0;
+    end else begin
+      for (int patch = 0; patch < PATCHES; patch++) begin
+        ordered_q[patch] <= request_i[patch].valid && !granted_i[patch];
+      end
+    end
+  end
+
+  // placement order of stage 2, the order matrix with the round-robin rank between equals
+  logic [PATCHES-1:0][PATCHES-1:0] ahead;
+
+  always_comb begin
+    for (int patch = 0; patch < PATCHES; patch++) begin
+      for (int other = 0; other < PATCHES; other++) begin
+        patch_index_t rank;
+        patch_index_t other_rank;
+        rank = patch_index_t'(patch) - round_robin_i;
+        other_rank = patch_index_t'(other) - round_robin_i;
+        ahead[patch][other] = (other != patch) &&
+            (before_q[patch][other] || (!before_q[other][patch] && (rank < other_rank)));
+      end
+    end
+  end
+
+  for (genvar patch = 0; patch < PATCHES; patch++) begin : g_order
+    order_irreflexive_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !before_q[patch][patch]);
+
+    for (genvar other = 0; other < PATCHES; other++) begin : g_other
+      if (other != patch) begin : g_pair
+        order_antisymmetric_a :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            ordered_q[patch] && ordered_q[other] |->
+            !(before_q[patch][other] && before_q[other][patch]));
+
+        order_total_a :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            ordered_q[patch] && ordered_q[other] |->
+            ahead[patch][other] != ahead[other][patch]);
+
+        for (genvar third = 0; third < PATCHES; third++) begin : g_third
+          if (third != patch && third != other) begin : g_triple
+            order_transitive_a :
+            assert property (@(posedge clk_i) disable iff (!rst_ni)
+                ordered_q[patch] && ordered_q[other] && ordered_q[third] &&
+                before_q[patch][other] && before_q[other][third] |-> before_q[patch][third]);
+
+            order_ahead_transitive_a :
+            assert property (@(posedge clk_i) disable iff (!rst_ni)
+                ordered_q[patch] && ordered_q[other] && ordered_q[third] &&
+                ahead[patch][other] && ahead[other][third] |-> ahead[patch][third]);
+          end
+        end
+      end
+    end
+  end
+
+  // stage 2 picks exactly the entered request that no other entered request is ahead of
+  logic [PATCHES-1:0] passed_over;
+
+  always_comb begin
+    for (int patch = 0; patch < PATCHES; patch++) begin
+      passed_over[patch] = 1'b0;
+      for (int other = 0; other < PATCHES; other++) begin
+        if (entered_o[other] && ahead[other][patch]) passed_over[patch] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar patch = 0; patch < PATCHES; patch++) begin : g_first
+    chosen_first_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        first[patch] |-> entered_o[patch] && ordered_q[patch] && !passed_over[patch]);
+  end
+
+  chosen_single_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(first));
+
+  chosen_when_entered_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (entered_o != '0) |-> (first != '0));
+`endif
 
 endmodule
