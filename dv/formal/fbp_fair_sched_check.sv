@@ -27,6 +27,8 @@ module fbp_fair_sched_check
   localparam int unsigned P = CFG.patches;
   localparam int unsigned E = CFG.engines;
   localparam int unsigned FIXED_CHARGE = CHARGE_LOAD + PIPE_DEPTH + CHARGE_UNLOAD;
+  // pipeline margin of rule 2
+  localparam int unsigned MARGIN = 8;
   localparam int unsigned WAIT_W = $clog2(WAIT_BOUND + 1) + 1;
   localparam int unsigned PATCH_INDEX_W = (P > 1) ? $clog2(P) : 1;
   localparam int unsigned ENGINE_INDEX_W = (E > 1) ? $clog2(E) : 1;
@@ -344,7 +346,7 @@ module fbp_fair_sched_check
     end
   end
 
-  // the deadline check of an extra grant compares the stamp at placement with the full charge
+  // rule 2: an extra grant's full charge, the wind-down and the margin end by the deadline
   stamp_t grant_stamp_q;
   stamp_t grant_deadline_q;
   count_t grant_length_q;
@@ -359,7 +361,8 @@ module fbp_fair_sched_check
   end
 
   assign extra_fits = (start_extra == '0) ||
-      (int'(distance_t'(grant_deadline_q - grant_stamp_q)) >= int'(FIXED_CHARGE + WIND_DOWN) +
+      (int'(distance_t'(grant_deadline_q - grant_stamp_q)) >=
+       int'(FIXED_CHARGE + WIND_DOWN + MARGIN) +
        (int'(grant_guaranteed_q) + int'(start_extra)) * int'(grant_length_q) +
        int'(leg_switch_time(32'(start_extra))));
 
