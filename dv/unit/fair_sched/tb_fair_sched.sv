@@ -545,6 +545,9 @@ module tb_fair_sched;
   int choice_grants[SCHEDULERS];
   int choice_ties;
   int choice_by_occupancy;
+  // grants whose engine is not the lowest eligible index
+  int choice_decided[SCHEDULERS];
+  int choice_decided_directed;
 
   function automatic bit choice_eligible(int k, int t, int e, fbp_engine_to_sched_t engine_status);
     return t >= choice_reserved[k][e] - OVERLAP && !choice_pending[k][e] && !engine_status.stored &&
@@ -559,6 +562,7 @@ module tb_fair_sched;
                              fbp_sched_to_engine_t [E-1:0] sideband,
                              logic [E-1:0][OCCUPANCY_W-1:0] occupancy_seen);
     int pick;
+    int lowest;
     bit tied;
     bit by_occupancy;
 
@@ -604,8 +608,10 @@ module tb_fair_sched;
     // the eligible engine with the lowest occupancy, then the lowest index
     if (placement.valid) begin
       pick = -1;
+      lowest = -1;
       for (int e = 0; e < E; e++) begin
         if (!choice_eligible(k, t, e, engine_status[e])) continue;
+        if (lowest < 0) lowest = e;
         if (pick < 0 || choice_occupancy[k][e] < choice_occupancy[k][pick]) pick = e;
       end
       if (pick < 0) begin
@@ -631,6 +637,7 @@ module tb_fair_sched;
       end
       if (tied) choice_ties++;
       if (by_occupancy) choice_by_occupancy++;
+      if (pick != lowest) choice_decided[k]++;
       choice_grants[k]++;
       choice_placed[k][pick] = t;
       choice_window[k][pick] = int'(jobs_asked[int'(placement.patch)].window);
@@ -1575,11 +1582,26 @@ module tb_fair_sched;
     phase_clock();
   endtask
 
-  // Eight patches end one round after an aligned window. The second wave's last job must not
-  // reserve extras that a final job needs, and every final record meets its deadline. Eight-beat
-  // slices do not fit two regular and two final jobs of 12 iterations an engine in 3,000 cycles,
-  // so the case runs 10 there.
+  // Eight patches end one round after an aligned window, with 12 guaranteed iterations. The
+  // second wave's last job must not reserve extras that a final job needs, and every final record
+  // meets its deadline.
   localparam int FINAL_DEADLINE = DEADLINE_CYCLES + ROUND_PERIOD;
+  localparam int ALIGNED_GUARANTEED = 12;
+  localparam int SETTLE_GAP = 9;
+  localparam int STAGE_AGE = 7;
+
+  // Placements of the scheduling chapter's budget, from the aligned round: the first wave as the
+  // jobs enter, one settling time apart, then each wave as the engines of the one before open.
+  function automatic int aligned_placement(int index);
+    int wave;
+    int slot;
+    int placed_at;
+    wave = index / E;
+    slot = index % E;
+    placed_at = FORM + STAGE_AGE + slot * SETTLE_GAP;
+    for (int k = 1; k <= wave; k++) placed_at += charge((k < 3) ? 8 : 5, 0) - OVERLAP;
+    return placed_at;
+  endfunction
 
   task automatic aligned_final_phase();
     int aligned;
@@ -1592,11 +1614,12 @@ module tb_fair_sched;
     int last_regular;
     int latest_record;
     int cap;
+    int budget;
     int open_patch;
     int open_kind;
 
     phase_reset();
-    guaranteed = iter_t'((iteration_slots(8) <= 56) ? 12 : 10);
+    guaranteed = iter_t'(ALIGNED_GUARANTEED);
     maximum = iter_t'(int'(guaranteed) + 32);
     for (int p = 0; p < P; p++) begin
       weight[p] = iter_t'(16);
@@ -1670,6 +1693,25 @@ module tb_fair_sched;
                         charge(8, 0) - int'(WIND_DOWN) - MARGIN, 8);
     if (cap > 16) cap = 16;
     if (cap < 1) $fatal(1, "aligned final flush: rule 2 leaves the last regular job no extras");
+    // the budget's sum ends the last final job without extras by the final deadline
+    budget = aligned_placement(4 * E - 1) + charge(5, 0) + int'(WIND_DOWN);
+    if (budget > FINAL_DEADLINE)
+      $fatal(1, "aligned final flush: the budget ends the last final record at %0d, after %0d",
+             budget, FINAL_DEADLINE);
+
+    // every placement at its place in the budget
+    begin
+      int order[$];
+      for (int p = 0; p < P; p++) order.push_back(placed[p] - aligned);
+      for (int p = 0; p < P; p++) order.push_back(final_placed[p] - aligned);
+      order.sort();
+      foreach (order[k]) begin
+        if (order[k] != aligned_placement(k))
+          $fatal(1, "aligned final flush: placement %0d at %0d, the budget places it at %0d", k,
+                 order[k], aligned_placement(k));
+      end
+    end
+
     latest_record = 0;
     for (int p = 0; p < P; p++) begin
       int record;
@@ -1681,10 +1723,13 @@ module tb_fair_sched;
       if (record > aligned + FINAL_DEADLINE)
         $fatal(1, "aligned final flush: final record of patch %0d can come at %0d", p,
                record - aligned);
+      if (final_extra[p] == 0 && record > aligned + budget)
+        $fatal(1, "aligned final flush: final record of patch %0d at %0d, past the budget's %0d", p,
+               record - aligned, budget);
       latest_record = later(latest_record, record - aligned);
     end
-    $display("aligned final flush (G %0d): last regular job placed at %0d with %0d extras where rule 2 allows %0d, last final record by %0d",
-             guaranteed, placed[last_regular] - aligned, extra_at[last_regular], cap,
+    $display("aligned final flush (G %0d): last regular job placed at %0d with %0d extras where rule 2 allows %0d, budget %0d, last final record by %0d",
+             guaranteed, placed[last_regular] - aligned, extra_at[last_regular], cap, budget,
              latest_record);
   endtask
 
@@ -1879,6 +1924,131 @@ module tb_fair_sched;
              job_flits(2), engine);
   endtask
 
+  // The engines open with drawn flits left in their channels, and every engine opens before a
+  // set of jobs asks, so the lowest occupancy picks the engines. Engine 0 never holds the lowest
+  // count, so the first grant of a round always passes over it. Every third round two other
+  // engines share the lowest count.
+  localparam int CHOICE_ROUNDS = 9;
+  localparam int RESIDUE_MAX = 19;
+
+  task automatic occupancy_choice_phase(output int decided, output int tied_rounds);
+    int patch;
+    int engine;
+    int base;
+    int decided_before;
+    int residue[E];
+    int opened;
+    int entry_cycle;
+
+    phase_reset();
+    guaranteed = iter_t'(4);
+    maximum = iter_t'(4);
+    weight = '0;
+    period = '0;
+    phase_idle = '1;
+    phase_take = '1;
+    phase_decoding = '0;
+    for (int run = 0; run < RUNS; run++) for (int e = 0; e < E; e++) drains_owed[run][e] = 0;
+    decided = 0;
+    tied_rounds = 0;
+
+    // one full window on every engine, in index order while every channel is empty
+    entry_cycle = cycle;
+    for (int e = 0; e < E; e++) phase_request[E + e] = phase_job(entry_cycle + e);
+    for (int e = 0; e < E; e++) begin
+      phase_wait_grant("occupancy choice", entry_cycle + FIRST_PLACEMENT + e * PLACEMENT_GAP,
+                       patch, engine);
+      if (engine != e)
+        $fatal(1, "occupancy choice: fill job placed on engine %0d, expected %0d", engine, e);
+    end
+
+    for (int round = 0; round < CHOICE_ROUNDS; round++) begin
+      bit tie;
+      int low;
+      int other;
+      int swap;
+
+      // residues: distinct counts, or two engines past engine 0 tied on the lowest
+      tie = round % 3 == 2;
+      if (tie) begin
+        low = range(1, E - 1);
+        other = range(1, E - 2);
+        if (other >= low) other++;
+        residue[low] = range(0, 3);
+        residue[other] = residue[low];
+        for (int e = 0; e < E; e++) begin
+          if (e != low && e != other) residue[e] = range(residue[low] + 1, RESIDUE_MAX);
+        end
+        tied_rounds++;
+      end else begin
+        for (int e = 0; e < E; e++) residue[e] = e * 5 + range(0, 4);
+        for (int e = E - 1; e > 0; e--) begin
+          swap = range(0, e);
+          low = residue[e];
+          residue[e] = residue[swap];
+          residue[swap] = low;
+        end
+        low = 0;
+        for (int e = 1; e < E; e++) if (residue[e] < residue[low]) low = e;
+        if (low == 0) begin
+          swap = range(1, E - 1);
+          low = residue[0];
+          residue[0] = residue[swap];
+          residue[swap] = low;
+        end
+      end
+
+      // drain each channel down to its residue, then wait for every engine to open
+      for (int run = 0; run < RUNS; run++) begin
+        for (int e = 0; e < E; e++) begin
+          if (choice_occupancy[run][e] < residue[e])
+            $fatal(1, "occupancy choice: engine %0d holds %0d flits, fewer than %0d", e,
+                   choice_occupancy[run][e], residue[e]);
+          drains_owed[run][e] = choice_occupancy[run][e] - residue[e];
+        end
+      end
+      opened = 0;
+      for (int e = 0; e < E; e++) opened = later(opened, choice_reserved[0][e] - OVERLAP);
+      forever begin
+        int owed;
+        owed = 0;
+        for (int e = 0; e < E; e++) owed += drains_owed[0][e];
+        if (cycle >= opened && owed == 0) break;
+        phase_quiet("occupancy choice");
+      end
+      repeat (JOB_STAGES + 1) phase_quiet("occupancy choice");
+      for (int e = 0; e < E; e++) begin
+        if (choice_occupancy[0][e] != residue[e] || int'(occupancy[0][e]) != residue[e])
+          $fatal(1, "occupancy choice: engine %0d opens with %0d flits, drawn %0d", e,
+                 occupancy[0][e], residue[e]);
+      end
+
+      // one job for each engine, in deadline order, from the patches idle since two rounds
+      base = (round % 2 == 0) ? 0 : E;
+      decided_before = choice_decided[0];
+      entry_cycle = cycle;
+      for (int k = 0; k < E; k++) begin
+        int window;
+        window = range(2, 8);
+        phase_request[base + k] = phase_job(entry_cycle + k);
+        phase_request[base + k].window = window_t'(window);
+        phase_request[base + k].flits = JOB_LEN_W'(job_flits(window));
+      end
+      for (int k = 0; k < E; k++) begin
+        phase_wait_grant("occupancy choice", entry_cycle + FIRST_PLACEMENT + k * PLACEMENT_GAP,
+                         patch, engine);
+        if (patch != base + k)
+          $fatal(1, "occupancy choice: patch %0d placed, expected patch %0d", patch, base + k);
+      end
+      if (choice_decided[0] == decided_before)
+        $fatal(1, "occupancy choice: round %0d (residues %p) left every engine to the index",
+               round, residue);
+      decided += choice_decided[0] - decided_before;
+    end
+    $display("occupancy choice: %0d of %0d grants decided by occupancy in %0d rounds, %0d with a tie on the lowest",
+             decided, CHOICE_ROUNDS * E, CHOICE_ROUNDS, tied_rounds);
+  endtask
+
   // main loop
   int seed;
   int grant_cycle;
@@ -1953,6 +2123,12 @@ module tb_fair_sched;
     late_placements = 0;
     flushes = 0;
     grant_open = 1'b0;
+    choice_ties = 0;
+    choice_by_occupancy = 0;
+    for (int k = 0; k < SCHEDULERS; k++) begin
+      choice_grants[k] = 0;
+      choice_decided[k] = 0;
+    end
 
     rst_n = 1'b0;
     cycle = 0;
@@ -2130,6 +2306,10 @@ module tb_fair_sched;
     end
 
     occupancy_phase();
+    begin
+      int tied_rounds;
+      occupancy_choice_phase(choice_decided_directed, tied_rounds);
+    end
 
     $display("%0d grants, %0d with extras, %0d exact under rule 2, %0d of them after a prediction",
              grants, extras_granted, rule2_exact, passed_exact);
@@ -2145,6 +2325,10 @@ module tb_fair_sched;
     if (rule2_exact == 0) $fatal(1, "no placement was checked exactly");
     if (rule4_limited == 0) $fatal(1, "rule 4 never limited the extras");
     if (revocations == 0) $fatal(1, "no revocation");
+    $display("seed %0d: occupancy decided the engine of %0d of %0d grants, %0d of them in the directed rounds",
+             seed, choice_decided[0] + choice_decided[STALL_SCHEDULER] +
+             choice_decided[HALT_SCHEDULER], choice_grants[0] + choice_grants[STALL_SCHEDULER] +
+             choice_grants[HALT_SCHEDULER], choice_decided_directed);
     if (choice_ties == 0 || choice_by_occupancy == 0)
       $fatal(1, "engine choice: %0d grants on a tie, %0d past a fuller engine", choice_ties,
              choice_by_occupancy);
