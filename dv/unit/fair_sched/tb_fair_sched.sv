@@ -2148,6 +2148,15 @@ module tb_fair_sched;
       phase_store_until[e] = 0;
     end
 
+    // +choice_only plays the occupancy rounds alone, to show what they catch by themselves
+    if ($test$plusargs("choice_only")) begin
+      int tied_rounds;
+      occupancy_choice_phase(choice_decided_directed, tied_rounds);
+      $display("occupancy rounds alone: %0d grants decided by occupancy, no other check run",
+               choice_decided_directed);
+      $finish;
+    end
+
     for (cycle = 0; cycle < CYCLES; cycle++) begin
       stamp = stamp_t'(stamp_of(cycle));
 
