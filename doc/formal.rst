@@ -41,7 +41,8 @@ Proofs
      - bounded model check, depth 30
      - grant only to a waiting request, only to a free engine, one sideband
        start per grant, extras within the headroom, no extras while another
-       request has entered the timetable, extras within the deadline,
+       request has entered the timetable, extras within the deadline by
+       rule 2 with its margin,
        grants at least ``GRANT_SPACING`` cycles apart, occupancy equal to the
        flits in the channel plus the drain events in the pipe
    * - ``sched_wait``
@@ -127,17 +128,20 @@ before it ends), no job placed on it is pending, and it reports ``idle`` or
 ``ending``. The checker keeps the reservation in cycles since the placement
 and compares it with the charge of the scheduling chapter,
 ``LOAD + G * L_max(W) + X(W, x) + D + UNLOAD``, with ``x`` taken from the
-sideband start, and cuts it to ``REVOKE_CYCLES`` from the revocation when the sideband revokes the
-engine's job. A job is pending from its grant until the
-engine reports ``stored``, or leaves idle when it was idle at the placement,
-and an engine that reports ``stored`` is not free. Each job is charged with
-``ITER`` as it was six cycles before its placement, the setting the scheduler
-carries with the job. The checker also keeps each patch's timetable job
-end (reservation end plus ``WIND_DOWN``, cut by a revocation and passed by a
-flush) and takes a request as entered once that end and its own entry time
-(deadline minus ``DEADLINE_CYCLES`` plus ``FORM_ALLOWANCE``) have passed, as
-the scheduling chapter gives them. A request waits from the cycle it is valid
-and not yet granted until its grant.
+sideband start and ``L_max(W) = max(7 W, D)``, and cuts it to ``REVOKE_CYCLES`` from the
+revocation when the sideband revokes the engine's job. A job is pending from
+its grant until the engine reports ``stored``, or leaves idle when it was idle
+at the placement, and an engine that reports ``stored`` is not free. Each job
+is charged with ``ITER`` as it was six cycles before its placement, the
+setting the scheduler carries with the job. The checker also keeps each
+patch's timetable job end (reservation end plus ``WIND_DOWN``, cut by a
+revocation and passed by a flush) and takes a request as entered once that end
+and its own entry time (deadline minus ``DEADLINE_CYCLES`` plus
+``FORM_ALLOWANCE``) have passed, as the scheduling chapter gives them. A
+request waits from the cycle it is valid and not yet granted until its grant.
+A job placed with extras must end its charge, ``WIND_DOWN`` and the pipeline
+margin ``M = 8`` by its deadline, which is rule 2 as the scheduling chapter
+states it.
 
 The scheduler proofs assert lemmas that tie the unit's state to the checker's
 (grant mask, pending flags, drain pipe, the distance from the stamp to each
@@ -574,7 +578,12 @@ Results
 
 On the release tree every proof of ``make formal`` passes. The 14 proofs took
 343 s in one run alone with ``JOBS=4``, and 35 min 26 s at the low priority
-beside the test step of ``make ci`` on a clean clone.
+beside the test step of ``make ci`` on a clean clone. After the change to
+seven-beat slices, with the pipeline margin of rule 2 in the checker's
+deadline check of extras, ``make formal-one.sched_safety`` passed to depth 30
+in 475 s and ``make formal-one.sched_wait`` to depth 32 in 259 s, each run on
+a machine loaded by other builds. The other proofs were not run again after
+that change.
 
 .. list-table::
    :header-rows: 1

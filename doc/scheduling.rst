@@ -17,16 +17,17 @@ where ``x`` is the number of extra iterations reserved for it. The charge is
 the worst case for the window length, so it never depends on the window's
 profile or on how the job converges::
 
-    L_max(W)     = max(B W, D)
+    L_max(W)     = max(7 W, D)
     X(W, x)      = x * L_max(W) + min(x, 3) * LEG_SWITCH
     charge(W, x) = LOAD + G * L_max(W) + X(W, x) + D + UNLOAD
 
-with ``G`` the guaranteed iterations (``ITER.guaranteed``), ``B = 8`` the
-largest number of beats of a round slice (``BEATS_PER_SLICE``), ``D = 17``
-the pipeline depth (``PIPE_DEPTH``) and ``LEG_SWITCH = 32`` the longest leg
-switch (``LEG_SWITCH_CYCLES``). An image whose slices pack into fewer beats is
-charged the same. ``X(W, x)`` is the time of the extras (see Extra
-iterations). The fixed terms follow from the packet sizes:
+with ``G`` the guaranteed iterations (``ITER.guaranteed``), 7 the largest
+number of beats of a round slice (``BEATS_PER_SLICE``), ``D = 17`` the
+pipeline depth (``PIPE_DEPTH``) and ``LEG_SWITCH = 32`` the longest leg switch
+(``LEG_SWITCH_CYCLES``). An image whose slices pack into fewer beats is
+charged the same. ``L_max(8)`` is 56 cycles and ``L_max(5)`` is 35.
+``X(W, x)`` is the time of the extras (see Extra iterations). The fixed terms
+follow from the packet sizes:
 
 .. list-table::
    :header-rows: 1
@@ -101,20 +102,27 @@ Stamps are 16 bits wide, and the scheduler compares two of them by the sign of
 their difference. An entry time that has passed is therefore remembered until
 the job is placed, and a reservation end that has passed until the next
 placement on its engine. A waiting job whose deadline has passed is marked
-overdue until it is placed. Its deadline is taken as passed unless it lies
-1 to 2,400 cycles (``DEADLINE_CYCLES``) ahead of the stamp, modulo 2^16,
-because a request never names a deadline further ahead than that. An overdue job goes ahead of every job that is not, and two
-overdue jobs keep the order they had in the cycle in which the later of them
-fell due. Jobs that are not overdue lie less than 2,400 cycles apart, so the
-order is exact for a wait of any length, as under a long hold of the frame
-port. The one exception is a job whose request rises after its deadline has
-passed, which can follow a hold of the frame port. It goes behind the jobs
-that were already overdue, even those with a later deadline. An overdue job
-has no spare time under rule 2 below, so it gets no extras and can revoke.
+overdue until it is placed. Its deadline is taken as passed unless it lies 1
+to 2,400 cycles (``DEADLINE_CYCLES``) ahead of the stamp, modulo 2^16, because
+a request never names a deadline further ahead than that. An overdue job goes
+ahead of every job that is not, and two overdue jobs keep the order they had
+in the cycle in which the later of them fell due. Two jobs that fall due in
+the same cycle with deadlines exactly 32,768 cycles apart go in patch index
+order, because each deadline then reads as the earlier one. Jobs that are not
+overdue lie less than 2,400 cycles apart, so the order is exact for a wait of
+any length, as under a long hold of the frame port. The one exception is a job
+whose request rises after its deadline has passed, which can follow a hold of
+the frame port. It goes behind the jobs that were already overdue, even those
+with a later deadline. An overdue job has no spare time under rule 2 below, so
+it gets no extras and can revoke.
 
 Among eligible engines the one with the lowest job-channel occupancy wins, and
 the lowest index breaks a tie. A job that finds no eligible engine waits in the
-scheduler, never behind a running job.
+scheduler, never behind a running job. Under the timetable every channel is
+empty when its engine opens (see Isolation), so the occupancy decides only
+when packets are held up. The scheduler's unit test (``make test-fair_sched``)
+therefore opens the engines with unequal channels in nine directed rounds, in
+which the occupancy decided 21, 19 and 22 of 36 grants on seeds 1 to 3.
 
 An engine still decodes after it has opened only when its job was held up, as
 after a long hold of the frame port, when a stored job begins decoding long
@@ -449,6 +457,12 @@ registers.
        credits and the round-robin pointer of the patches, eligibility and the
        engine choice, and the candidates of a halted patch's revocation
 
+In simulation ``fbp_fair_sched_order`` asserts that its order matrix is a
+strict order over the requests it was taken from (irreflexive, antisymmetric
+and transitive), that the order with the round-robin rank between equal
+deadlines is total and transitive, and that stage 2 picks exactly the one
+entered request that no other entered request goes ahead of.
+
 Budget
 ------
 
@@ -465,8 +479,8 @@ Budget
      - 272 from the stamp
    * - dispatch and job packet of 28 flits (``LOAD``)
      - 35
-   * - 12 iterations of 64 beats and the pipeline drain (``12 L_max(8) + D``)
-     - 785
+   * - 12 iterations of 56 beats and the pipeline drain (``12 L_max(8) + D``)
+     - 689
    * - unload of up to 18 rows and a result packet of up to 19 flits (``UNLOAD``)
      - 37
    * - next job's load during the unload (``LOAD_OVERLAP``)
@@ -474,44 +488,81 @@ Budget
    * - wait behind three result packets, commit and record (``WIND_DOWN``)
      - 67
 
-A regular job of W = 8 is charged ``35 + 12 * 64 + 17 + 37 = 857`` cycles.
+A regular job of W = 8 is charged ``35 + 12 * 56 + 17 + 37 = 761`` cycles.
 When all eight patches finish a window in the same round, every job enters 272
 cycles after the stamp and the first four are placed 279, 288, 297 and 306
-cycles after it, so their reservations end at 1,136, 1,145, 1,154 and 1,163
+cycles after it, so their reservations end at 1,040, 1,049, 1,058 and 1,067
 cycles. The second wave is placed as those engines open, 35 cycles earlier, at
-1,101, 1,110, 1,119 and 1,128 cycles. Its job ends come by 2,052 cycles, which
-leaves 348 cycles under the deadline.
+1,005, 1,014, 1,023 and 1,032 cycles. Its job ends come by 1,860 cycles, which
+leaves 540 cycles under the deadline.
+
+Aligned final flush
+~~~~~~~~~~~~~~~~~~~
 
 The harder case ends every experiment one round after such a window. Each
 patch then needs a final job of five rounds after its regular job, with a
 deadline 3,000 cycles after the aligned round (its own last round arrives 600
-cycles later). A final job of five rounds is charged
-``35 + 12 * 40 + 17 + 37 = 569`` cycles and never gets extras while other jobs
-wait. The end rounds leave the ingress from 605 cycles on, so every final job
-is predicted before the second wave is placed and the second wave gets no
-extras. The first wave's final jobs are placed as the second wave's engines
-open (1,923 to 1,950 cycles) and the second wave's final jobs as those engines
-open (2,457 to 2,484 cycles). Their job ends come by 3,120 cycles, which is
-120 cycles after their deadline.
+cycles later). Every engine therefore runs two regular jobs and two final
+jobs. A final job of five rounds is charged ``35 + 12 * 35 + 17 + 37 = 509``
+cycles and never gets extras while other jobs wait. The end rounds leave the
+ingress from 605 cycles on, so every final job is predicted before the second
+wave is placed and the second wave gets no extras. A final job enters at its
+patch's ``E_p``, 1,107 cycles or later, while every engine is busy. The first
+wave's final jobs are placed as the second wave's engines open (1,731 to 1,758
+cycles) and the second wave's final jobs as those engines open (2,205 to 2,232
+cycles).
 
-The shipped configuration therefore does not meet this case with ``G = 12``.
-The job ends come by ``268 + 2 charge(8, 0) + 2 charge(5, 0)`` cycles, which is
-2,912 with ``G = 11``, so at most 11 guaranteed iterations fit at eight beats.
-With seven-beat slices, the architecture's aim, the same sum is 2,808 with
-``G = 12``. Once the final jobs are placed, the last of them can take extras up
-to rule 2.
+The last final record of the case, with ``G = 12``, comes by the following
+sum.
 
-The scheduler's unit test (``make test-fair_sched``) plays the case and fails
-on any late final record. At eight beats it runs ``G = 10``, and on tree
-ffe54fd, whose package still had ``D = 16``, the last final record came by
-2,980 cycles. With the package set to seven beats and ``D = 17`` on a copy of
-that tree, outside make, it ran ``G = 12``, placed the last regular job 1,032
-cycles after the aligned round and gave the last final record by 2,983 cycles.
-The top-level tests ``aligned_final_flush`` (9x12 profile) and
-``full_aligned_final_flush`` (12x18 profile) of ``make test-top`` run the
-case through the whole block. The full-size test gives no late record (the
-latest 2,396 cycles after its last round), because the engines finish their
-jobs before their charges end, but the sum above does not promise that margin.
+.. list-table::
+   :header-rows: 1
+
+   * - term
+     - cycles
+     - from the aligned round
+   * - forming allowance (``FORM``)
+     - 272
+     - 272
+   * - pipeline from entry to the first placement
+     - 7
+     - 279
+   * - three settling times to the fourth placement (``3 * 9``)
+     - 27
+     - 306
+   * - regular job (``charge(8, 0)``) less the next load (``LOAD_OVERLAP``)
+     - 726
+     - 1,032
+   * - second regular job, less the next load
+     - 726
+     - 1,758
+   * - first final job (``charge(5, 0)``), less the next load
+     - 474
+     - 2,232
+   * - second final job (``charge(5, 0)``)
+     - 509
+     - 2,741
+   * - wait behind three result packets, commit and record (``WIND_DOWN``)
+     - 67
+     - 2,808
+
+The sum is ``268 + 2 charge(8, 0) + 2 charge(5, 0)``, which leaves 192 cycles
+under the deadline of 3,000 cycles. It is 2,990 with ``G = 13`` and 3,172 with
+``G = 14``, so at most 13 guaranteed iterations fit the case. Once the final
+jobs are placed, the last of them can take extras up to rule 2, which leaves
+it 184 spare cycles at ``G = 12``, so it gets at most two extras
+(``X(5, 2) = 134``) and its record comes by 2,942 cycles.
+
+The scheduler's unit test (``make test-fair_sched``) plays the case at
+``G = 12``. Its reference places each of the 16 jobs at its time in the sum above
+and fails on a placement at any other cycle, on a final record after 3,000
+cycles, and on a final record without extras after the sum. On every seed it
+placed the 16 jobs at those cycles, gave the last regular job no extras where
+rules 1 and 2 alone would allow seven, and gave the last final record by 2,942
+cycles, with two extras. The top-level tests ``aligned_final_flush`` (9x12
+profile) and ``full_aligned_final_flush`` (12x18 profile) of ``make test-top``
+run the case through the whole block. They were not run with seven-beat slices
+for this chapter.
 
 Loads above the budget
 ----------------------
