@@ -583,7 +583,9 @@ seven-beat slices, with the pipeline margin of rule 2 in the checker's
 deadline check of extras, ``make formal-one.sched_safety`` passed to depth 30
 in 475 s and ``make formal-one.sched_wait`` to depth 32 in 259 s, each run on
 a machine loaded by other builds. The other proofs were not run again after
-that change.
+that change. The deadline check is exact: a copy of the checker with a margin
+of 9 cycles failed ``extra_deadline_p`` at step 10 of ``sched_safety`` and in
+seeds 1 and 3 of the scheduler's unit test.
 
 .. list-table::
    :header-rows: 1
