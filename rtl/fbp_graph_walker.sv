@@ -3,9 +3,11 @@ module fbp_graph_walker #(
     parameter type table_flit_t = fbp_pkg::fbp_table_flit_t,
     // fewer lanes serve the layout at a reduced size; the profiles assume the package's lanes
     parameter int unsigned LANE_COUNT = fbp_pkg::LANES,
+    parameter int unsigned BANK_COUNT = fbp_pkg::BANKS,
     localparam int unsigned Lanes = LANE_COUNT,
-    localparam int unsigned BankW = $clog2(Lanes),
-    localparam int unsigned EntryW = $clog2(fbp_pkg::bank_entries(fbp_pkg::MAX_WINDOW, Lanes)),
+    localparam int unsigned Banks = BANK_COUNT,
+    localparam int unsigned BankW = $clog2(Banks),
+    localparam int unsigned QuotientW = $clog2(fbp_pkg::history_entries(Banks)) + 1,
     localparam int unsigned MaxSlots = fbp_pkg::MAX_WINDOW,
     localparam int unsigned SlotW = $clog2(MaxSlots),
     localparam int unsigned RowW = $clog2(fbp_pkg::MAX_WINDOW_BEATS),
@@ -54,14 +56,15 @@ module fbp_graph_walker #(
     output logic                                              beat_leg_first_o,
     output logic                                              beat_leg_end_o,
     output logic                                              beat_continued_o,
+    output logic [           SlotW-1:0]                       beat_slot_o,
     output logic [           Lanes-1:0]                       lane_valid_o,
     output logic [           Lanes-1:0]                       lane_first_o,
     output logic [           Lanes-1:0]                       lane_active_o,
     output logic [           Lanes-1:0]                       lane_history_o,
     output logic [           Lanes-1:0]                       lane_syndrome_o,
     output logic [           Lanes-1:0]                       lane_enable_o,
-    output logic [           Lanes-1:0][ BankW-1:0]           lane_bank_o,
-    output logic [           Lanes-1:0][EntryW-1:0]           lane_entry_o
+    output logic [           Lanes-1:0][    BankW-1:0]        lane_key_o,
+    output logic [           Lanes-1:0][QuotientW-1:0]        lane_quotient_o
 );
 
   import fbp_pkg::*;
@@ -76,18 +79,41 @@ module fbp_graph_walker #(
   localparam int unsigned BeatAddrW = PROFILE_W + PHASE_W + BEAT_W;
   localparam int unsigned PriorAddrW = PROFILE_W + PHASE_W;
   localparam int unsigned PriorWordW = PRIORS_PER_WORD * PRIOR_W;
-  localparam int unsigned LaneStoreW = LANE_STORE_W;
+  localparam int unsigned ColumnW = $clog2(BeatWords);
   // the slot registers hold the longest window of the build, while slot numbers and
   // lookbacks wrap at the package's window, which places the history bits
   localparam int unsigned Slots = CFG.window_rounds;
   localparam int unsigned SlotSpan = 1 << SlotW;
   localparam int unsigned WindowBeats = Slots * BEATS_PER_SLICE;
-  localparam int unsigned LinearW = $clog2(MaxSlots * SLOT_STRIDE);
-  // history slots sit a whole number of bank rows below a window eight slots earlier, so
-  // that a history edge keeps the bank of its lookback
-  localparam int unsigned HistoryShift = (MaxSlots * SLOT_STRIDE) % Lanes;
+  localparam int unsigned Lookbacks = 1 << LOOKBACK_W;
+  localparam int unsigned MechQuotientW = $clog2(((1 << MECH_W) - 1) / Banks + 1);
+
+  // 289 back as a bank and a whole number of bank rows, for every lookback
+  typedef logic [Lookbacks-1:0][BankW-1:0] back_keys_t;
+  typedef logic [Lookbacks-1:0][QuotientW-1:0] back_rows_t;
+
+  function automatic back_keys_t back_keys();
+    back_keys_t keys;
+    for (int unsigned b = 0; b < Lookbacks; b++) begin
+      keys[b] = BankW'(slot_bank_offset(b, Banks));
+    end
+    return keys;
+  endfunction
+
+  function automatic back_rows_t back_rows();
+    back_rows_t rows;
+    for (int unsigned b = 0; b < Lookbacks; b++) begin
+      rows[b] = QuotientW'(slot_entry_offset(b, Banks));
+    end
+    return rows;
+  endfunction
+
+  localparam back_keys_t BackKeys = back_keys();
+  localparam back_rows_t BackRows = back_rows();
 
   typedef struct packed {
+    logic [QuotientW-1:0]  quotient;
+    logic [BankW-1:0]      key;
     logic [DET_W-1:0]      det;
     logic                  valid;
     logic                  keep;
@@ -96,13 +122,29 @@ module fbp_graph_walker #(
     logic [MECH_W-1:0]     mech;
   } lane_store_t;
 
-  // the reserved bits of a lane word are not stored
+  localparam int unsigned LaneStoreW = $bits(lane_store_t);
+
+  // The reserved bits of a lane word are not stored. The key and quotient of
+  // mech - 289 back are formed here on the write path, so that the lane decode only
+  // selects them: mech is reduced by compare and subtract, the lookback's part is a
+  // constant, and one borrow joins the two.
   function automatic lane_store_t pack_lane(logic [LANE_WORD_W-1:0] word);
     /* verilator lint_off UNUSEDSIGNAL */
-    fbp_lane_t   lane;
+    fbp_lane_t lane;
     /* verilator lint_on UNUSEDSIGNAL */
     lane_store_t stored;
+    logic [MECH_W-1:0] remainder;
+    logic [MechQuotientW-1:0] whole;
+    logic borrow;
     lane = fbp_lane_t'(word);
+    remainder = lane.mech;
+    for (int j = MechQuotientW - 1; j >= 0; j--) begin
+      whole[j] = 32'(remainder) >= (Banks << j);
+      if (whole[j]) remainder = remainder - MECH_W'(Banks << j);
+    end
+    borrow = remainder < MECH_W'(BackKeys[lane.back]);
+    stored.key = BankW'(remainder) - BackKeys[lane.back] + (borrow ? BankW'(Banks) : '0);
+    stored.quotient = QuotientW'(whole) - BackRows[lane.back] - QuotientW'(borrow);
     stored.det = lane.det;
     stored.valid = lane.valid;
     stored.keep = lane.keep;
@@ -117,6 +159,7 @@ module fbp_graph_walker #(
   logic table_fire;
   logic phase_ok;
   logic ready_q;
+  logic write_fence_q;
   logic fence_q;
 
   assign table_kind = table_flit_i.kind;
@@ -125,11 +168,13 @@ module fbp_graph_walker #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q <= 1'b0;
-      fence_q <= 1'b0;
+      ready_q       <= 1'b0;
+      write_fence_q <= 1'b0;
+      fence_q       <= 1'b0;
     end else begin
-      ready_q <= 1'b1;
-      fence_q <= table_fire && table_kind == TABLE_FENCE;
+      ready_q       <= 1'b1;
+      write_fence_q <= table_fire && table_kind == TABLE_FENCE;
+      fence_q       <= write_fence_q;
     end
   end
 
@@ -144,8 +189,8 @@ module fbp_graph_walker #(
   logic [BEATS_PER_SLICE-1:0] header_continued;
 
   assign table_header = fbp_phase_header_t'(table_flit_i.data);
-  assign header_beats = (table_header.beats > 8'(BEATS_PER_SLICE)) ? (BEAT_W + 1)'(BEATS_PER_SLICE)
-                                                                   : table_header.beats[BEAT_W:0];
+  assign header_beats = (table_header.beats > 8'(IMAGE_BEATS)) ? (BEAT_W + 1)'(IMAGE_BEATS)
+                                                               : table_header.beats[BEAT_W:0];
 
   // The store refuses a continued flag on the last beat of a phase. It is dropped here as
   // well, so that no check can run into the next slice.
@@ -183,6 +228,36 @@ module fbp_graph_walker #(
     end
   end
 
+  // Beat writes pass a register stage that holds the lanes with their keys and quotients.
+  // The fence acknowledgement passes the same stage, so it still follows every earlier write.
+  logic beat_write;
+  logic write_q;
+  logic [BeatAddrW-1:0] write_addr_q;
+  logic [ColumnW-1:0] write_column_q;
+  logic [2*LaneStoreW-1:0] write_data_q;
+
+  assign beat_write = table_fire && table_kind == TABLE_BEATS && phase_ok
+      && table_flit_i.index < TABLE_INDEX_W'(IMAGE_BEATS * BeatWords);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= 1'b0;
+    end else begin
+      write_q <= beat_write;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_write) begin
+      write_addr_q <= {table_flit_i.profile, table_flit_i.phase, table_flit_i.index[ColumnW+:BEAT_W]};
+      write_column_q <= table_flit_i.index[ColumnW-1:0];
+      write_data_q <= {
+        pack_lane(table_flit_i.data[2*LANE_WORD_W-1:LANE_WORD_W]),
+        pack_lane(table_flit_i.data[LANE_WORD_W-1:0])
+      };
+    end
+  end
+
   // beat tables, one RAM per word column because the RAMs have no write mask
   logic [BeatAddrW-1:0] beat_read_addr;
   logic beat_read;
@@ -190,28 +265,19 @@ module fbp_graph_walker #(
 
   for (genvar c = 0; c < LaneWords; c++) begin : g_beat_ram
     logic write;
-    assign write = table_fire && table_kind == TABLE_BEATS && phase_ok
-        && table_flit_i.index < TABLE_INDEX_W'(BEATS_PER_SLICE * BeatWords)
-        && 32'(table_flit_i.index[$clog2(
-        BeatWords
-    )-1:0]) == c;
+    assign write = write_q && 32'(write_column_q) == c;
 
     fbp_ram_1r1w #(
         .WIDTH(2 * LaneStoreW),
         .DEPTH(1 << BeatAddrW)
     ) u_ram (
-        .clk_i(clk_i),
-        .write_i(write),
-        .write_addr_i({
-          table_flit_i.profile, table_flit_i.phase, table_flit_i.index[$clog2(BeatWords)+:BEAT_W]
-        }),
-        .write_data_i({
-          pack_lane(table_flit_i.data[2*LANE_WORD_W-1:LANE_WORD_W]),
-          pack_lane(table_flit_i.data[LANE_WORD_W-1:0])
-        }),
-        .read_i(beat_read),
-        .read_addr_i(beat_read_addr),
-        .read_data_o(beat_words[c])
+        .clk_i       (clk_i),
+        .write_i     (write),
+        .write_addr_i(write_addr_q),
+        .write_data_i(write_data_q),
+        .read_i      (beat_read),
+        .read_addr_i (beat_read_addr),
+        .read_data_o (beat_words[c])
     );
   end
 
@@ -573,28 +639,21 @@ module fbp_graph_walker #(
 
   // What a lane needs of its target slot depends only on its lookback, so it is formed
   // for every lookback with the issue and picked by the lane's own field.
-  localparam int unsigned Lookbacks = 1 << LOOKBACK_W;
-
   logic [Lookbacks-1:0] back_before_q;
   logic [Lookbacks-1:0] back_start_q;
   logic [Lookbacks-1:0] back_swap_q;
   logic [Lookbacks-1:0][15:0] back_mechs_q;
-  logic [Lookbacks-1:0][LinearW-1:0] back_base_q;
 
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < Lookbacks; k++) begin
-      logic [SlotW-1:0] target;
-      target = read_slot_q - SlotW'(k);
       back_before_q[k] <= 32'(k) > 32'(read_slot_q);
       back_start_q[k]  <= LOOKBACK_W'(k) > tags_q[read_slot_q].since_start;
       back_swap_q[k]   <= LOOKBACK_W'(k) > tags_q[read_slot_q].since_swap;
-      back_mechs_q[k]  <= slot_mechs[target];
-      back_base_q[k]   <= LinearW'(target) * LinearW'(SLOT_STRIDE)
-          - ((32'(k) > 32'(read_slot_q)) ? LinearW'(HistoryShift) : '0);
+      back_mechs_q[k]  <= slot_mechs[read_slot_q-SlotW'(k)];
     end
   end
 
-  // lane classes, banks and entries
+  // lane classes, keys and quotients
   // the detector bits of a slot are widened to every value of a lane's detector field,
   // so that no read leaves them
   localparam int unsigned DetSlots = 1 << DET_W;
@@ -620,15 +679,14 @@ module fbp_graph_walker #(
   logic [Lanes-1:0] lane_history_d;
   logic [Lanes-1:0] lane_syndrome_d;
   logic [Lanes-1:0] lane_enable_d;
-  logic [Lanes-1:0][BankW-1:0] lane_bank_d;
-  logic [Lanes-1:0][EntryW-1:0] lane_entry_d;
+  logic [Lanes-1:0][BankW-1:0] lane_key_d;
+  logic [Lanes-1:0][QuotientW-1:0] lane_quotient_d;
 
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
       lane_store_t lane;
       logic before_window;
       logic masked;
-      logic [LinearW-1:0] linear;
       logic det_ok;
       lane = lane_store_t'(beat_words[l/2][(l%2)*LaneStoreW+:LaneStoreW]);
       before_window = back_before_q[lane.back];
@@ -636,7 +694,6 @@ module fbp_graph_walker #(
           || (back_swap_q[lane.back] && !lane.keep)
           || 32'(lane.mech) >= Mechs
           || (!before_window && 16'(lane.mech) >= back_mechs_q[lane.back]);
-      linear = back_base_q[lane.back] + LinearW'(lane.mech);
       det_ok = 32'(lane.det) < DETS_PER_ROUND;
       lane_valid_d[l] = issue_q.beat_valid && lane.valid;
       lane_first_d[l] = lane.first;
@@ -644,8 +701,8 @@ module fbp_graph_walker #(
       lane_history_d[l] = lane_valid_d[l] && !masked && before_window;
       lane_enable_d[l] = det_ok && lane.first && slot_enable[lane.det];
       lane_syndrome_d[l] = lane_enable_d[l] && slot_syndrome[lane.det];
-      lane_bank_d[l] = linear[BankW-1:0];
-      lane_entry_d[l] = EntryW'(linear >> BankW);
+      lane_key_d[l] = lane.key;
+      lane_quotient_d[l] = lane.quotient;
     end
   end
 
@@ -668,14 +725,15 @@ module fbp_graph_walker #(
     beat_parity_o <= issue_q.parity;
     beat_leg_first_o <= issue_q.leg_first;
     beat_leg_end_o <= issue_q.leg_end;
+    beat_slot_o <= issue_q.slot;
     lane_valid_o <= lane_valid_d;
     lane_first_o <= lane_first_d;
     lane_active_o <= lane_active_d;
     lane_history_o <= lane_history_d;
     lane_syndrome_o <= lane_syndrome_d;
     lane_enable_o <= lane_enable_d;
-    lane_bank_o <= lane_bank_d;
-    lane_entry_o <= lane_entry_d;
+    lane_key_o <= lane_key_d;
+    lane_quotient_o <= lane_quotient_d;
   end
 
 `ifndef SYNTHESIS
@@ -683,17 +741,60 @@ module fbp_graph_walker #(
     if (CFG.window_rounds > MAX_WINDOW || CFG.window_rounds < 2) begin
       $fatal(1, "fbp_graph_walker: window length out of range");
     end
-    if (Lanes > LANES || (1 << BankW) != Lanes || Lanes % LANES_PER_WORD != 0) begin
+    if (Lanes > LANES || Lanes > Banks || Lanes % LANES_PER_WORD != 0) begin
       $fatal(1, "fbp_graph_walker: lane count out of range");
+    end
+    // the quotient holds every mechanism field less every lookback
+    if (Banks >= (1 << MECH_W) || MechQuotientW >= QuotientW
+        || ((1 << MECH_W) - 1) / Banks >= (1 << (QuotientW - 1))
+        || slot_entry_offset(Lookbacks - 1, Banks) + 1 > (1 << (QuotientW - 1))) begin
+      $fatal(1, "fbp_graph_walker: bank count out of range");
     end
   end
 
+  // a phase may hold up to IMAGE_BEATS beats in the table, but the store activates none
+  // of more than BEATS_PER_SLICE, so no running window has one
   beat_index_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      table_fire && table_kind == TABLE_BEATS |-> table_flit_i.index < 11'(BEATS_PER_SLICE * BeatWords));
+      table_fire && table_kind == TABLE_BEATS
+      |-> table_flit_i.index < TABLE_INDEX_W'(IMAGE_BEATS * BeatWords));
+  logic slot_beats_ok;
+
+  always_comb begin
+    slot_beats_ok = 1'b1;
+    for (int s = 0; s < Slots; s++) begin
+      if (slot_beats_q[s] > (BEAT_W + 1)'(BEATS_PER_SLICE)) slot_beats_ok = 1'b0;
+    end
+  end
+
+  slot_beats_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) running_q |-> slot_beats_ok);
   window_beats_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       running_q |-> window_beats_q <= (RowW + 1)'(WindowBeats));
+  // every lane that reaches the banks carries k and q of mech - 289 back, with the key
+  // below the banks and the quotient between the history rows and the top of a slot
+  logic [Lanes-1:0] lane_layout_ok;
+
+  always_comb begin
+    for (int l = 0; l < Lanes; l++) begin
+      /* verilator lint_off UNUSEDSIGNAL */
+      lane_store_t lane;
+      /* verilator lint_on UNUSEDSIGNAL */
+      int quotient;
+      lane = lane_store_t'(beat_words[l/2][(l%2)*LaneStoreW+:LaneStoreW]);
+      quotient = int'($signed(lane.quotient));
+      lane_layout_ok[l] = !(lane_active_d[l] || lane_history_d[l])
+          || (32'(lane.key) < Banks
+          && int'(lane.key) + int'(Banks) * quotient
+             == int'(lane.mech) - int'(SLOT_STRIDE) * int'(lane.back)
+          && quotient >= -int'(history_entries(Banks))
+          && quotient <= int'((Mechs - 1) / Banks));
+    end
+  end
+
+  lane_layout_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &lane_layout_ok);
   // lane layout of the profile: lane 0 starts a check unless the beat before was continued,
   // and a continued beat is full and followed by the next beat of its slice
   lane_zero_first_a :

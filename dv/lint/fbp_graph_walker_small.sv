@@ -2,8 +2,9 @@ module fbp_graph_walker_small
   import fbp_pkg::*;
 #(
     localparam int unsigned Lanes = 32,
-    localparam int unsigned BankW = $clog2(Lanes),
-    localparam int unsigned EntryW = $clog2(bank_entries(MAX_WINDOW, Lanes)),
+    localparam int unsigned Banks = Lanes * 5 / 4,
+    localparam int unsigned BankW = $clog2(Banks),
+    localparam int unsigned QuotientW = $clog2(history_entries(Banks)) + 1,
     localparam int unsigned SlotW = $clog2(MAX_WINDOW),
     localparam int unsigned RowW = $clog2(MAX_WINDOW_BEATS),
     localparam int unsigned WindowDets = MAX_WINDOW * DETS_PER_ROUND
@@ -45,17 +46,18 @@ module fbp_graph_walker_small
     output logic                             beat_leg_first_o,
     output logic                             beat_leg_end_o,
     output logic                             beat_continued_o,
+    output logic [    SlotW-1:0]             beat_slot_o,
     output logic [    Lanes-1:0]             lane_valid_o,
     output logic [    Lanes-1:0]             lane_first_o,
     output logic [    Lanes-1:0]             lane_active_o,
     output logic [    Lanes-1:0]             lane_history_o,
     output logic [    Lanes-1:0]             lane_syndrome_o,
     output logic [    Lanes-1:0]             lane_enable_o,
-    output logic [    Lanes-1:0][ BankW-1:0] lane_bank_o,
-    output logic [    Lanes-1:0][EntryW-1:0] lane_entry_o
+    output logic [    Lanes-1:0][    BankW-1:0] lane_key_o,
+    output logic [    Lanes-1:0][QuotientW-1:0] lane_quotient_o
 );
 
-  // the walker of a two-round window at a quarter of the lanes, for layout
+  // the walker of a two-round window at a quarter of the lanes and banks, for layout
   function automatic fbp_cfg_t short_window();
     fbp_cfg_t cfg;
     cfg = FBP_DEFAULT_CFG;
@@ -67,7 +69,8 @@ module fbp_graph_walker_small
 
   fbp_graph_walker #(
       .CFG       (ShortWindowCfg),
-      .LANE_COUNT(Lanes)
+      .LANE_COUNT(Lanes),
+      .BANK_COUNT(Banks)
   ) u_walker (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -101,14 +104,15 @@ module fbp_graph_walker_small
       .beat_leg_first_o (beat_leg_first_o),
       .beat_leg_end_o   (beat_leg_end_o),
       .beat_continued_o (beat_continued_o),
+      .beat_slot_o      (beat_slot_o),
       .lane_valid_o     (lane_valid_o),
       .lane_first_o     (lane_first_o),
       .lane_active_o    (lane_active_o),
       .lane_history_o   (lane_history_o),
       .lane_syndrome_o  (lane_syndrome_o),
       .lane_enable_o    (lane_enable_o),
-      .lane_bank_o      (lane_bank_o),
-      .lane_entry_o     (lane_entry_o)
+      .lane_key_o       (lane_key_o),
+      .lane_quotient_o  (lane_quotient_o)
   );
 
 endmodule
