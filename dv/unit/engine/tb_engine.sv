@@ -131,22 +131,23 @@ module tb_engine #(
   int ph_mechs[PROFILES][PHASES];
   int ph_dets[PROFILES][PHASES];
   int ph_beats[PROFILES][PHASES];
-  bit ph_continued[PROFILES][PHASES][BEATS_PER_SLICE];
-  int ln_mech[PROFILES][PHASES][BEATS_PER_SLICE][LANES];
-  int ln_back[PROFILES][PHASES][BEATS_PER_SLICE][LANES];
-  int ln_det[PROFILES][PHASES][BEATS_PER_SLICE][LANES];
-  bit ln_first[PROFILES][PHASES][BEATS_PER_SLICE][LANES];
-  bit ln_keep[PROFILES][PHASES][BEATS_PER_SLICE][LANES];
-  bit ln_valid[PROFILES][PHASES][BEATS_PER_SLICE][LANES];
+  bit ph_continued[PROFILES][PHASES][IMAGE_BEATS];
+  int ln_mech[PROFILES][PHASES][IMAGE_BEATS][LANES];
+  int ln_back[PROFILES][PHASES][IMAGE_BEATS][LANES];
+  int ln_det[PROFILES][PHASES][IMAGE_BEATS][LANES];
+  bit ln_first[PROFILES][PHASES][IMAGE_BEATS][LANES];
+  bit ln_keep[PROFILES][PHASES][IMAGE_BEATS][LANES];
+  bit ln_valid[PROFILES][PHASES][IMAGE_BEATS][LANES];
   int prior[PROFILES][PHASES][Mechs];
   bit tables_reset;
 
-  // one check of at most 12 lanes, every valid lane in its own bank; a full beat can pass its
-  // last check on to lane 0 of the next beat of the phase
+  // One check of at most 12 lanes, every valid lane of a beat with its own key
+  // (mech - 289 back) mod 160, so in its own bank whatever slot the beat lands in. A full beat
+  // can pass its last check on to lane 0 of the next beat of the phase.
   localparam int CheckLanes = 12;
+  localparam int Banks = 160;
   bit unique_dets;
   int split_percent;
-  int forced_beats;
 
   function automatic void make_phase(int p, int f, int fill_percent);
     int det_order [Dets];
@@ -157,7 +158,6 @@ module tb_engine #(
     ph_dets[p][f] = chance(20) ? range(20, 96) : 96;
     ph_beats[p][f] = chance(30) ? range(1, BEATS_PER_SLICE) :
         range(BEATS_PER_SLICE - 2, BEATS_PER_SLICE);
-    if (forced_beats != 0) ph_beats[p][f] = forced_beats;
     for (int m = 0; m < Mechs; m++) begin
       prior[p][f][m] = chance(10) ? range(0, 3) : range(0, 31);
     end
@@ -174,13 +174,13 @@ module tb_engine #(
     carry = 0;
     carry_det = 0;
     for (int b = 0; b < BEATS_PER_SLICE; b++) begin
-      bit used[LANES];
+      bit used[Banks];
       bit want_split;
       int lanes;
       int lane;
       int last_first;
+      for (int k = 0; k < Banks; k++) used[k] = 0;
       for (int l = 0; l < LANES; l++) begin
-        used[l] = 0;
         ln_valid[p][f][b][l] = 0;
         ln_first[p][f][b][l] = 0;
         ln_keep[p][f][b][l] = 0;
@@ -219,19 +219,15 @@ module tb_engine #(
         if (!continues) last_first = lane;
         for (int k = 0; k < size; k++) begin
           int back;
-          int relative;
+          int key;
           int base;
           back = chance(50) ? 0 : range(0, 6);
           do begin
-            relative = range(0, LANES - 1);
-          end while (used[relative]);
-          used[relative] = 1;
-          base = (relative + (SLOT_STRIDE % LANES) * back) % LANES;
-          if (base < 32 && chance(33)) begin
-            ln_mech[p][f][b][lane+k] = base + 256;
-          end else begin
-            ln_mech[p][f][b][lane+k] = base + (chance(50) ? 128 : 0);
-          end
+            key = range(0, Banks - 1);
+          end while (used[key]);
+          used[key] = 1;
+          base = (key + SLOT_STRIDE * back) % Banks;
+          ln_mech[p][f][b][lane+k] = (base + Banks < Mechs && chance(50)) ? base + Banks : base;
           ln_back[p][f][b][lane+k]  = back;
           ln_det[p][f][b][lane+k]   = det;
           ln_first[p][f][b][lane+k] = (k == 0) && !continues;
@@ -283,7 +279,7 @@ module tb_engine #(
     return lane;
   endfunction
 
-  task automatic load_profile(int p);
+  task automatic send_slot_header(int p);
     fbp_slot_header_t slot_header;
     slot_header = '0;
     slot_header.phases = 4'(prof_phases[p]);
@@ -293,6 +289,10 @@ module tb_engine #(
       slot_header.legs[k].gamma = GAMMA_W'(prof_leg_gamma[p][k]);
     end
     send_table(TABLE_SLOT_HEADER, p, 7, 0, 64'(slot_header));
+  endtask
+
+  task automatic load_profile(int p);
+    send_slot_header(p);
     for (int f = 0; f < PHASES; f++) begin
       fbp_phase_header_t header;
       header = '0;
@@ -1104,7 +1104,9 @@ module tb_engine #(
     wait_results();
   endtask
 
-  // every lane of every issued beat at its bank and entry, no two in one bank
+  // Every lane of every issued beat with the key and quotient of mech - 289 back, which in the
+  // beat's slot s must give the bank and entry of g = 289 (s - back) + mech, and no two lanes in
+  // one bank.
   int bank_beats_checked;
   bit bank_check_on;
   job_c bank_job;
@@ -1118,29 +1120,50 @@ module tb_engine #(
       int p;
       int f;
       int b;
-      bit used[LANES];
+      int slot_bank;
+      int slot_entry;
+      bit used[Banks];
       row = int'(u_dut.u_walker.beat_row_o);
       s   = bank_slot_of_row[row];
       p   = bank_job.profile[s];
       f   = bank_job.phase[s];
       b   = bank_beat_of_row[row];
-      for (int l = 0; l < LANES; l++) used[l] = 0;
+      slot_bank = (SLOT_STRIDE * s) % Banks;
+      slot_entry = (SLOT_STRIDE * s) / Banks;
+      if (int'(u_dut.u_walker.beat_slot_o) != s) begin
+        $fatal(1, "row %0d issued for slot %0d, expected %0d", row, u_dut.u_walker.beat_slot_o, s);
+      end
+      for (int k = 0; k < Banks; k++) used[k] = 0;
       for (int l = 0; l < LANES; l++) begin
         if (u_dut.u_walker.lane_active_o[l] || u_dut.u_walker.lane_history_o[l]) begin
           int target;
           int linear;
+          int bank;
+          int entry;
+          int relative;
+          int key;
+          int quotient;
+          int placed;
           target = s - ln_back[p][f][b][l];
           linear = SLOT_STRIDE * target + ln_mech[p][f][b][l];
-          if (target < 0) linear += MAX_WINDOW * SLOT_STRIDE - (MAX_WINDOW * SLOT_STRIDE) % LANES;
+          // floor division and its remainder, also below zero
+          bank = ((linear % Banks) + Banks) % Banks;
+          entry = (linear - bank) / Banks;
+          relative = ln_mech[p][f][b][l] - SLOT_STRIDE * ln_back[p][f][b][l];
+          key = int'(u_dut.u_walker.lane_key_o[l]);
+          quotient = int'($signed(u_dut.u_walker.lane_quotient_o[l]));
           if (u_dut.u_walker.lane_active_o[l] != (target >= 0)) $fatal(1, "lane %0d class", l);
-          if (int'(u_dut.u_walker.lane_bank_o[l]) != linear % LANES
-              || int'(u_dut.u_walker.lane_entry_o[l]) != linear / LANES) begin
-            $fatal(1, "slot %0d beat %0d lane %0d at bank %0d entry %0d, expected %0d and %0d", s,
-                   b, l, u_dut.u_walker.lane_bank_o[l], u_dut.u_walker.lane_entry_o[l],
-                   linear % LANES, linear / LANES);
+          if (key + Banks * quotient != relative || key >= Banks) begin
+            $fatal(1, "slot %0d beat %0d lane %0d has key %0d quotient %0d for %0d", s, b, l, key,
+                   quotient, relative);
           end
-          if (used[linear%LANES]) $fatal(1, "bank %0d used twice", linear % LANES);
-          used[linear%LANES] = 1;
+          placed = key + slot_bank;
+          if (placed % Banks != bank || quotient + slot_entry + placed / Banks != entry) begin
+            $fatal(1, "slot %0d beat %0d lane %0d lands in bank %0d entry %0d, expected %0d and %0d",
+                   s, b, l, placed % Banks, quotient + slot_entry + placed / Banks, bank, entry);
+          end
+          if (used[bank]) $fatal(1, "bank %0d used twice", bank);
+          used[bank] = 1;
         end
       end
       bank_beats_checked++;
@@ -1296,9 +1319,21 @@ module tb_engine #(
     if (u_dut.u_conv.start) switching <= 0;
   end
 
-  // A full-size window of the given beats a slot, with split checks, at 12 iterations. With
-  // extras, restart legs of one iteration each put a leg switch before each of the first three.
-  task automatic run_occupancy(int beats, int extras = 0);
+  // beats that went down the pipeline continued
+  int continued_beats;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_bp.flags_q[0].beat_valid && u_dut.u_bp.flags_q[0].continued) begin
+      continued_beats++;
+    end
+  end
+
+  // The stored 12x18 honeycomb image, seven beats a slice and split checks, as a full window at
+  // 12 iterations. With extras, restart legs of one iteration each put a leg switch before each of
+  // the first three.
+  string image_path;
+
+  task automatic run_occupancy(int extras);
     job_c job;
     longint unsigned first_flit_cycle;
     longint unsigned decoding;
@@ -1307,25 +1342,21 @@ module tb_engine #(
     int length;
     int saved_gap;
     int saved_ready;
-    int saved_split;
     int charged;
+    int continued;
     int p;
     saved_gap = job_gap_percent;
     saved_ready = result_ready_percent;
-    saved_split = split_percent;
     job_gap_percent = 0;
     result_ready_percent = 100;
-    split_percent = 50;
-    p = 0;
-    forced_beats = beats;
-    make_profile(p, 100);
-    forced_beats   = 0;
-    prof_phases[p] = PHASES;
+    if (image_path == "") $fatal(1, "the occupancy test needs +image=<profile image>");
+    load_image(image_path, p);
     for (int k = 1; k < RESTART_LEGS; k++) begin
       prof_leg_iterations[p][k] = (extras != 0) ? 1 : 0;
       prof_leg_gamma[p][k] = range(0, 15);
     end
-    load_profile(p);
+    send_slot_header(p);
+    send_table(TABLE_FENCE, p, 7, 0, '0);
     job = random_job(MAX_WINDOW, 45, 30);
     for (int s = 0; s < MAX_WINDOW; s++) begin
       job.profile[s] = p;
@@ -1338,12 +1369,13 @@ module tb_engine #(
     for (int s = 0; s < MAX_WINDOW; s++) total += ph_beats[p][job.phase[s]];
     length = (total > Depth) ? total : Depth;
     model_decode(job);
-    if (total != MAX_WINDOW * beats) $fatal(1, "occupancy window has %0d beats", total);
+    if (total != 7 * MAX_WINDOW) $fatal(1, "the image gives a window of %0d beats", total);
     if (job.iterations != 12 + extras)
       $fatal(1, "occupancy job ends after %0d iterations", job.iterations);
     expected.push_back(job);
     iteration_pulses = 0;
     leg_switches = 0;
+    continued = continued_beats;
     sched_start(job.guaranteed, extras);
     first_flit_cycle = cycle;
     send_job(job, 1);
@@ -1351,49 +1383,42 @@ module tb_engine #(
     decoding  = last_complete_cycle - first_read_cycle + 1;
     occupancy = last_result_cycle - first_flit_cycle + 1;
     $display(
-        "occupancy: W 8, %0d beats, L %0d, %0d iterations (%0d pulses), %0d leg switches, %0d cycles from the first posterior read to the last completion, %0d cycles from the first job flit to the last result flit",
-        total, length, job.iterations, iteration_pulses, leg_switches, decoding, occupancy);
+        "occupancy: W 8, %0d beats, L %0d, %0d iterations (%0d pulses), %0d leg switches, %0d continued beats, %0d cycles from the first posterior read to the last completion, %0d cycles from the first job flit to the last result flit",
+        total, length, job.iterations, iteration_pulses, leg_switches,
+        continued_beats - continued, decoding, occupancy);
     if (iteration_pulses != job.iterations) $fatal(1, "%0d iteration pulses", iteration_pulses);
 
     // the scheduling chapter's charge from the first job flit: 28 flits, G + x iterations of
-    // L_max(8) = 64, a 32-cycle leg switch before each of the first three extras, D and UNLOAD 37
-    charged = 28 + (12 + extras) * 64 + ((extras < 3) ? extras : 3) * 32 + Depth + 37;
+    // L_max(8) = max(7 W, D) = 56, a 32-cycle leg switch before each of the first three extras,
+    // D and UNLOAD 37
+    charged = 28 + (12 + extras) * 56 + ((extras < 3) ? extras : 3) * 32 + Depth + 37;
     if (occupancy > 64'(charged))
       $fatal(1, "the job took %0d cycles of its %0d-cycle charge", occupancy, charged);
     if (extras != 0) begin
       if (leg_switches != ((extras < 3) ? extras : 3))
         $fatal(1, "%0d leg switches with %0d extras", leg_switches, extras);
-      for (int k = 1; k < RESTART_LEGS; k++) prof_leg_iterations[p][k] = 0;
-      load_profile(p);
     end else if (decoding != 64'(job.iterations * length + Depth)) begin
       $fatal(1, "%0d iterations took %0d cycles, expected %0d", job.iterations, decoding,
              job.iterations * length + Depth);
     end
-    if (extras == 0 && decoding > 64'(12 * MAX_WINDOW * beats + Depth)) begin
+    if (extras == 0 && decoding > 64'(12 * 56 + Depth)) begin
       $fatal(1, "12 iterations of a full window took %0d cycles", decoding);
     end
+    for (int k = 1; k < RESTART_LEGS; k++) prof_leg_iterations[p][k] = 0;
+    send_slot_header(p);
+    send_table(TABLE_FENCE, p, 7, 0, '0);
     job_gap_percent = saved_gap;
     result_ready_percent = saved_ready;
-    split_percent = saved_split;
   endtask
 
-  // seven beats a slot, the aim, and eight, which the shipped 12x18 honeycomb takes
   task automatic test_occupancy();
-    run_occupancy(7);
-    run_occupancy(BEATS_PER_SLICE);
-    run_occupancy(BEATS_PER_SLICE, 3);
-    run_occupancy(BEATS_PER_SLICE, 5);
+    run_occupancy(0);
+    run_occupancy(3);
+    run_occupancy(5);
   endtask
 
-  // Split checks in every beat that can pass one on, with every beat full. Counts the beats
-  // that went down the pipeline continued, so that the test cannot pass without them.
-  int continued_beats;
-
-  always @(posedge clk) begin
-    if (rst_n && u_dut.u_bp.flags_q[0].beat_valid && u_dut.u_bp.flags_q[0].continued) begin
-      continued_beats++;
-    end
-  end
+  // Split checks in every beat that can pass one on, with every beat full. The test counts the
+  // beats that went down the pipeline continued, so that it cannot pass without them.
 
   task automatic test_split_checks();
     int saved_split;
@@ -1453,7 +1478,7 @@ module tb_engine #(
         ph_dets[p][f]  = int'(word[31:16]);
         ph_mechs[p][f] = int'(word[47:32]);
         ph_beats[p][f] = int'(word[55:48]);
-        for (int b = 0; b < BEATS_PER_SLICE; b++) ph_continued[p][f][b] = word[56+b];
+        for (int b = 0; b < IMAGE_BEATS; b++) ph_continued[p][f][b] = word[56+b];
       end
       3: begin
         for (int h = 0; h < 2; h++) begin
@@ -1479,6 +1504,37 @@ module tb_engine #(
       default: ;
     endcase
   endfunction
+
+  // A profile image through the table port, an activate word as a fence. The profile is that of
+  // the image's slot header.
+  task automatic load_image(string path, output int profile);
+    int file;
+    string line;
+    logic [31:0] address;
+    logic [63:0] word;
+    profile = -1;
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "cannot open %s", path);
+    while ($fgets(
+        line, file
+    ) > 0) begin
+      if (line.substr(0, 0) == "#") continue;
+      if ($sscanf(line, "%h %h", address, word) != 2) continue;
+      // the schedule store sends no beat word past the image's beat blocks
+      if (address[16:14] == 3'd3 && int'(address[13:3]) >= IMAGE_BEATS * LANES / 2) continue;
+      if (address[16:14] == 3'd0) profile = int'(address[21:20]);
+      image_word(int'(address[21:20]), int'(address[19:17]), int'(address[16:14]),
+                 int'(address[13:3]), word);
+      if (address[16:14] == 3'd7) begin
+        send_table(TABLE_FENCE, int'(address[21:20]), 7, 0, '0);
+      end else begin
+        send_table(fbp_table_kind_e'(address[16:14]), int'(address[21:20]), int'(address[19:17]),
+                   int'(address[13:3]), word);
+      end
+    end
+    $fclose(file);
+    if (profile < 0) $fatal(1, "%s holds no slot header", path);
+  endtask
 
   // a job of the vectors as the testbench model sees it
   function automatic job_c vector_job(logic [FLIT_W:0] flits[$], int guaranteed);
@@ -1524,8 +1580,7 @@ module tb_engine #(
     int width;
     string line;
     string name;
-    logic [31:0] address;
-    logic [63:0] word;
+    int image_profile;
     logic [FLIT_W-1:0] data;
     logic [FLIT_W-1:0] mask;
     int last;
@@ -1558,26 +1613,7 @@ module tb_engine #(
     $fclose(file);
     if (width != int'(MSG_WIDTH))
       $fatal(1, "vectors in %s are for msg_width %0d, the build has %0d", dir, width, MSG_WIDTH);
-    // profile image through the table port, an activate word becomes a fence
-    file = $fopen({dir, "/profile.txt"}, "r");
-    if (file == 0) $fatal(1, "cannot open %s/profile.txt", dir);
-    while ($fgets(
-        line, file
-    ) > 0) begin
-      if (line.substr(0, 0) == "#") continue;
-      if ($sscanf(line, "%h %h", address, word) != 2) continue;
-      // the schedule store takes the beat words of an eighth beat and never sends them on
-      if (address[16:14] == 3'd3 && int'(address[13:3]) >= BEATS_PER_SLICE * LANES / 2) continue;
-      image_word(int'(address[21:20]), int'(address[19:17]), int'(address[16:14]),
-                 int'(address[13:3]), word);
-      if (address[16:14] == 3'd7) begin
-        send_table(TABLE_FENCE, int'(address[21:20]), 7, 0, '0);
-      end else begin
-        send_table(fbp_table_kind_e'(address[16:14]), int'(address[21:20]), int'(address[19:17]),
-                   int'(address[13:3]), word);
-      end
-    end
-    $fclose(file);
+    load_image({dir, "/profile.txt"}, image_profile);
     file = $fopen({dir, "/results.txt"}, "r");
     if (file == 0) $fatal(1, "cannot open %s/results.txt", dir);
     while ($fgets(
@@ -1879,12 +1915,12 @@ module tb_engine #(
     progress = $test$plusargs("progress");
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
+    if (!$value$plusargs("image=%s", image_path)) image_path = "";
     rng_state = 64'h9E37_79B9_7F4A_7C15 ^ 64'(seed);
     void'(rnd());
     job_gap_percent = 20;
     result_ready_percent = 70;
     split_percent = 30;
-    forced_beats = 0;
     // an edge on the reset at time zero, whatever its initial value
     rst_n = 1'b1;
     #1;
