@@ -1,23 +1,24 @@
 module fbp_bp_bank #(
     parameter fbp_pkg::fbp_cfg_t CFG = fbp_pkg::FBP_DEFAULT_CFG,
-    parameter int unsigned LANE_COUNT = fbp_pkg::LANES,
+    parameter int unsigned BANK_COUNT = fbp_pkg::BANKS,
     localparam int unsigned PostW = CFG.msg_width + 2,
     localparam int unsigned DeltaW = CFG.msg_width + 1,
-    localparam int unsigned Entries = fbp_pkg::bank_entries(CFG.window_rounds, LANE_COUNT),
-    localparam int unsigned HistoryEntries = fbp_pkg::bank_entries(fbp_pkg::MAX_WINDOW, LANE_COUNT),
-    localparam int unsigned EntryW = $clog2(HistoryEntries)
+    localparam int unsigned Entries = fbp_pkg::bank_entries(CFG.window_rounds, BANK_COUNT),
+    localparam int unsigned HistoryEntries = fbp_pkg::history_entries(BANK_COUNT),
+    localparam int unsigned AddrW = $clog2(HistoryEntries + Entries)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic        [        EntryW-1:0] read_entry_i,
+    // address a of entry a - HistoryEntries, so that the history bits sit below the window
+    input  logic        [         AddrW-1:0] read_addr_i,
     input  logic        [HistoryEntries-1:0] history_i,
     output logic signed [         PostW-1:0] read_post_o,
     output logic                             read_history_o,
 
     // delta write, applied in the cycle after the request while write_valid_i holds
     input  logic                     write_i,
-    input  logic        [EntryW-1:0] write_entry_i,
+    input  logic        [ AddrW-1:0] write_addr_i,
     input  logic signed [DeltaW-1:0] write_delta_i,
     input  logic                     write_valid_i,
     output logic                     flip_o,
@@ -35,7 +36,7 @@ module fbp_bp_bank #(
 );
 
   localparam int unsigned SumW = PostW + 1;
-  localparam int unsigned PostIndexW = (Entries > 1) ? $clog2(Entries) : 1;
+  localparam int unsigned Addresses = HistoryEntries + Entries;
   localparam logic signed [SumW-1:0] PostMax = SumW'((1 << (PostW - 1)) - 1);
 
   logic signed [PostW-1:0] post_q[Entries];
@@ -47,20 +48,24 @@ module fbp_bp_bank #(
   logic signed [SumW-1:0] sum;
   logic signed [PostW-1:0] new_post;
 
-  // read port
-  // the history bits keep the layout of the longest window, so they can reach past the
-  // posteriors of a shorter one
+  // read port, an and-or over the decoded address
+  logic signed [PostW-1:0] read_post;
+  logic read_history;
+
+  always_comb begin
+    read_post = '0;
+    read_history = 1'b0;
+    for (int a = 0; a < HistoryEntries; a++) begin
+      read_history = read_history | (history_i[a] && read_addr_i == AddrW'(a));
+    end
+    for (int e = 0; e < Entries; e++) begin
+      read_post = read_post | ((read_addr_i == AddrW'(HistoryEntries + e)) ? post_q[e] : '0);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (32'(read_entry_i) < Entries) begin
-      read_post_o <= post_q[PostIndexW'(read_entry_i)];
-    end else begin
-      read_post_o <= '0;
-    end
-    if (32'(read_entry_i) < HistoryEntries) begin
-      read_history_o <= history_i[read_entry_i];
-    end else begin
-      read_history_o <= 1'b0;
-    end
+    read_post_o <= read_post;
+    read_history_o <= read_history;
   end
 
   // The write is taken a cycle before the update and its entry decoded then, so the
@@ -70,7 +75,7 @@ module fbp_bp_bank #(
       write_select_q <= '0;
     end else begin
       for (int e = 0; e < Entries; e++) begin
-        write_select_q[e] <= write_i && 32'(write_entry_i) == e;
+        write_select_q[e] <= write_i && write_addr_i == AddrW'(HistoryEntries + e);
       end
     end
   end
@@ -98,22 +103,9 @@ module fbp_bp_bank #(
   assign flip_o = write_valid_i && (write_select_q != '0) && (old_post[PostW-1] != new_post[PostW-1]);
 
   // restart of a leg: prior + floor(gamma (P - prior) / 16)
-  // a window slot covers at most Units consecutive entries of a bank (three at 128
-  // lanes), so entry e is blended by unit e mod Units, and the difference is registered
-  // before the product
-  function automatic int unsigned slot_span();
-    int unsigned span = 0;
-    for (int unsigned s = 0; s < CFG.window_rounds; s++) begin
-      int unsigned first = s * fbp_pkg::SLOT_STRIDE / LANE_COUNT;
-      int unsigned last = ((s + 1) * fbp_pkg::SLOT_STRIDE - 1) / LANE_COUNT;
-      if (last - first + 1 > span) begin
-        span = last - first + 1;
-      end
-    end
-    return span;
-  endfunction
-
-  localparam int unsigned Units = slot_span();
+  // A window slot spans fewer indices than Units banks, so it covers at most Units
+  // consecutive entries of a bank (two at 160 banks) and entry e is blended by unit e mod Units.
+  localparam int unsigned Units = (fbp_pkg::SLOT_STRIDE + BANK_COUNT - 1) / BANK_COUNT;
   localparam int unsigned BlendW = SumW + fbp_pkg::GAMMA_W + 1;
   localparam logic signed [BlendW-1:0] BlendMax = BlendW'((1 << (PostW - 1)) - 1);
 
@@ -179,7 +171,8 @@ module fbp_bp_bank #(
 
 `ifndef SYNTHESIS
   write_entry_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) write_i |-> 32'(write_entry_i) < Entries);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_i |-> 32'(write_addr_i) >= HistoryEntries && 32'(write_addr_i) < Addresses);
   init_write_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (init_write_i != '0) |-> write_select_q == '0 || !write_valid_i);

@@ -6,6 +6,10 @@ module fbp_bp_check_tree #(
     localparam int unsigned MagW = CFG.msg_width
 ) (
     input logic clk_i,
+    // reset and the iteration start are read only by the assertions
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic rst_ni,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input logic [Lanes-1:0]           valid_i,
     // lane 0 always starts a segment, so its first flag is not read
@@ -19,6 +23,9 @@ module fbp_bp_check_tree #(
     // the beat's last check goes on in the next beat, and its first check began in the beat before
     input logic                       continued_i,
     input logic                       joined_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                       iteration_start_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic [Lanes-1:0][MagW-1:0] magnitude_o,
     output logic [Lanes-1:0]           message_parity_o,
@@ -305,6 +312,18 @@ module fbp_bp_check_tree #(
       $fatal(1, "fbp_bp_check_tree: fewer lanes than two scan reaches");
     end
   end
+
+  // A joined beat enters a cycle after its continued beat and merges with it three cycles
+  // later. A squash can drop the joined beat behind a continued one, so only this direction
+  // holds.
+  joined_follows_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) joined_i |-> continued_q[0]);
+  merge_follows_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      joined_q[MergeLag-1] |-> $past(continued_q[MergeLag-1]));
+  // the two parts of a merge belong to one iteration
+  merge_iteration_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) joined_i |-> !iteration_start_i);
 `endif
 
 endmodule

@@ -2,9 +2,13 @@ module fbp_bp_engine #(
     parameter fbp_pkg::fbp_cfg_t CFG = fbp_pkg::FBP_DEFAULT_CFG,
     // fewer lanes serve the layout at a reduced size; the profiles assume the package's lanes
     parameter int unsigned LANE_COUNT = fbp_pkg::LANES,
+    parameter int unsigned BANK_COUNT = fbp_pkg::BANKS,
     localparam int unsigned Lanes = LANE_COUNT,
-    localparam int unsigned BankW = $clog2(Lanes),
-    localparam int unsigned EntryW = $clog2(fbp_pkg::bank_entries(fbp_pkg::MAX_WINDOW, Lanes)),
+    localparam int unsigned Banks = BANK_COUNT,
+    localparam int unsigned LaneW = $clog2(Lanes),
+    localparam int unsigned BankW = $clog2(Banks),
+    localparam int unsigned QuotientW = $clog2(fbp_pkg::history_entries(Banks)) + 1,
+    localparam int unsigned SlotW = $clog2(fbp_pkg::MAX_WINDOW),
     localparam int unsigned RowW = $clog2(fbp_pkg::MAX_WINDOW_BEATS),
     localparam int unsigned Mechs = fbp_pkg::MECHS_PER_ROUND,
     localparam int unsigned HistoryBits = fbp_pkg::HISTORY_ROUNDS * Mechs
@@ -22,14 +26,16 @@ module fbp_bp_engine #(
     input logic                                    beat_leg_first_i,
     input logic                                    beat_leg_end_i,
     input logic                                    beat_continued_i,
+    input logic [           SlotW-1:0]             beat_slot_i,
     input logic [           Lanes-1:0]             lane_valid_i,
     input logic [           Lanes-1:0]             lane_first_i,
     input logic [           Lanes-1:0]             lane_active_i,
     input logic [           Lanes-1:0]             lane_history_i,
     input logic [           Lanes-1:0]             lane_syndrome_i,
     input logic [           Lanes-1:0]             lane_enable_i,
-    input logic [           Lanes-1:0][ BankW-1:0] lane_bank_i,
-    input logic [           Lanes-1:0][EntryW-1:0] lane_entry_i,
+    // key (mech - 289 back) mod B and signed quotient (mech - 289 back) div B of each lane
+    input logic [           Lanes-1:0][    BankW-1:0] lane_key_i,
+    input logic [           Lanes-1:0][QuotientW-1:0] lane_quotient_i,
 
     input logic squash_i,
 
@@ -57,9 +63,9 @@ module fbp_bp_engine #(
     output logic flip_o,
 
     // decisions of the last completed iteration, one row a cycle after its address
-    input  logic              snapshot_i,
-    input  logic [EntryW-1:0] decision_row_i,
-    output logic [ Lanes-1:0] decision_o
+    input  logic                               snapshot_i,
+    input  logic [fbp_pkg::DECISION_ROW_W-1:0] decision_row_i,
+    output logic [                  Lanes-1:0] decision_o
 );
 
   localparam int unsigned MsgW = CFG.msg_width;
@@ -74,18 +80,15 @@ module fbp_bp_engine #(
   localparam int unsigned CrossStage = CheckStage + 1;
   // the bank holds the last delay register, as its decoded write select
   localparam int unsigned PadStages = WriteStage - CrossStage - 1;
-  // memories sized from the longest window of the build; the history keeps the layout of
-  // the package's window, as slots 2 to 7 of a window eight slots earlier, moved down to a
-  // whole bank row
+  // memories sized from the longest window of the build
   localparam int unsigned Slots = CFG.window_rounds;
   localparam int unsigned Stride = fbp_pkg::SLOT_STRIDE;
   localparam int unsigned Rows = Slots * fbp_pkg::BEATS_PER_SLICE;
   localparam int unsigned MessageRowW = $clog2(Rows);
-  localparam int unsigned Entries = fbp_pkg::bank_entries(Slots, Lanes);
-  localparam int unsigned HistoryEntries = fbp_pkg::bank_entries(fbp_pkg::MAX_WINDOW, Lanes);
-  localparam int unsigned HistoryShift = (fbp_pkg::MAX_WINDOW * Stride) % Lanes;
-  localparam int unsigned HistoryBase =
-      (fbp_pkg::MAX_WINDOW - fbp_pkg::HISTORY_ROUNDS) * Stride - HistoryShift;
+  localparam int unsigned Entries = fbp_pkg::bank_entries(Slots, Banks);
+  localparam int unsigned HistoryEntries = fbp_pkg::history_entries(Banks);
+  // a bank address is the entry plus HistoryEntries, so the negative history entries come first
+  localparam int unsigned AddrW = $clog2(HistoryEntries + Entries);
   localparam logic signed [PostW:0] MsgMax = (PostW + 1)'((1 << (MsgW - 1)) - 1);
 
   typedef struct packed {
@@ -144,36 +147,68 @@ module fbp_bp_engine #(
     end
   end
 
-  // bank addresses from the lanes that use them
-  logic [Lanes-1:0][EntryW-1:0] bank_entry_d;
-  logic [Lanes-1:0][BankW-1:0] bank_lane_d;
-  logic [Lanes-1:0] bank_write_d;
-
-  logic [Lanes-1:0] bank_used;
-  logic bank_conflict;
+  // Bank addresses from the lanes that use them. Bank b takes the lane whose key is
+  // (b - rs(s)) mod B for the beat's slot s, at entry q + qs(s) + (b < rs(s)). Both constants
+  // are per bank and slot, so the stage only decodes, selects and adds a constant to a short
+  // quotient.
+  logic [Slots-1:0] slot_hot;
+  logic [Banks-1:0][Lanes-1:0] key_lanes;
+  logic [Banks-1:0][Lanes-1:0] bank_match;
+  logic [Banks-1:0][AddrW-1:0] bank_entry_d;
+  logic [Banks-1:0][LaneW-1:0] bank_lane_d;
+  logic [Banks-1:0] bank_write_d;
 
   always_comb begin
-    bank_entry_d = '0;
-    bank_lane_d = '0;
-    bank_write_d = '0;
-    bank_used = '0;
-    bank_conflict = 1'b0;
-    for (int l = 0; l < Lanes; l++) begin
-      for (int b = 0; b < Lanes; b++) begin
-        if ((lane_active_i[l] || lane_history_i[l]) && lane_bank_i[l] == BankW'(b)) begin
-          bank_conflict = bank_conflict || bank_used[b];
-          bank_used[b] = 1'b1;
-          bank_entry_d[b] = bank_entry_d[b] | lane_entry_i[l];
-          bank_lane_d[b] = bank_lane_d[b] | BankW'(l);
-          bank_write_d[b] = bank_write_d[b] | lane_active_i[l];
-        end
+    for (int s = 0; s < Slots; s++) begin
+      slot_hot[s] = beat_slot_i == SlotW'(s);
+    end
+    for (int k = 0; k < Banks; k++) begin
+      for (int l = 0; l < Lanes; l++) begin
+        key_lanes[k][l] = (lane_active_i[l] || lane_history_i[l]) && lane_key_i[l] == BankW'(k);
       end
     end
   end
 
-  logic [Lanes-1:0][EntryW-1:0] bank_entry_q[CrossStage+1];
-  logic [Lanes-1:0][BankW-1:0] bank_lane_q[CrossStage+1];
-  logic [Lanes-1:0] bank_write_q[CrossStage+1];
+  for (genvar b = 0; b < Banks; b++) begin : g_address
+    logic [Slots-1:0][Lanes-1:0] slot_match;
+    logic [Slots-1:0][AddrW-1:0] slot_base;
+    logic [AddrW-1:0] base;
+    logic signed [QuotientW-1:0] quotient;
+
+    for (genvar s = 0; s < Slots; s++) begin : g_slot
+      localparam int unsigned Offset = fbp_pkg::slot_bank_offset(s, Banks);
+      localparam int unsigned Key = (b + Banks - Offset) % Banks;
+      localparam int unsigned Base =
+          HistoryEntries + fbp_pkg::slot_entry_offset(s, Banks) + ((b < Offset) ? 1 : 0);
+
+      assign slot_match[s] = slot_hot[s] ? key_lanes[Key] : '0;
+      assign slot_base[s]  = slot_hot[s] ? AddrW'(Base) : '0;
+    end
+
+    always_comb begin
+      bank_match[b] = '0;
+      base = '0;
+      for (int s = 0; s < Slots; s++) begin
+        bank_match[b] = bank_match[b] | slot_match[s];
+        base = base | slot_base[s];
+      end
+      quotient = '0;
+      bank_lane_d[b] = '0;
+      bank_write_d[b] = 1'b0;
+      for (int l = 0; l < Lanes; l++) begin
+        if (bank_match[b][l]) begin
+          quotient = quotient | lane_quotient_i[l];
+          bank_lane_d[b] = bank_lane_d[b] | LaneW'(l);
+          bank_write_d[b] = bank_write_d[b] | lane_active_i[l];
+        end
+      end
+      bank_entry_d[b] = AddrW'(quotient) + base;
+    end
+  end
+
+  logic [Banks-1:0][AddrW-1:0] bank_entry_q[CrossStage+1];
+  logic [Banks-1:0][LaneW-1:0] bank_lane_q[CrossStage+1];
+  logic [Banks-1:0] bank_write_q[CrossStage+1];
 
   always_ff @(posedge clk_i) begin
     bank_entry_q[0] <= bank_entry_d;
@@ -183,6 +218,27 @@ module fbp_bp_engine #(
       bank_entry_q[k] <= bank_entry_q[k-1];
       bank_lane_q[k]  <= bank_lane_q[k-1];
       bank_write_q[k] <= bank_write_q[k-1];
+    end
+  end
+
+  // each lane's own bank (k + rs(s)) mod B, for the read crossbar
+  logic [Slots-1:0][BankW-1:0] slot_offsets;
+  logic [BankW-1:0] beat_offset;
+  logic [Lanes-1:0][BankW-1:0] lane_bank_d;
+
+  for (genvar s = 0; s < Slots; s++) begin : g_offset
+    assign slot_offsets[s] = slot_hot[s] ? BankW'(fbp_pkg::slot_bank_offset(s, Banks)) : '0;
+  end
+
+  always_comb begin
+    beat_offset = '0;
+    for (int s = 0; s < Slots; s++) begin
+      beat_offset = beat_offset | slot_offsets[s];
+    end
+    for (int l = 0; l < Lanes; l++) begin
+      logic [BankW:0] sum;
+      sum = (BankW + 1)'(lane_key_i[l]) + (BankW + 1)'(beat_offset);
+      lane_bank_d[l] = (sum >= (BankW + 1)'(Banks)) ? BankW'(sum - (BankW + 1)'(Banks)) : BankW'(sum);
     end
   end
 
@@ -203,7 +259,7 @@ module fbp_bp_engine #(
   end
 
   always_ff @(posedge clk_i) begin
-    lane_bank_q[0] <= lane_bank_i;
+    lane_bank_q[0] <= lane_bank_d;
     lane_bank_q[1] <= lane_bank_q[0];
     for (int l = 0; l < Lanes; l++) begin
       lane_flags_q[0][l] <= lane_flags_d[l];
@@ -212,18 +268,24 @@ module fbp_bp_engine #(
     end
   end
 
-  // posterior banks
-  logic signed [PostW-1:0] bank_post[Lanes];
-  logic [Lanes-1:0] bank_history;
-  logic [Lanes-1:0] bank_flip;
-  logic flip_q;
-  // decision rows are widened to every value of the row index, so that no read leaves them
-  localparam int unsigned DecisionRows = 1 << EntryW;
+  // posterior banks, padded to every value of a lane's bank so that no read leaves them
+  localparam int unsigned BankSpan = 1 << BankW;
+  localparam int unsigned DecisionRows = 1 << fbp_pkg::DECISION_ROW_W;
 
-  logic [Lanes-1:0][Entries-1:0] bank_decision;
-  logic [Lanes-1:0] write_pad_valid_q[PadStages];
-  logic [Lanes-1:0][EntryW-1:0] write_pad_entry_q[PadStages];
-  logic signed [DeltaW-1:0] write_pad_delta_q[PadStages][Lanes];
+  logic signed [PostW-1:0] bank_post[BankSpan];
+  logic [BankSpan-1:0] bank_history;
+  logic [Banks-1:0] bank_flip;
+  logic flip_q;
+
+  logic [Banks-1:0][Entries-1:0] bank_decision;
+  logic [Banks-1:0] write_pad_valid_q[PadStages];
+  logic [Banks-1:0][AddrW-1:0] write_pad_addr_q[PadStages];
+  logic signed [DeltaW-1:0] write_pad_delta_q[PadStages][Banks];
+
+  for (genvar b = Banks; b < BankSpan; b++) begin : g_no_bank
+    assign bank_post[b] = '0;
+    assign bank_history[b] = 1'b0;
+  end
 
   // Initialisation: the request is registered as it enters, and the priors are masked with
   // the mechanisms below its count as they arrive a cycle later. The priors come from the
@@ -267,34 +329,36 @@ module fbp_bp_engine #(
   // the update. A squash also holds back the beat at the update stage. The squash comes a
   // cycle after the job ends, so the update of that cycle still lands, which is harmless
   // because the decisions are already taken and the next job initialises every posterior.
-  logic [Lanes-1:0] bank_write;
+  logic [Banks-1:0] bank_write;
   logic bank_write_valid;
 
   assign bank_write_valid = flags_q[WriteStage].beat_valid && !squash_i;
 
-  assign bank_write = write_pad_valid_q[PadStages-1] & {Lanes{flags_q[WriteStage-1].beat_valid}};
+  assign bank_write = write_pad_valid_q[PadStages-1] & {Banks{flags_q[WriteStage-1].beat_valid}};
 
-  for (genvar b = 0; b < Lanes; b++) begin : g_bank
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
     logic [HistoryEntries-1:0] history;
     logic [Entries-1:0] init;
     logic [Entries-1:0] init_write;
     logic [Entries-1:0][PostW-1:0] init_post;
 
-    for (genvar e = 0; e < HistoryEntries; e++) begin : g_history_entry
-      localparam int unsigned Linear = e * Lanes + b;
+    // address a holds entry a - HistoryEntries, index g = 289 t + m with t from -6 to -1,
+    // here counted from the first history round
+    for (genvar a = 0; a < HistoryEntries; a++) begin : g_history_entry
+      localparam int Linear = (a - int'(HistoryEntries)) * int'(Banks) + b
+          + int'(fbp_pkg::HISTORY_ROUNDS * Stride);
+      localparam int Round = (Linear >= 0) ? Linear / int'(Stride) : 0;
+      localparam int Mech = (Linear >= 0) ? Linear % int'(Stride) : 0;
 
-      localparam int unsigned Round = (Linear - HistoryBase) / Stride;
-      localparam int unsigned Mech = (Linear - HistoryBase) % Stride;
-
-      if (Linear >= HistoryBase && Round < fbp_pkg::HISTORY_ROUNDS && Mech < Mechs) begin : g_history
-        assign history[e] = history_i[Round*Mechs+Mech];
+      if (Linear >= 0 && Round < fbp_pkg::HISTORY_ROUNDS && Mech < Mechs) begin : g_history
+        assign history[a] = history_i[Round*Mechs+Mech];
       end else begin : g_no_history
-        assign history[e] = 1'b0;
+        assign history[a] = 1'b0;
       end
     end
 
     for (genvar e = 0; e < Entries; e++) begin : g_entry
-      localparam int unsigned Linear = e * Lanes + b;
+      localparam int unsigned Linear = e * Banks + b;
       localparam int unsigned Slot = Linear / Stride;
       localparam int unsigned Mech = Linear % Stride;
 
@@ -315,16 +379,16 @@ module fbp_bp_engine #(
 
     fbp_bp_bank #(
         .CFG       (CFG),
-        .LANE_COUNT(Lanes)
+        .BANK_COUNT(Banks)
     ) u_bank (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
-        .read_entry_i  (bank_entry_q[0][b]),
+        .read_addr_i   (bank_entry_q[0][b]),
         .history_i     (history),
         .read_post_o   (bank_post[b]),
         .read_history_o(bank_history[b]),
         .write_i       (bank_write[b]),
-        .write_entry_i (write_pad_entry_q[PadStages-1][b]),
+        .write_addr_i  (write_pad_addr_q[PadStages-1][b]),
         .write_delta_i (write_pad_delta_q[PadStages-1][b]),
         .write_valid_i (bank_write_valid),
         .flip_o        (bank_flip[b]),
@@ -338,16 +402,18 @@ module fbp_bp_engine #(
     );
   end
 
-  // decision rows in packet order, 288 bits a slot, from the banks' slot stride
+  // decision rows in packet order, bit i of row k is bit p = 128 k + i of slot s = p div 288,
+  // held at g = p + s
   for (genvar i = 0; i < Lanes; i++) begin : g_decision
     logic [DecisionRows-1:0] column;
 
     for (genvar k = 0; k < DecisionRows; k++) begin : g_row
       localparam int unsigned Bit = k * Lanes + i;
-      localparam int unsigned Linear = (Bit / Mechs) * Stride + Bit % Mechs;
+      localparam int unsigned Slot = Bit / Mechs;
+      localparam int unsigned Linear = Bit + Slot;
 
-      if (Linear / Lanes < Entries) begin : g_held
-        assign column[k] = bank_decision[Linear%Lanes][Linear/Lanes];
+      if (Slot < Slots && Linear / Banks < Entries) begin : g_held
+        assign column[k] = bank_decision[Linear%Banks][Linear/Banks];
       end else begin : g_past
         assign column[k] = 1'b0;
       end
@@ -485,6 +551,7 @@ module fbp_bp_engine #(
       .LANE_COUNT(Lanes)
   ) u_check_tree (
       .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
       .valid_i          (tree_valid_q),
       .first_i          (tree_first_q),
       .magnitude_i      (tree_magnitude_q),
@@ -493,6 +560,7 @@ module fbp_bp_engine #(
       .enable_i         (tree_enable_q),
       .continued_i      (flags_q[3].beat_valid && flags_q[3].continued),
       .joined_i         (flags_q[3].beat_valid && flags_q[3].joined),
+      .iteration_start_i(flags_q[3].slot_valid && flags_q[3].iter_start),
       .magnitude_o      (check_magnitude),
       .message_parity_o (check_message_parity),
       .decision_parity_o(check_decision_parity),
@@ -547,14 +615,14 @@ module fbp_bp_engine #(
 
   // write crossbar and padding to the pipeline depth
   always_ff @(posedge clk_i) begin
-    for (int b = 0; b < Lanes; b++) begin
+    for (int b = 0; b < Banks; b++) begin
       write_pad_valid_q[0][b] <= bank_write_q[CrossStage][b];
-      write_pad_entry_q[0][b] <= bank_entry_q[CrossStage][b];
+      write_pad_addr_q[0][b]  <= bank_entry_q[CrossStage][b];
       write_pad_delta_q[0][b] <= lane_delta_q[bank_lane_q[CrossStage][b]];
     end
     for (int k = 1; k < PadStages; k++) begin
       write_pad_valid_q[k] <= write_pad_valid_q[k-1];
-      write_pad_entry_q[k] <= write_pad_entry_q[k-1];
+      write_pad_addr_q[k]  <= write_pad_addr_q[k-1];
       write_pad_delta_q[k] <= write_pad_delta_q[k-1];
     end
   end
@@ -583,9 +651,18 @@ module fbp_bp_engine #(
   assign flip_o = flip_q;
 
 `ifndef SYNTHESIS
-  // the profile places the edges of a beat in distinct banks
+  // the profile gives the edges of a beat distinct keys, so no bank takes two lanes
+  logic [Banks-1:0] bank_conflict;
+
+  for (genvar b = 0; b < Banks; b++) begin : g_conflict
+    assign bank_conflict[b] = !$onehot0(bank_match[b]);
+  end
+
   bank_conflict_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_valid_i |-> !bank_conflict);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_valid_i |-> bank_conflict == '0);
+  beat_slot_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_valid_i |-> (lane_active_i | lane_history_i) == '0 || 32'(beat_slot_i) < Slots);
   entry_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       beat_valid_i && slot_valid_i |-> (lane_active_i & ~lane_valid_i) == '0);

@@ -57,9 +57,9 @@ module fbp_conv_ctrl #(
     input logic flip_i,
 
     // decisions
-    output logic                        snapshot_o,
-    output logic [fbp_pkg::ENTRY_W-1:0] decision_row_o,
-    input  logic [           Lanes-1:0] decision_i
+    output logic                               snapshot_o,
+    output logic [fbp_pkg::DECISION_ROW_W-1:0] decision_row_o,
+    input  logic [                  Lanes-1:0] decision_i
 );
 
   import fbp_pkg::*;
@@ -69,7 +69,7 @@ module fbp_conv_ctrl #(
   localparam int unsigned FlitW = FLIT_W;
   localparam int unsigned DetFlits = (Slots * DETS_PER_ROUND + FlitW - 1) / FlitW;
   localparam int unsigned FlitCountW = JOB_LEN_W;
-  localparam int unsigned RowsW = ENTRY_W;
+  localparam int unsigned RowsW = DECISION_ROW_W;
   localparam int unsigned LinearW = $clog2(Slots * MECHS_PER_ROUND + 1);
 
   typedef enum logic [1:0] {

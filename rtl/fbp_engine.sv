@@ -1,6 +1,7 @@
 module fbp_engine #(
     parameter fbp_pkg::fbp_cfg_t CFG = fbp_pkg::FBP_DEFAULT_CFG,
     parameter int unsigned ENGINE_ID = 0,
+    parameter int unsigned BANK_COUNT = fbp_pkg::BANKS,
     parameter type job_flit_t = fbp_pkg::fbp_job_flit_t,
     parameter type table_flit_t = fbp_pkg::fbp_table_flit_t,
     parameter type result_flit_t = fbp_pkg::fbp_result_flit_t
@@ -28,6 +29,9 @@ module fbp_engine #(
   import fbp_pkg::*;
 
   localparam int unsigned Lanes = LANES;
+  localparam int unsigned Banks = BANK_COUNT;
+  localparam int unsigned BankW = $clog2(Banks);
+  localparam int unsigned QuotientW = $clog2(history_entries(Banks)) + 1;
   localparam int unsigned Slots = MAX_WINDOW;
   localparam int unsigned SlotW = $clog2(Slots);
   localparam int unsigned RowW = $clog2(MAX_WINDOW_BEATS);
@@ -61,14 +65,15 @@ module fbp_engine #(
   logic beat_leg_first;
   logic beat_leg_end;
   logic beat_continued;
+  logic [SlotW-1:0] beat_slot;
   logic [Lanes-1:0] lane_valid;
   logic [Lanes-1:0] lane_first;
   logic [Lanes-1:0] lane_active;
   logic [Lanes-1:0] lane_history;
   logic [Lanes-1:0] lane_syndrome;
   logic [Lanes-1:0] lane_enable;
-  logic [Lanes-1:0][BANK_W-1:0] lane_bank;
-  logic [Lanes-1:0][ENTRY_W-1:0] lane_entry;
+  logic [Lanes-1:0][BankW-1:0] lane_key;
+  logic [Lanes-1:0][QuotientW-1:0] lane_quotient;
 
   // initialisation and convergence
   logic init;
@@ -87,12 +92,13 @@ module fbp_engine #(
   logic write_parity;
   logic flip;
   logic snapshot;
-  logic [ENTRY_W-1:0] decision_row;
+  logic [DECISION_ROW_W-1:0] decision_row;
   logic [Lanes-1:0] decision;
 
   fbp_graph_walker #(
       .CFG         (CFG),
-      .table_flit_t(table_flit_t)
+      .table_flit_t(table_flit_t),
+      .BANK_COUNT  (Banks)
   ) u_walker (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -126,18 +132,20 @@ module fbp_engine #(
       .beat_leg_first_o (beat_leg_first),
       .beat_leg_end_o   (beat_leg_end),
       .beat_continued_o (beat_continued),
+      .beat_slot_o      (beat_slot),
       .lane_valid_o     (lane_valid),
       .lane_first_o     (lane_first),
       .lane_active_o    (lane_active),
       .lane_history_o   (lane_history),
       .lane_syndrome_o  (lane_syndrome),
       .lane_enable_o    (lane_enable),
-      .lane_bank_o      (lane_bank),
-      .lane_entry_o     (lane_entry)
+      .lane_key_o       (lane_key),
+      .lane_quotient_o  (lane_quotient)
   );
 
   fbp_bp_engine #(
-      .CFG(CFG)
+      .CFG       (CFG),
+      .BANK_COUNT(Banks)
   ) u_bp (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -150,14 +158,15 @@ module fbp_engine #(
       .beat_leg_first_i    (beat_leg_first),
       .beat_leg_end_i      (beat_leg_end),
       .beat_continued_i    (beat_continued),
+      .beat_slot_i         (beat_slot),
       .lane_valid_i        (lane_valid),
       .lane_first_i        (lane_first),
       .lane_active_i       (lane_active),
       .lane_history_i      (lane_history),
       .lane_syndrome_i     (lane_syndrome),
       .lane_enable_i       (lane_enable),
-      .lane_bank_i         (lane_bank),
-      .lane_entry_i        (lane_entry),
+      .lane_key_i          (lane_key),
+      .lane_quotient_i     (lane_quotient),
       .squash_i            (stop),
       .init_request_i      (init),
       .init_request_slot_i (init_slot),

@@ -2,8 +2,10 @@ module fbp_bp_engine_small
   import fbp_pkg::*;
 #(
     localparam int unsigned Lanes = 32,
-    localparam int unsigned BankW = $clog2(Lanes),
-    localparam int unsigned EntryW = $clog2(bank_entries(MAX_WINDOW, Lanes)),
+    localparam int unsigned Banks = Lanes * 5 / 4,
+    localparam int unsigned BankW = $clog2(Banks),
+    localparam int unsigned QuotientW = $clog2(history_entries(Banks)) + 1,
+    localparam int unsigned SlotW = $clog2(MAX_WINDOW),
     localparam int unsigned RowW = $clog2(MAX_WINDOW_BEATS),
     localparam int unsigned HistoryBits = HISTORY_ROUNDS * MECHS_PER_ROUND
 ) (
@@ -19,14 +21,15 @@ module fbp_bp_engine_small
     input logic                             beat_leg_first_i,
     input logic                             beat_leg_end_i,
     input logic                             beat_continued_i,
+    input logic [    SlotW-1:0]             beat_slot_i,
     input logic [    Lanes-1:0]             lane_valid_i,
     input logic [    Lanes-1:0]             lane_first_i,
     input logic [    Lanes-1:0]             lane_active_i,
     input logic [    Lanes-1:0]             lane_history_i,
     input logic [    Lanes-1:0]             lane_syndrome_i,
     input logic [    Lanes-1:0]             lane_enable_i,
-    input logic [    Lanes-1:0][ BankW-1:0] lane_bank_i,
-    input logic [    Lanes-1:0][EntryW-1:0] lane_entry_i,
+    input logic [    Lanes-1:0][    BankW-1:0] lane_key_i,
+    input logic [    Lanes-1:0][QuotientW-1:0] lane_quotient_i,
 
     input logic squash_i,
 
@@ -50,12 +53,12 @@ module fbp_bp_engine_small
     output logic write_parity_o,
     output logic flip_o,
 
-    input  logic              snapshot_i,
-    input  logic [EntryW-1:0] decision_row_i,
-    output logic [ Lanes-1:0] decision_o
+    input  logic                      snapshot_i,
+    input  logic [DECISION_ROW_W-1:0] decision_row_i,
+    output logic [         Lanes-1:0] decision_o
 );
 
-  // the message-passing core of a two-round window at a quarter of the lanes, for layout
+  // the message-passing core of a two-round window at a quarter of the lanes and banks, for layout
   function automatic fbp_cfg_t short_window();
     fbp_cfg_t cfg;
     cfg = FBP_DEFAULT_CFG;
@@ -67,7 +70,8 @@ module fbp_bp_engine_small
 
   fbp_bp_engine #(
       .CFG       (ShortWindowCfg),
-      .LANE_COUNT(Lanes)
+      .LANE_COUNT(Lanes),
+      .BANK_COUNT(Banks)
   ) u_bp (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -80,14 +84,15 @@ module fbp_bp_engine_small
       .beat_leg_first_i    (beat_leg_first_i),
       .beat_leg_end_i      (beat_leg_end_i),
       .beat_continued_i    (beat_continued_i),
+      .beat_slot_i         (beat_slot_i),
       .lane_valid_i        (lane_valid_i),
       .lane_first_i        (lane_first_i),
       .lane_active_i       (lane_active_i),
       .lane_history_i      (lane_history_i),
       .lane_syndrome_i     (lane_syndrome_i),
       .lane_enable_i       (lane_enable_i),
-      .lane_bank_i         (lane_bank_i),
-      .lane_entry_i        (lane_entry_i),
+      .lane_key_i          (lane_key_i),
+      .lane_quotient_i     (lane_quotient_i),
       .squash_i            (squash_i),
       .init_request_i      (init_request_i),
       .init_request_slot_i (init_request_slot_i),
