@@ -162,14 +162,24 @@ module fbp_conv_ctrl #(
     end
   end
 
+  // The window leaves through registers of its own, a cycle after the packet's, because the
+  // walker sits across the engine. The load and the prior reads of a job go a cycle late with it.
+  fbp_slot_tag_t [Slots-1:0] tags_out_q;
+  window_t window_out_q;
+
+  always_ff @(posedge clk_i) begin
+    tags_out_q   <= tags_q;
+    window_out_q <= header_q.window_rounds;
+  end
+
   always_comb begin
     tags_o = '0;
     for (int s = 0; s < Slots; s++) begin
-      tags_o[s] = tags_q[s];
+      tags_o[s] = tags_out_q[s];
     end
   end
 
-  assign window_rounds_o = header_q.window_rounds;
+  assign window_rounds_o = window_out_q;
   assign syndrome_o = WindowDets'(syndrome_q);
   assign enable_o = WindowDets'(enable_q);
   assign history_o = HistoryBits'(history_q);
@@ -179,6 +189,7 @@ module fbp_conv_ctrl #(
   // passes it on to the datapath, so a job's reads are issued with the load, a cycle ahead.
   logic tags_fire;
   logic load_q;
+  logic load_out_q;
   logic init_busy_q;
   logic [SlotW-1:0] init_left_q;
   logic [SlotW-1:0] prior_slot_q;
@@ -194,6 +205,7 @@ module fbp_conv_ctrl #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       load_q       <= 1'b0;
+      load_out_q   <= 1'b0;
       init_busy_q  <= 1'b0;
       init_left_q  <= '0;
       prior_slot_q <= '0;
@@ -202,15 +214,16 @@ module fbp_conv_ctrl #(
       blend_busy_q <= 1'b0;
       resume_q     <= 1'b0;
     end else begin
-      load_q   <= tags_fire;
-      init_q   <= init_busy_q;
-      blend_q  <= blend_busy_q;
+      load_q     <= tags_fire;
+      load_out_q <= load_q;
+      init_q     <= init_busy_q;
+      blend_q    <= blend_busy_q;
       // the walker registers the resume, so it leaves with the last blend read
-      resume_q <= blend_busy_q && init_left_q == '0 && decoding && !stop;
+      resume_q   <= blend_busy_q && init_left_q == '0 && decoding && !stop;
       // The prior slot counts up and drives the prior reads. The end of the initialisation
       // has a count of its own that stops at zero, so that synthesis cannot merge the two
       // and the prior slot keeps its own increment as its only load in here.
-      if (tags_fire || leg_restart) begin
+      if (load_q || leg_restart) begin
         init_busy_q  <= 1'b1;
         blend_busy_q <= leg_restart;
         init_left_q  <= SlotW'(Slots - 1);
@@ -227,7 +240,7 @@ module fbp_conv_ctrl #(
     end
   end
 
-  assign load_o = load_q;
+  assign load_o = load_out_q;
   assign prior_read_o = init_busy_q;
   assign prior_slot_o = prior_slot_q;
   assign blend_o = blend_q;
