@@ -81,7 +81,7 @@ module fbp_graph_walker #(
   localparam int unsigned PriorWordW = PRIORS_PER_WORD * PRIOR_W;
   localparam int unsigned ColumnW = $clog2(BeatWords);
   // the slot registers hold the longest window of the build, while slot numbers and
-  // lookbacks wrap at the package's window, which places the history bits
+  // lookbacks wrap at the package's window
   localparam int unsigned Slots = CFG.window_rounds;
   localparam int unsigned SlotSpan = 1 << SlotW;
   localparam int unsigned WindowBeats = Slots * BEATS_PER_SLICE;
