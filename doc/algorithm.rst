@@ -46,24 +46,22 @@ saturate at ``Q = 2^(w+1) - 1``. ``sat_M(x) = max(-M, min(M, x))`` and likewise
 Window layout
 -------------
 
-Mechanism ``m`` of window slot ``s`` has the linear index ``g = 289 s + m``
-and lives in bank ``g mod 128`` at entry ``g div 128``. Index ``289 s + 288``
-of every slot is unused, and a bank holds 19 entries at W = 8. The slot stride
-of 289 moves the bank of a mechanism by 33 per slot, which is odd, so edges
-that reach back 0, 1, 3 and 4 rounds fall on four different bank offsets. An
-edge of slot ``s`` to mechanism ``mech`` of slot ``s - back`` is in bank
-``(mech - 33 back) mod 128`` relative to its own slot, and this is the bank
-that the profile's bank rule checks. The stride applies to the posterior
-banks only. Packets and committed history keep 288 bits per round (bit
-``288 s + m``).
+The posteriors of the window and of the history rounds are held in banks,
+placed as the engine chapter gives (Posterior banks). The placement does not
+change the arithmetic, but it limits the beats: the edges of one beat must
+lie in different banks, which holds exactly when their bank keys differ. The
+key of an edge depends only on its mechanism and lookback, so the rule holds
+in every window slot. Packets and committed history keep 288 bits per round
+(bit ``288 s + m``).
 
 Each window slot ``s`` has its round's profile, phase, ``since_start`` and
 ``since_swap``. The window's beats are the beats of slot 0's phase in order,
 then those of slot 1, and so on, ``B_total`` beats in all. The beat at
 position ``j`` of this list uses message row ``j``. A round slice has at most
-8 beats, so ``B_total`` is at most ``8 W`` and the message memory has 64 rows
-at W = 8. The architecture aimed at 7 beats a slice, which the shipped 12x18
-honeycomb does not reach. A beat takes at most one edge per bank, so a slice
+7 beats (``BEATS_PER_SLICE``), so ``B_total`` is at most ``7 W`` and the
+message memory has 56 rows at W = 8. The profile image keeps room for 8 beats
+a phase, and the store refuses a profile with a slice of more than 7 beats
+when it is activated. A beat takes at most one edge per bank, so a slice
 needs at least as many beats as the larger of ``ceil(edges / 128)`` and its
 busiest bank's edge count.
 

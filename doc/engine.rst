@@ -8,7 +8,7 @@ tables and issues one beat per cycle, the check-node datapath
 min-sum update of every beat, and the convergence control (``fbp_conv_ctrl``)
 receives the job packet, counts iterations, tests convergence, ends the job
 and sends the result packet. The datapath is split into the posterior bank
-(``fbp_bp_bank``, 128 instances) and the segmented min1/min2 tree
+(``fbp_bp_bank``, 160 instances) and the segmented min1/min2 tree
 (``fbp_bp_check_tree``).
 
 Ports
@@ -50,8 +50,72 @@ Ports
      - ``result_flit_t``
      - result packet with ``source`` equal to ``ENGINE_ID``
 
-The parameters are ``CFG``, ``ENGINE_ID`` and the flit types ``job_flit_t``,
-``table_flit_t`` and ``result_flit_t``, which default to the package types.
+The parameters are ``CFG``, ``ENGINE_ID``, ``BANK_COUNT`` and the flit types
+``job_flit_t``, ``table_flit_t`` and ``result_flit_t``, which default to the
+package values and types. ``BANK_COUNT`` is changed only by the reduced-size
+builds used for layout.
+
+Posterior banks
+---------------
+
+The posteriors of a window are held in 160 banks (``BANKS``), 32 more than
+the lanes, so that the edges of a round slice can be packed into seven beats.
+Mechanism ``m`` of window slot ``t`` has the linear index ``g = 289 t + m``
+(the slot stride ``SLOT_STRIDE``) and is placed in bank ``g mod 160`` at
+entry ``g div 160``. Index 288 of every slot is unused. A bank holds 15
+entries at ``W = 8`` (``bank_entries``), and a window slot covers at most two
+entries of any bank. The history rounds have ``t`` from -6 to -1 and take the
+entries -11 to -1 (``history_entries``), which hold the committed decisions
+of the job packet as single bits. A bank reads its history bits and its
+posteriors through one address, the entry plus 11.
+
+An edge of a beat in slot ``s`` reaches mechanism ``m`` of slot
+``t = s - back``, so its index is ``289 s + x`` with ``x = m - 289 back``.
+Each lane carries the key ``k = x mod 160`` and the quotient
+``q = x div 160``, rounded down (-11 to 1), and both are fixed by the
+profile. With the slot constants ``rs(s) = 289 s mod 160`` and
+``qs(s) = 289 s div 160``, the edge is in bank ``(k + rs(s)) mod 160`` at
+entry ``q + qs(s)``, plus one when ``k + rs(s)`` is 160 or more. A lane is a
+history lane exactly when ``back > s``, so the sign of its entry follows
+from its class.
+
+.. list-table::
+   :header-rows: 1
+
+   * - slot ``s``
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - ``rs(s)``
+     - 0
+     - 129
+     - 98
+     - 67
+     - 36
+     - 5
+     - 134
+     - 103
+   * - ``qs(s)``
+     - 0
+     - 1
+     - 3
+     - 5
+     - 7
+     - 9
+     - 10
+     - 12
+
+Two edges of a beat share a bank exactly when their keys are equal, in
+whatever slot the beat is issued. The profile compiler gives the edges of a
+beat distinct keys, the store refuses a profile that does not, and the
+datapath asserts it (``bank_conflict_a``). A full beat leaves 32 banks idle.
+The reduced-size builds for layout have 32 lanes and 40 banks and cannot
+decode the shipped profiles.
 
 Table replica
 -------------
@@ -60,48 +124,68 @@ The walker keeps the slot headers and the phase headers (mechanism and beat
 counts and the ``continued`` flags) in flops. Beats and priors are held in
 RAMs behind ``fbp_ram_1r1w``.
 Because the RAMs have no write mask, the beats are stored in 64 RAMs of two
-lanes each (256 words of 44 bits, addressed by profile, phase and beat) and
+lanes each (256 words of 70 bits, addressed by profile, phase and beat) and
 the priors in 24 RAMs of one image word each (32 words of 60 bits, addressed
-by profile and phase). A lane is stored in 22 bits without its reserved bits.
-A phase has at most 8 beats, and the walker asserts that no beat flit past
-beat 7 arrives (``beat_index_a``).
+by profile and phase). A lane is stored in 35 bits: its 22 bits without the
+reserved ones, its bank key (8 bits) and its quotient (5 bits). The RAM
+wrapper builds each beat RAM from four macros of 128 by 64 bits.
+
+A beat flit passes one register stage on the write path before it reaches
+the beat RAMs, and in the flit's cycle each of its two lanes gets its key and
+quotient. The mechanism is reduced by two compare-and-subtract steps,
+``289 back`` is split into a bank part and a row part that are constants for
+each lookback, and one borrow joins the two, so the write path has no divide
+and no long carry. The table takes beat words of up to 8 beats a phase
+(``IMAGE_BEATS``), because the store accepts an image before its activation
+check refuses a slice of more than 7 beats, and the walker asserts that no
+beat flit past beat 7 arrives (``beat_index_a``). It also asserts that no
+running window has a slot of more than 7 beats (``slot_beats_a``) or more
+than ``7 W`` beats in all (``window_beats_a``).
+
 Table writes use the write ports only and the walker and the initialisation
 use the read ports only, so a table write never waits for the decoder and
 ``table_ready_o`` is high in every cycle after reset. The engine takes the
 slot header, phase header, beat and prior kinds and ignores the others. A
-fence is acknowledged in the cycle after it is accepted.
+fence passes the same register stage as the beats and is acknowledged two
+cycles after it is accepted, after every earlier table write.
 
 Job reception and initialisation
 --------------------------------
 
 The packet is stored flit by flit: header, tags, ``N`` syndrome flits, ``N``
 enable flits and 14 history flits, with ``N`` taken from the header's W. The
-walker keeps its own copy of the tags and the window length, a cycle behind
-the control's, and registers the load. Two cycles after the tags arrive, it
-latches the beat and mechanism counts and ``alpha`` of every slot from its
-copy, a cycle later the first and last beat of every slot and the window's
-beat count, and a cycle after that the iteration length.
+control sends the tags and the window length to the walker from registers of
+its own, a cycle behind those of the packet, and raises the load with them,
+two cycles after the tags arrive. The walker keeps its own copy of the tags and
+the window length, a cycle later again, and registers the load. Three cycles
+after the tags arrive, it latches the beat and mechanism counts and
+``alpha`` of every slot from its copy, a cycle later the first and last beat
+of every slot and the window's beat count, and a cycle after that the
+iteration length.
 
-The posteriors are initialised one window slot per cycle from
-that slot's 288 priors (one read of the prior RAMs), for the ``W`` slots of
-the build's longest window (``CFG.window_rounds``). Each bank entry has a
-fixed slot and mechanism, so initialisation needs no crossbar. The control
-issues the prior reads from the cycle after the tags arrive, with the load,
-from a slot register of its own, apart from the count that ends the
-initialisation. The walker registers each read with its slot and RAM address
-and reads the prior RAMs from these registers. It passes the registered read
-on to the datapath as the initialisation request, with the slot's mechanism
-count from its phase table, a cycle before the priors arrive. The datapath
-registers the request, masks the priors with the mechanisms below the count
-as they arrive, and registers them before they fan out to the banks. The
-banks select the slot a cycle later with registered one-hot vectors. A bank
-writes a slot's posteriors three cycles after the walker's request, so the
-initialisation ends ``W + 4`` cycles after the cycle that accepts the tags.
-Decoding starts when the packet is complete, the initialisation is done and
-the previous result has left the engine. The control stores the tags,
-syndrome and enable bits of ``W`` slots, and its ports to the walker carry
-eight slots, the rest of them zero. ``job_ready_o`` is high while no packet
-is stored or decoded, which includes the unload of the previous job.
+The posteriors are initialised one window slot per cycle from that slot's
+288 priors (one read of the prior RAMs), for the ``W`` slots of the build's
+longest window (``CFG.window_rounds``). Each bank entry has a fixed slot and
+mechanism, and a slot writes at most two entries of a bank, so
+initialisation needs no crossbar. The control issues the prior reads with
+the load, two cycles after the tags arrive, from a slot register of its own,
+apart from the count that ends the initialisation. The walker registers each
+read with its slot and RAM address and reads the prior RAMs from these
+registers. It passes the registered read on to the datapath as the
+initialisation request, with the slot's mechanism count from its phase
+table, a cycle before the priors arrive. The datapath registers the request,
+masks the priors with the mechanisms below the count as they arrive, and
+registers them before they fan out to the banks. The banks select the slot a
+cycle later with registered one-hot vectors. A bank writes a slot's
+posteriors three cycles after the walker's request, so the initialisation
+ends ``W + 5`` cycles after the cycle that accepts the tags (13 at
+``W = 8``). Decoding starts when the packet is complete, the initialisation
+is done and the previous result has left the engine. The packet ends at
+least 18 cycles after its tags flit (26 at ``W = 8``), so the initialisation
+never delays the start of decoding. The control stores the tags, syndrome
+and enable bits of ``W`` slots, and its ports to the walker carry eight
+slots, the rest of them zero. ``job_ready_o`` is high while no packet is
+stored or decoded, which includes the unload of the previous job.
 
 Pipeline
 --------
@@ -112,16 +196,24 @@ slot is the number of slots that end at or before ``j``. The slot and beat RAM
 address of a position are formed in the cycle before the counter reaches it,
 for both positions it can take next (0 and one step on), and registered, so
 the beat RAMs are addressed from flops. In the cycle after the read the
-beat RAM returns 128 lanes and every lane gets its class, its linear index
-``g = 289 t + mech`` with ``t = s - back``, its bank ``g mod 128`` and entry
-``g div 128``, and, for the first lane of a check, the syndrome and enable
-bits of its detector. Index ``289 t + 288`` of every slot is unused, and a
-bank holds 19 entries at ``W = 8``. A history edge (``s < back``) gets the
-bank ``(289 t + mech) mod 128`` that the profile's bank rule assumes, and an
-entry in the history bits. These are stored as if they were window slots 2 to
-7 of a window eight slots earlier, moved down by 8 to a whole bank row
-(``8 * 289 = 2312`` is 8 past a multiple of 128), so that history bit
-``288 h + m`` sits at ``g = 570 + 289 h + m``.
+beat RAM returns 128 lanes, and every lane gets its class and, for the first
+lane of a check, the syndrome and enable bits of its detector. The key and
+quotient come from the RAM word as they are, and the walker registers them
+with the classes and the beat's slot (``R - 2``). It asserts that every
+active or history lane has a key below 160, a quotient from -11 to 1 and
+``k + 160 q = mech - 289 back`` (``lane_layout_a``).
+
+In the next cycle (``R - 1``) bank ``b`` takes the lane whose key equals
+``(b - rs(s)) mod 160`` for the beat's slot ``s``, and forms its address from
+that lane's quotient plus ``qs(s) + 11``, and one more when ``b < rs(s)``.
+Both constants are tables of the bank and slot fixed at elaboration and
+selected by the slot, so the stage decodes the keys, selects one lane a bank
+and adds a constant to a five-bit quotient, with no divide and no long carry.
+The bank also keeps the number of its lane for the write crossbar and whether
+the lane is active. In the same cycle every lane forms its own bank
+``(k + rs(s)) mod 160`` for the read crossbar, which takes the 160 bank
+outputs to the 128 lanes at ``R + 1``. The write crossbar takes the 128 lane
+deltas to the 160 banks at ``R + 8``.
 
 Each beat also carries its ``continued`` flag, bit ``b`` of its phase
 header's ``continued`` field. The walker clears a flag that a phase header
@@ -145,13 +237,13 @@ The cycles of a beat, counted from the posterior read ``R``:
    * - ``R - 3``
      - slot counter, beat RAM read
    * - ``R - 2``
-     - lane classes, banks and entries, syndrome lookup
+     - lane classes, keys and quotients, syndrome lookup
    * - ``R - 1``
-     - bank addresses from the lanes (one-hot select per bank)
+     - bank addresses from the lane keys (one-hot select per bank), each lane's bank
    * - ``R``
      - posterior and history read in every bank
    * - ``R + 1``
-     - read crossbar, message row read
+     - read crossbar (160 banks to 128 lanes), message row read
    * - ``R + 2``
      - ``V = sat_M(P - C_old)``, sign, magnitude and parity inputs
    * - ``R + 3``
@@ -165,7 +257,7 @@ The cycles of a beat, counted from the posterior read ``R``:
    * - ``R + 7``
      - ``floor(alpha min / 16)``, new message, delta, unsatisfied checks
    * - ``R + 8``
-     - message row write, write crossbar
+     - message row write, write crossbar (128 lanes to 160 banks)
    * - ``R + 9`` to ``R + 15``
      - delay registers, the last of which is the bank's decoded write entry
    * - ``R + 16``
@@ -178,7 +270,7 @@ lane of a check bound the segments of the scans, and a masked or history lane en
 with the magnitude ``M + 1`` so that it never becomes ``min1``. Messages of
 the first iteration of a leg are read as zero, so the message RAM is never
 cleared. The message RAM has one row per beat of the build's longest window
-(64 rows at ``W = 8``).
+(56 rows at ``W = 8``, seven beats a slot).
 
 Split checks
 ~~~~~~~~~~~~
@@ -219,7 +311,9 @@ and so of an iteration and a leg, is never continued. An iteration therefore
 completes between two whole split checks, and no split check is in flight at
 a leg switch. The datapath asserts that a joined beat directly follows its
 continued beat and never starts an iteration (``split_pair_a``,
-``split_iteration_a``). The walker asserts that a continued beat is full and
+``split_iteration_a``), and the check tree asserts the same on its own ports
+and merge registers (``joined_follows_a``, ``merge_follows_a``,
+``merge_iteration_a``). The walker asserts that a continued beat is full and
 followed by the next beat of its slice, and that lane 0 of that beat
 continues the check.
 
@@ -326,9 +420,8 @@ cycles from the last slot of a leg to the first slot of the next, which is
 31 cycles at ``W = 8`` and within the 32-cycle bound of the decoding
 algorithm (Iteration budget and restart legs).
 
-A window slot covers at most four consecutive entries of a bank (slot 7 covers
-entries 15 to 18), so a bank has four blend units and entry ``e`` is blended
-by unit ``e mod 4``. In the cycle after the slot's ``init`` pulse a unit
+A window slot covers at most two consecutive entries of a bank, so a bank
+has two blend units and entry ``e`` is blended by unit ``e mod 2``. In the cycle after the slot's ``init`` pulse a unit
 selects its entry and registers ``P - prior`` and the prior. The product,
 shift and saturation follow in the next cycle, which writes the entry.
 
@@ -337,10 +430,12 @@ Result packet
 
 The result header is latched when the job ends, so the next packet can be
 stored during the unload. The unload sends the header and then
-``ceil(288 n / 128)`` rows, where bit ``i`` of row ``k`` is packet bit
-``p = 128 k + i`` of slot ``s = p div 288``, held at ``g = p + s``. The
-datapath forms each row in packet order with a fixed selection per bit and
-row, and the control clears the bits at or beyond ``288 n``. Decisions of
+``ceil(288 n / 128)`` rows (at most 18, ``DECISION_ROWS``), where bit ``i``
+of row ``k`` is packet bit ``p = 128 k + i`` of slot ``s = p div 288``, held
+at ``g = p + s``, in bank ``g mod 160`` at entry ``g div 160``. The datapath
+forms each row in packet order with a fixed selection per bit and row, and
+the control clears the bits at or beyond ``288 n``. The row address has its
+own width (``DECISION_ROW_W``, five bits), apart from the bank entries. Decisions of
 mechanisms beyond a phase's count are zero because their posteriors start and
 stay at zero. The output register holds the flit until ``result_ready_i``.
 The datapath registers the row that the control addresses, so the control
@@ -376,23 +471,26 @@ fails the run if one is missed.
    * - figure
      - measured
      - make target
-   * - 12 iterations of a 64-beat window (8 beats a slot, as the 12x18 honeycomb takes) with split checks, first posterior read to the last completion
-     - 785 cycles (768 + 17), seeds 1 to 3
-     - ``make test-engine`` (test ``occupancy``)
-   * - the same at 56 beats (7 beats a slot)
+   * - 12 iterations of the stored 12x18 honeycomb image (56 beats, 7 a slot) with split checks, first posterior read to the last completion
      - 689 cycles (672 + 17), seeds 1 to 3
      - ``make test-engine`` (test ``occupancy``)
    * - occupancy of the same jobs, first flit of the 28-flit packet to the last result flit, result port always ready
-     - 822, 837 and 824 cycles at 64 beats, 739, 737 and 741 at 56 beats (seeds 1, 2 and 3)
+     - 735, 741 and 735 cycles (seeds 1, 2 and 3), against the scheduling chapter's charge of 754
+     - ``make test-engine`` (test ``occupancy``)
+   * - the same image with 3 and 5 extras over three leg switches (15 and 17 iterations), first posterior read to the last completion
+     - 947 and 1,059 cycles, seeds 1 to 3
+     - ``make test-engine`` (test ``occupancy``)
+   * - occupancy of those jobs, as above
+     - 990, 993 and 997 cycles with 3 extras (charge 1,018), 1,105, 1,109 and 1,100 with 5 extras (charge 1,130), seeds 1, 2 and 3
      - ``make test-engine`` (test ``occupancy``)
    * - leg switch, last slot of a leg to the first slot of the next, ``W = 8``
-     - 31 cycles, the longest of 10, 9 and 12 switches (seeds 1, 2 and 3)
+     - 31 cycles, the longest of 12, 11 and 11 switches (seeds 1, 2 and 3)
      - ``make test-engine`` (test ``split_checks``)
    * - revoke pulse past the guaranteed iterations to the last result flit
-     - ``2 + result_flits(C)`` cycles (21 at ``C = 8``) on every timed revoke, 10, 9 and 7 of them on seeds 1, 2 and 3
+     - ``2 + result_flits(C)`` cycles (21 at ``C = 8``) on every timed revoke, 9, 7 and 5 of them on seeds 1, 2 and 3
      - ``make test-engine`` (test ``extras_revoke``)
    * - decisions, iterations and flags against the reference model, 22 vector sets at each message width 5 to 8
-     - 22 of 22 sets bit-exact at each width (88 of 88), ``split_full`` with the stored 12x18 image of 8 beats a phase among them
+     - 22 of 22 sets bit-exact at each width (88 of 88), ``split_full`` with the stored 12x18 image of seven beats a slice among them
      - ``make test-engine-vectors``
 
 Timing
@@ -400,11 +498,12 @@ Timing
 
 The engine is timed alone with ``make synth-unit SYNTH_TOP=fbp_engine``, at
 the ASAP7 slow corner against ``syn/fbp_top.sdc`` (1,667 ps), with the beat
-and prior tables as macros that carry their own pin timing. With room
-for eight beats a slot, the synthesis estimate, which counts the buffers that
-layout adds, meets the clock with 8 ps to spare (870,532 cells, 145,950 of
-them registers). Its latest path runs from the read row register of a beat
-RAM through the lane decode to the walker's ``lane_entry_o`` (``R - 2``).
+and prior tables as macros that carry their own pin timing. With 160 banks
+and seven beats a slot, the synthesis estimate, which counts the buffers that
+layout adds, meets the clock with 9 ps to spare (1,008,164 cells, 149,978 of
+them registers). Before the banks grew from 128 to 160 it met with 8 ps
+(870,532 cells). Its latest path runs from a bank's ``gamma_q`` through the
+restart blend to ``post_q``.
 
 The table gives the worst path into each endpoint group of
 ``syn/fbp_engine.paths`` on the netlist as written, before any buffering, from
@@ -422,89 +521,91 @@ they are driven by registers.
    * - walker ``read_*_q``
      - slot and beat RAM address of the next position (``R - 4``)
      - walker ``read_addr_q``
-     - -4,449
+     - -10,274
    * - walker ``slot_end_q``
      - slot bounds after a load
      - walker ``slot_beats_q``
-     - 101
+     - 99
    * - walker ``iteration_last_q``
      - iteration length after a load
      - walker ``slot_end_q``
-     - 971
+     - 1,057
    * - walker ``issue_q``
      - beat RAM read and continued flag (``R - 3``)
      - walker ``read_slot_q``
-     - 509
+     - 165
    * - walker ``lane_*``
-     - lane classes, banks and entries, syndrome lookup (``R - 2``)
+     - lane classes, keys and quotients, syndrome lookup (``R - 2``)
      - beat RAM read row register
-     - 15
+     - 268
    * - walker ``slot_syndrome_q``
      - detector bits of the beat's slot
      - walker ``read_slot_q``
-     - 729 (``slot_syndrome_q``)
+     - 424
    * - ``bank_entry_q``, ``bank_lane_q``
      - bank addresses (``R - 1``)
-     - walker ``lane_active_o``
-     - 430, 527
+     - walker ``beat_slot_o``
+     - 26, 322
    * - ``lane_post_q``, ``lane_history_bit_q``
      - read crossbar (``R + 1``)
      - ``lane_bank_q``
-     - 209, 483
+     - 152, 379
    * - ``tree_magnitude_q``
      - variable-to-check messages (``R + 2``)
      - ``flags_q``
-     - 259
+     - 265
    * - check tree ``middle_*``, ``prefix_q``, ``suffix_q``
      - scans (``R + 3``, ``R + 4``)
      - ``tree_magnitude_q``, ``middle_*``
-     - 80, 116, 121
+     - 39, 97, 146
    * - check tree ``total_q``, ``*done_q``
      - whole segment (``R + 5``)
      - ``suffix_q``, ``lane_valid_q``
-     - 856, 797
+     - 833, 831
    * - check tree ``magnitude_o``, parity outputs
      - merge stage (``R + 6``)
-     - ``suffix_q``, ``continued_q``
-     - 493, 1,155
+     - ``open_tail_q``, ``continued_q``
+     - 575, 1,139
    * - check tree ``open_tail_q``
      - last segment kept for the next beat (``R + 6``)
      - ``total_q``
-     - 1,451
+     - 1,446
    * - ``lane_delta_q``, ``message_write_q``
      - new messages (``R + 7``)
      - ``flags_q``
-     - 188, 366
+     - 22, 210
    * - ``write_pad_delta_q``
      - write crossbar (``R + 8``)
      - ``bank_lane_q``
-     - 182
+     - 436
    * - bank ``write_select_q``
      - decoded write entry (``R + 15``)
      - ``flags_q``
-     - 1,095
+     - 1,102
    * - bank ``post_q``
      - update (``R + 16``) and restart blend
      - bank ``gamma_q``
-     - 105
+     - -260
    * - bank blend unit registers
      - restart blend, first cycle
      - ``init_select_q``
-     - 584
+     - 520
    * - bank ``read_post_o``
      - posterior read (``R``)
      - ``bank_entry_q``
-     - 994
+     - 1,033
    * - control registers
      - control
-     - control ``job_state_q``
-     - 164
+     - control ``extras_q``
+     - 171
 
 The registers ``read_addr_q`` drive the address pins of all 64 beat RAMs, and
-their figure as written is the unbuffered fanout of 128 macro pins behind one
-inverter. The estimate buffers this net and meets. The walker takes the
-continued flag of a beat from the slot counter and the flags latched with the
-load, never from ``read_addr_q``, to keep that flag off this net.
+their figure as written is the unbuffered fanout of the macro pins behind one
+inverter. The banks' ``gamma_q`` registers hold the same value and are merged
+by synthesis into one, whose unbuffered fanout to the 320 blend units gives
+the figure of ``post_q``. The estimate buffers both nets and meets. The walker
+takes the continued flag of a beat from the slot counter and the flags latched
+with the load, never from ``read_addr_q``, to keep that flag off this net.
 
 Registered borders
 ~~~~~~~~~~~~~~~~~~
@@ -523,21 +624,21 @@ cycle counts.
      - cycle
      - worst slack into the register (ps)
    * - load, tags and window length
-     - walker ``load_q``, ``tags_q``, ``window_rounds_q``
+     - walker ``load_q``, ``tags_q``, ``window_rounds_q``, sent from the control's ``load_out_q``, ``tags_out_q``, ``window_out_q``
      - the layout follows a cycle later, long before a job can start
-     - 1,461, 1,450 (``slot_mechs_q`` behind them 641)
+     - 1,475, 1,474 (``slot_mechs_q`` behind them 645)
    * - prior read and its slot
      - walker ``prior_read_q``, ``prior_slot_q``, ``prior_addr_q``
      - the control issues a job's reads with the load
-     - 1,126 (prior RAM read registers behind them 473)
+     - 1,147 (prior RAM read registers behind them 468)
    * - mechanism count of the request
      - datapath ``init_count_q``
      - the priors are masked as they arrive, a cycle later
-     - 846 (``init_prior_q`` behind it 721)
+     - 923 (``init_prior_q`` behind it 627)
    * - detector bits of the beat's slot
      - walker ``slot_syndrome_q``, ``slot_enable_q``
      - taken with the beat read, beside ``issue_q``
-     - 703 (``slot_syndrome_q``)
+     - 424 (``slot_syndrome_q``)
    * - resume after a blend
      - walker ``resume_q``
      - the control issues it with the last blend read
@@ -545,7 +646,7 @@ cycle counts.
    * - the leg's ``gamma``
      - walker ``gamma_q``
      - read only at the next blend
-     - 943 (bank ``gamma_q`` behind it 1,168)
+     - 1,070 (bank ``gamma_q`` behind it 1,496)
    * - start mark, parity and leg flags of the update stage
      - control ``write_mark_q``, ``write_parity_q``, ``write_leg_first_q``, ``write_leg_end_q``
      - the datapath sends them a stage early
@@ -553,15 +654,15 @@ cycle counts.
    * - end of the job, to the walker and the squash
      - control ``stop_q``
      - none, both stop a cycle late
-     - 583 (walker ``running_q`` 573, datapath ``flags_q`` 914)
+     - 293 (walker ``running_q`` 557, datapath ``flags_q`` 914)
    * - decision row of the unload
      - datapath ``decision_o``
      - the control addresses the row of the next flit
-     - 370 from the port ``result_ready_i`` (control ``result_flit_o`` 610)
+     - 231 from the port ``result_ready_i`` (control ``result_flit_o`` 561)
 
 The snapshot is a gate of three control registers (``job_state_q``,
 ``write_mark_q``, ``write_leg_first_q``) and reaches the banks'
-``decision_q`` with 714 ps to spare. The walker's ``start_i`` is a gate of
+``decision_q`` with 748 ps to spare. The walker's ``start_i`` is a gate of
 control registers and its ``guaranteed_i`` a control register. No signal
 crosses two borders in one cycle.
 
@@ -575,11 +676,18 @@ register in one unit and meets deep logic behind the border of the next can
 then miss at the port although the flattened engine meets. The engine alone
 is synthesized the same way with ``make synth SYNTH_TOP=fbp_engine
 SYNTH_KEEP="fbp_bp_engine fbp_graph_walker"``, whose log lists, for each kept
-module, the latest paths through its ports. With split checks, the merge
-stage and room for eight beats a slot, its estimate meets with 15 ps to spare
-(829,011 cells). The latest path runs from a beat RAM's read row register to
-the walker's ``lane_entry_o``, and the latest path between kept modules
-carries those lane entries into the datapath (-6.1 ps at ``lane_entry_i``).
-In the full-size synthesis (``make synth SYNTH_TOP=fbp_top``) the latest
-engine border is -41.5 ps, from the control's ``tags_q`` to the walker's
-``tags_i``.
+module, the latest paths through its ports. With 160 banks and seven beats a slot, its estimate meets with 46 ps to
+spare (987,545 cells, 138,523 of them registers). The latest path runs from
+``flags_q`` through the new messages to ``lane_delta_q`` (``R + 7``). The
+latest paths through the ports of the kept modules leave the walker's
+``slot_valid_o`` (-19.2 ps) and ``lane_history_o`` (-13.8 ps) and the
+datapath's ``decision_o`` (-12.3 ps), and the latest between units carry the
+control's history bits into the datapath (-6.2 ps at ``history_i``) and the
+walker's lane classes into it (-6.1 ps at ``lane_active_i``). Before the
+banks grew, this estimate met with 15 ps (829,011 cells).
+
+In the full-size synthesis (``make synth SYNTH_TOP=fbp_top``) of the tree
+before this change, the latest engine border was -41.5 ps, from the control's
+``tags_q`` to the walker's ``tags_i``. The control now sends the tags, window
+length and load from registers of their own (Job reception and
+initialisation). The full-size synthesis has not been run on this change.
