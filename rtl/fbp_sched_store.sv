@@ -51,9 +51,9 @@ module fbp_sched_store
   localparam int unsigned BURST_LEN_W = 8;
   localparam int unsigned STORED_BEAT_WORDS = BEATS_PER_SLICE * LANES / LANES_PER_WORD;
   localparam int unsigned STORE_INDEX_W = $clog2(STORED_BEAT_WORDS);
-  // the port keeps the eight-beat map of the beat table, and words past the stored beats are
-  // accepted and dropped, so that images written for eight beats still load
-  localparam int unsigned BEAT_MAP_WORDS = 8 * LANES / LANES_PER_WORD;
+  // the beat table keeps room for eight beats, and words past the seven a slice may use are
+  // accepted and dropped, so an eight-beat image loads and is refused only at activation
+  localparam int unsigned BEAT_MAP_WORDS = IMAGE_BEATS * LANES / LANES_PER_WORD;
   localparam logic [2:0] TABLE_ACTIVATE = 3'd7;
   localparam phase_t SLOT_PHASE = 3'd7;
   localparam logic [2:0] AXI_SIZE_WORD = 3'd3;

@@ -48,7 +48,6 @@ module fbp_sched_store_check
   localparam int unsigned MAX_CHECK_LANES = 12;
   localparam int unsigned RUN_W = 4;
   localparam int unsigned PHASE_SLOTS = 1 << PHASE_W;
-  localparam int unsigned BANK_SHIFT = SLOT_STRIDE % LANES;
   localparam int unsigned LANE_COUNT_W = $clog2(BEATS_PER_SLICE * LANES + 1);
   localparam int unsigned BEAT_SLOTS = 1 << BEAT_W;
 
@@ -106,6 +105,41 @@ module fbp_sched_store_check
       end
     end
     return value[PHASE_W-1:0];
+  endfunction
+
+  // bank moves of a lookback, 289 back mod 160
+  function automatic logic [(1<<LOOKBACK_W)-1:0][BANK_W-1:0] lookback_shifts();
+    logic [(1<<LOOKBACK_W)-1:0][BANK_W-1:0] shifts;
+    shifts = '0;
+    for (int k = 0; k <= MAX_LOOKBACK; k++) begin
+      shifts[k] = BANK_W'(slot_bank_offset(k, BANKS));
+    end
+    return shifts;
+  endfunction
+
+  localparam logic [(1<<LOOKBACK_W)-1:0][BANK_W-1:0] LOOKBACK_SHIFT = lookback_shifts();
+
+  // mech mod 160 over the whole field, so that a mech past the mechanisms still gets its key
+  function automatic logic [BANK_W-1:0] bank_residue(logic [MECH_W-1:0] mech);
+    if (mech >= MECH_W'(3 * BANKS)) begin
+      return BANK_W'(mech - MECH_W'(3 * BANKS));
+    end else if (mech >= MECH_W'(2 * BANKS)) begin
+      return BANK_W'(mech - MECH_W'(2 * BANKS));
+    end else if (mech >= MECH_W'(BANKS)) begin
+      return BANK_W'(mech - MECH_W'(BANKS));
+    end
+    return BANK_W'(mech);
+  endfunction
+
+  // (mech - 289 back) mod 160, equal for two lanes exactly when they share a bank in any slot
+  function automatic logic [BANK_W-1:0] bank_key(logic [BANK_W-1:0] residue,
+                                                 logic [LOOKBACK_W-1:0] back);
+    logic [BANK_W:0] difference;
+    difference = {1'b0, residue} - {1'b0, LOOKBACK_SHIFT[back]};
+    if (difference[BANK_W]) begin
+      difference = difference + (BANK_W + 1)'(BANKS);
+    end
+    return difference[BANK_W-1:0];
   endfunction
 
   // table copy writes
@@ -171,7 +205,7 @@ module fbp_sched_store_check
   logic              [        COUNT_W-1:0] dets_q             [PROFILES] [PHASES];
   logic              [        COUNT_W-1:0] mechs_q            [PROFILES] [PHASES];
   logic              [   BEAT_COUNT_W-1:0] beats_q            [PROFILES] [PHASES];
-  logic              [BEATS_PER_SLICE-1:0] continued_q        [PROFILES] [PHASES];
+  logic              [    IMAGE_BEATS-1:0] continued_q        [PROFILES] [PHASES];
 
   // verilator lint_off UNUSEDSIGNAL
   // only the phase count of the slot header is checked here
@@ -350,11 +384,13 @@ module fbp_sched_store_check
   // pipeline valids
   logic lane_s1_valid_q;
   logic lane_s2_valid_q;
+  logic lane_s3_valid_q;
   logic term_s1_valid_q;
   logic term_s2_valid_q;
   logic pipe_busy;
 
-  assign pipe_busy = lane_s1_valid_q || lane_s2_valid_q || term_s1_valid_q || term_s2_valid_q;
+  assign pipe_busy = lane_s1_valid_q || lane_s2_valid_q || lane_s3_valid_q || term_s1_valid_q ||
+      term_s2_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -370,11 +406,13 @@ module fbp_sched_store_check
       term_word_q <= '0;
       lane_s1_valid_q <= 1'b0;
       lane_s2_valid_q <= 1'b0;
+      lane_s3_valid_q <= 1'b0;
       term_s1_valid_q <= 1'b0;
       term_s2_valid_q <= 1'b0;
     end else begin
       lane_s1_valid_q <= lane_read;
       lane_s2_valid_q <= lane_s1_valid_q;
+      lane_s3_valid_q <= lane_s2_valid_q;
       term_s1_valid_q <= term_read;
       term_s2_valid_q <= term_s1_valid_q;
       faults_q <= faults_q | lane_faults | term_faults;
@@ -476,7 +514,7 @@ module fbp_sched_store_check
       .read_data_o (term_read_data)
   );
 
-  // lane stage 1: banks and the phases the lanes read
+  // lane stage 1: the phases the lanes read
   logic [BEAT_W-1:0] lane_beat;
   logic              lane_continued;
   logic              lane_follows;
@@ -492,7 +530,6 @@ module fbp_sched_store_check
   logic                             lane_s1_continued_q;
   logic                             lane_s1_follows_q;
   lane_entry_t [LANES_PER_WORD-1:0] lane_s2_q;
-  logic        [        BANK_W-1:0] lane_s2_bank_q        [LANES_PER_WORD];
   phase_t      [LANES_PER_WORD-1:0] lane_s2_read_phase_q;
   phase_t                           lane_s2_phase_q;
   logic                             lane_s2_first_word_q;
@@ -519,22 +556,46 @@ module fbp_sched_store_check
       lane_s2_continued_q <= lane_s1_continued_q;
       lane_s2_follows_q <= lane_s1_follows_q;
       for (int k = 0; k < LANES_PER_WORD; k++) begin
-        // bank (mech - 33 back) mod 128
-        lane_s2_bank_q[k] <= lane_read_data[k].mech[BANK_W-1:0] -
-            BANK_W'(BANK_SHIFT * lane_read_data[k].back);
         lane_s2_read_phase_q[k] <= earlier[lane_s1_phase_q][lane_read_data[k].back];
       end
     end
   end
 
-  // lane stage 2: ranges, layout and bank use within the beat
-  logic [       LANES-1:0] bank_used_q;
+  // lane stage 2: bank keys
+  lane_entry_t [LANES_PER_WORD-1:0] lane_s3_q;
+  logic        [        BANK_W-1:0] lane_s3_key_q         [LANES_PER_WORD];
+  phase_t      [LANES_PER_WORD-1:0] lane_s3_read_phase_q;
+  phase_t                           lane_s3_phase_q;
+  logic                             lane_s3_first_word_q;
+  logic                             lane_s3_last_word_q;
+  logic                             lane_s3_phase_start_q;
+  logic                             lane_s3_continued_q;
+  logic                             lane_s3_follows_q;
+
+  always_ff @(posedge clk_i) begin
+    if (lane_s2_valid_q) begin
+      lane_s3_q <= lane_s2_q;
+      lane_s3_read_phase_q <= lane_s2_read_phase_q;
+      lane_s3_phase_q <= lane_s2_phase_q;
+      lane_s3_first_word_q <= lane_s2_first_word_q;
+      lane_s3_last_word_q <= lane_s2_last_word_q;
+      lane_s3_phase_start_q <= lane_s2_phase_start_q;
+      lane_s3_continued_q <= lane_s2_continued_q;
+      lane_s3_follows_q <= lane_s2_follows_q;
+      for (int k = 0; k < LANES_PER_WORD; k++) begin
+        lane_s3_key_q[k] <= bank_key(bank_residue(lane_s2_q[k].mech), lane_s2_q[k].back);
+      end
+    end
+  end
+
+  // lane stage 3: ranges, layout and bank use within the beat
+  logic [       BANKS-1:0] bank_used_q;
   logic [       RUN_W-1:0] run_q;
   logic                    gap_q;
   logic [  (1<<DET_W)-1:0] det_seen_q;
   logic [       DET_W-1:0] check_det_q;
   logic [LANE_COUNT_W-1:0] lane_count_q;
-  logic [       LANES-1:0] bank_used;
+  logic [       BANKS-1:0] bank_used;
   logic [       RUN_W-1:0] run;
   logic                    gap;
   logic [  (1<<DET_W)-1:0] det_seen;
@@ -544,31 +605,31 @@ module fbp_sched_store_check
 
   always_comb begin
     lane_faults = '0;
-    split = lane_s2_first_word_q && lane_s2_follows_q;
-    bank_used = lane_s2_first_word_q ? '0 : bank_used_q;
-    run = lane_s2_first_word_q && !lane_s2_follows_q ? '0 : run_q;
-    gap = lane_s2_first_word_q ? 1'b0 : gap_q;
-    det_seen = lane_s2_phase_start_q ? '0 : det_seen_q;
+    split = lane_s3_first_word_q && lane_s3_follows_q;
+    bank_used = bank_used_q;
+    run = lane_s3_first_word_q && !lane_s3_follows_q ? '0 : run_q;
+    gap = lane_s3_first_word_q ? 1'b0 : gap_q;
+    det_seen = lane_s3_phase_start_q ? '0 : det_seen_q;
     check_det = check_det_q;
-    lane_count = lane_s2_phase_start_q ? '0 : lane_count_q;
+    lane_count = lane_s3_phase_start_q ? '0 : lane_count_q;
 
     // lane 0 after a continued beat carries on the open check
-    if (split && !(lane_s2_q[0].valid && !lane_s2_q[0].first && lane_s2_q[0].det == check_det_q))
+    if (split && !(lane_s3_q[0].valid && !lane_s3_q[0].first && lane_s3_q[0].det == check_det_q))
     begin
       lane_faults.layout = 1'b1;
     end
-    if (lane_s2_last_word_q && lane_s2_continued_q && !lane_s2_q[LANES_PER_WORD-1].valid) begin
+    if (lane_s3_last_word_q && lane_s3_continued_q && !lane_s3_q[LANES_PER_WORD-1].valid) begin
       lane_faults.layout = 1'b1;
     end
 
     for (int k = 0; k < LANES_PER_WORD; k++) begin
       lane_entry_t lane;
       logic eligible;
-      lane = lane_s2_q[k];
+      lane = lane_s3_q[k];
       eligible = lane.valid && lane.back <= LOOKBACK_W'(MAX_LOOKBACK);
       if (lane.valid) begin
         lane_count = lane_count + 1'b1;
-        if (gap || (k == 0 && lane_s2_first_word_q && !split && !lane.first)) begin
+        if (gap || (k == 0 && lane_s3_first_word_q && !split && !lane.first)) begin
           lane_faults.layout = 1'b1;
         end
         if (lane.first) begin
@@ -586,7 +647,7 @@ module fbp_sched_store_check
         if (run > RUN_W'(MAX_CHECK_LANES)) begin
           lane_faults.layout = 1'b1;
         end
-        if (COUNT_W'(lane.det) >= view_dets[lane_s2_phase_q]) begin
+        if (COUNT_W'(lane.det) >= view_dets[lane_s3_phase_q]) begin
           lane_faults.range = 1'b1;
         end
         if (!eligible) begin
@@ -596,19 +657,19 @@ module fbp_sched_store_check
         gap = 1'b1;
       end
       if (eligible) begin
-        if (COUNT_W'(lane.mech) >= view_mechs[lane_s2_read_phase_q[k]]) begin
+        if (COUNT_W'(lane.mech) >= view_mechs[lane_s3_read_phase_q[k]]) begin
           lane_faults.range = 1'b1;
         end
-        if (bank_used[lane_s2_bank_q[k]]) begin
+        if (bank_used[lane_s3_key_q[k]]) begin
           lane_faults.bank = 1'b1;
         end
-        bank_used[lane_s2_bank_q[k]] = 1'b1;
+        bank_used[lane_s3_key_q[k]] = 1'b1;
       end
     end
     if (lane_count > LANE_COUNT_W'(EDGES_PER_ROUND)) begin
       lane_faults.limit = 1'b1;
     end
-    if (!lane_s2_valid_q) begin
+    if (!lane_s3_valid_q) begin
       lane_faults = '0;
     end
   end
@@ -621,8 +682,10 @@ module fbp_sched_store_check
       det_seen_q <= '0;
       check_det_q <= '0;
       lane_count_q <= '0;
-    end else if (lane_s2_valid_q) begin
-      bank_used_q <= bank_used;
+    end else if (lane_s3_valid_q) begin
+      // cleared after the last word of a beat rather than at the first, which keeps the wide
+      // clear off the path through the key select
+      bank_used_q <= lane_s3_last_word_q ? '0 : bank_used;
       run_q <= run;
       gap_q <= gap;
       det_seen_q <= det_seen;
@@ -697,6 +760,10 @@ module fbp_sched_store_check
 
   done_after_drain_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> !pipe_busy);
+
+  bank_mask_empty_at_beat_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lane_s3_valid_q && lane_s3_first_word_q |-> bank_used_q == '0);
 
   no_clear_while_scanning_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
