@@ -310,6 +310,21 @@ module tb_sched_store;
     end
   end
 
+  // cycles from the start of a scan to its end, sampled from the design only to report them
+  int unsigned scan_cycles;
+  int unsigned scan_count;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && dut.check_start) begin
+      scan_count = 0;
+    end else if (rst_ni && dut.check_busy) begin
+      scan_count++;
+      if (dut.check_done) begin
+        scan_cycles = scan_count;
+      end
+    end
+  end
+
   // race coverage, sampled from the design only to count meetings
   always @(posedge clk_i) begin
     if (rst_ni && dut.burst_start && dut.start_ok && sel_write_valid &&
@@ -436,7 +451,10 @@ module tb_sched_store;
           if (kind == KIND_PHASE_HEADER) begin
             phase_header_written[slot][phase] = 1;
           end
-          expected_flits.push_back(flit_of(kind, slot, phase, index + i, b.data[i]));
+          // words of beat 7 are taken and go no further
+          if (!(kind == KIND_BEATS && index + i >= BEAT_TABLE_WORDS)) begin
+            expected_flits.push_back(flit_of(kind, slot, phase, index + i, b.data[i]));
+          end
           slot_state_m[slot] = SLOT_LOADING;
         end
       end
@@ -714,7 +732,7 @@ module tb_sched_store;
     beats[0]  = 2;
     checks[1] = 288;
     dets[1]   = 96;
-    mechs[1]  = 130;
+    mechs[1]  = 160;
     beats[1]  = 1;
     checks[2] = 50;
     dets[2]   = 20;
@@ -902,32 +920,56 @@ module tb_sched_store;
     activate_expect(2, 0, "selection_reloaded");
   endtask
 
-  // review finding R8: one valid lane per bank and beat, the bank shifted by 33 per round back
-  task automatic test_r8_bank_collision();
+  // one valid lane per bank key (mech - 289 back) mod 160 in a beat
+  task automatic pair_expect(int unsigned mech, int unsigned back, int unsigned code,
+                             string where, int unsigned first_mech = 0);
+    logic [31:0] lanes[LANES];
+    clear_lanes(lanes);
+    lanes[0] = lane_word(first_mech, 0, 1, 0, 1, 0);
+    lanes[1] = lane_word(mech, back, 0, 0, 1, 0);
+    write_beat(1, 0, 0, lanes);
+    activate_expect(1, code, where);
+  endtask
+
+  task automatic test_bank_collision();
     logic [31:0] lanes[LANES];
 
-    // a collision made only by the back offset, and its near misses, alone in the phase so that
-    // no other check holds their detector
+    // pairs with lane 0 (mech 0 unless given, back 0), alone in phase 0 so that no other check
+    // holds their detector; lanes of phase 0 read phases 0, 2, 1, 0, 2, 1 and 0 for back 0 to 6
     clear_lanes(lanes);
     write_beat(1, 0, 1, lanes);
-    lanes[0] = lane_word(0, 0, 1, 0, 1, 0);
-    lanes[1] = lane_word(33, 1, 0, 0, 1, 0);
-    write_beat(1, 0, 0, lanes);
-    activate_expect(1, 1, "code1_back");
-    lanes[1] = lane_word(32, 1, 0, 0, 1, 0);
-    write_beat(1, 0, 0, lanes);
-    activate_expect(1, 0, "code1_back_near");
-    lanes[1] = lane_word(33, 0, 0, 0, 1, 0);
-    write_beat(1, 0, 0, lanes);
-    activate_expect(1, 0, "code1_no_back");
-    lanes[1] = lane_word(128, 0, 0, 0, 1, 0);
-    lanes[2] = lane_word(5, 0, 1, 0, 1, 1);
-    write_beat(1, 0, 0, lanes);
-    activate_expect(1, 1, "code1_mech");
+    pair_expect(160, 0, 1, "bank_mech_160");
+    pair_expect(129, 1, 1, "bank_back_1");
+    pair_expect(128, 0, 0, "bank_mech_128");
+    pair_expect(33, 1, 0, "bank_back_33");
+    pair_expect(159, 0, 0, "bank_mech_159");
+    pair_expect(161, 0, 0, "bank_mech_161");
+
+    // every lookback, with the keys beside it, and key 159 against mech 159 at back 0, whose
+    // difference wraps
+    for (int back = 1; back <= MAX_LOOKBACK; back++) begin
+      int unsigned mech;
+      mech = key_mech(0, back);
+      pair_expect(mech, back, 1, $sformatf("bank_back_%0d", back));
+      pair_expect(mech + 1, back, 0, $sformatf("bank_back_%0d_above", back));
+      if (mech > 0) begin
+        pair_expect(mech - 1, back, 0, $sformatf("bank_back_%0d_below", back));
+      end
+      mech = key_mech(159, back);
+      pair_expect(mech, back, 1, $sformatf("bank_back_%0d_wrap", back), 159);
+      pair_expect(mech + 1, back, 0, $sformatf("bank_back_%0d_wrap_above", back), 159);
+    end
+    pair_expect(227, 3, 1, "bank_back_3_high");
+
+    // mech values past the mechanisms keep their key, so the bank code wins over the range code
+    pair_expect(320, 0, 1, "bank_mech_320");
+    pair_expect(480, 0, 1, "bank_mech_480");
+    pair_expect(481, 0, 2, "bank_mech_481");
     restore_beat(1, 0, 0);
     restore_beat(1, 0, 1);
-    // collision between the last lanes of the last beat of the phase, with checks of twelve lanes
-    // and a detector each
+
+    // full beats of 128 lanes, checks of twelve lanes with a detector each, over keys 0 to 127
+    // and over keys 0 to 63 with 96 to 159, and collisions between the last lanes
     clear_lanes(lanes);
     write_beat(1, 2, 0, lanes);
     write_beat(1, 2, 1, lanes);
@@ -935,13 +977,21 @@ module tb_sched_store;
       lanes[l] = lane_word(l, 0, l % 12 == 0, 0, 1, l / 12);
     end
     write_beat(1, 2, 2, lanes);
-    activate_expect(1, 0, "code1_full_beat");
-    lanes[127] = lane_word(127 + BankShift * 6, 6, 0, 0, 1, 10);
+    activate_expect(1, 0, "bank_full_beat");
+    lanes[127] = lane_word(key_mech(127, 6) + BANK_COUNT, 6, 0, 0, 1, 10);
     write_beat(1, 2, 2, lanes);
-    activate_expect(1, 2, "code2_full_beat_mech");
+    activate_expect(1, 2, "bank_full_beat_mech");
     lanes[127] = lane_word(126, 0, 0, 0, 1, 10);
     write_beat(1, 2, 2, lanes);
-    activate_expect(1, 1, "code1_full_beat");
+    activate_expect(1, 1, "bank_full_beat_collision");
+    for (int l = 0; l < LANES; l++) begin
+      lanes[l] = lane_word(l < 64 ? l : l + 32, 0, l % 12 == 0, 0, 1, l / 12);
+    end
+    write_beat(1, 2, 2, lanes);
+    activate_expect(1, 0, "bank_full_beat_high");
+    lanes[126] = lane_word(key_mech(159, 2), 2, 0, 0, 1, 10);
+    write_beat(1, 2, 2, lanes);
+    activate_expect(1, 1, "bank_full_beat_high_collision");
     restore_beat(1, 2, 0);
     restore_beat(1, 2, 1);
     restore_beat(1, 2, 2);
@@ -957,12 +1007,15 @@ module tb_sched_store;
     write_beat(1, 0, 1, lanes);
 
     // mech against the mechanisms of the phase the lane reads
-    lanes[0] = lane_word(135, 2, 1, 0, 1, 0);
+    lanes[0] = lane_word(160, 2, 1, 0, 1, 0);
     write_beat(1, 0, 0, lanes);
     activate_expect(1, 2, "code2_mech");
-    lanes[0] = lane_word(135, 1, 1, 0, 1, 0);
+    lanes[0] = lane_word(159, 2, 1, 0, 1, 0);
     write_beat(1, 0, 0, lanes);
     activate_expect(1, 0, "code2_mech_near");
+    lanes[0] = lane_word(160, 1, 1, 0, 1, 0);
+    write_beat(1, 0, 0, lanes);
+    activate_expect(1, 0, "code2_mech_other_phase");
     // det against the detectors of the lane's own phase
     lanes[0] = lane_word(0, 0, 1, 0, 1, 40);
     write_beat(1, 0, 0, lanes);
@@ -1000,10 +1053,10 @@ module tb_sched_store;
     write_word(1, 7, KIND_SLOT_HEADER, 0, word);
     activate_expect(1, 3, "code3_phases_seven");
     write_word(1, 7, KIND_SLOT_HEADER, 0, gold[word_addr(1, 7, KIND_SLOT_HEADER, 0)]);
-    write_word(1, 1, KIND_PHASE_HEADER, 0, phase_header_word(288, 96, 130, 0));
+    write_word(1, 1, KIND_PHASE_HEADER, 0, phase_header_word(288, 96, 160, 0));
     activate_expect(1, 3, "code3_beats_zero");
-    write_word(1, 1, KIND_PHASE_HEADER, 0, phase_header_word(288, 96, 130, 9));
-    activate_expect(1, 3, "code3_beats_nine");
+    write_word(1, 1, KIND_PHASE_HEADER, 0, phase_header_word(288, 96, 160, 8));
+    activate_expect(1, 3, "code3_beats_eight");
     write_word(1, 1, KIND_PHASE_HEADER, 0, gold[word_addr(1, 1, KIND_PHASE_HEADER, 0)]);
     // a phase beyond the phase count may hold anything
     write_word(1, 4, KIND_PHASE_HEADER, 0, phase_header_word(0, 0, 0, 0));
@@ -1108,7 +1161,7 @@ module tb_sched_store;
 
   task automatic restore_phase(int unsigned slot, int unsigned phase);
     write_word(slot, phase, KIND_PHASE_HEADER, 0, gold[word_addr(slot, phase, KIND_PHASE_HEADER, 0)]);
-    for (int beat = 0; beat < int'(LIMIT_BEATS); beat++) begin
+    for (int beat = 0; beat < int'(IMAGE_BEAT_COUNT); beat++) begin
       restore_beat(slot, phase, beat);
     end
   endtask
@@ -1166,8 +1219,8 @@ module tb_sched_store;
   endtask
 
   // a phase at every limit passes, one more check, detector, mechanism or lane fails with code 6;
-  // nine edges on one bank need nine beats, so they fail with code 3 in nine beats and code 1
-  // in eight
+  // eight edges on one bank need eight beats, so they fail with code 3 in eight beats and code 1
+  // in seven
   task automatic test_limits();
     logic [31:0] lanes[LANES];
     logic [63:0] header;
@@ -1175,6 +1228,7 @@ module tb_sched_store;
     gen_limit_image(3, 2);
     load_slot(3);
     activate_expect(3, 0, "limits");
+    $display("scan of the limit image: %0d cycles", scan_cycles);
     if (slot_state[3] != SLOT_ACTIVE) begin
       $fatal(1, "limits: slot 3 not active");
     end
@@ -1201,21 +1255,80 @@ module tb_sched_store;
     restore_beat(3, 0, 6);
     activate_expect(3, 0, "limits_restored");
 
-    // bank load of nine
-    clear_lanes(lanes);
-    for (int beat = 0; beat < int'(LIMIT_BEATS); beat++) begin
-      lanes[0] = lane_word(beat % 2 == 0 ? 0 : 128, 0, 1, 0, 1, beat);
+    // bank load of eight, key 0 at back 0 and 1, the eighth edge in beat 6 or in beat 7
+    for (int beat = 0; beat < int'(IMAGE_BEAT_COUNT); beat++) begin
+      clear_lanes(lanes);
+      lanes[0] = lane_word(beat % 2 == 0 ? 0 : key_mech(0, 1), beat % 2, 1, 0, 1, beat);
       if (beat == LIMIT_BEATS - 1) begin
-        lanes[1] = lane_word(0, 0, 1, 0, 1, beat + 1);
+        lanes[1] = lane_word(160, 0, 1, 0, 1, beat + 1);
       end
       write_beat(1, 2, beat, lanes);
     end
-    write_word(1, 2, KIND_PHASE_HEADER, 0, phase_header_word(50, 20, 200, LIMIT_BEATS));
-    activate_expect(1, 1, "bank_load_eight_beats");
-    write_word(1, 2, KIND_PHASE_HEADER, 0, phase_header_word(50, 20, 200, LIMIT_BEATS + 1));
-    activate_expect(1, 3, "bank_load_nine_beats");
+    write_word(1, 2, KIND_PHASE_HEADER, 0, phase_header_word(50, 20, 200, 7));
+    activate_expect(1, 1, "bank_load_seven_beats");
+    clear_lanes(lanes);
+    lanes[0] = lane_word(key_mech(0, 1), 1, 1, 0, 1, 6);
+    write_beat(1, 2, 6, lanes);
+    lanes[0] = lane_word(160, 0, 1, 0, 1, 7);
+    write_beat(1, 2, 7, lanes);
+    activate_expect(1, 0, "bank_load_seven_of_eight_beats");
+    write_word(1, 2, KIND_PHASE_HEADER, 0, phase_header_word(50, 20, 200, 8));
+    activate_expect(1, 3, "bank_load_eight_beats");
     restore_phase(1, 2);
     activate_expect(1, 0, "bank_load_restored");
+  endtask
+
+  // a stored profile image, one word a line as a byte address and the word in hex, loaded into
+  // the given slot whatever slot it was written for; the activate word is left to the caller
+  task automatic load_image_file(string option, int unsigned slot);
+    string path;
+    string line;
+    int fd;
+    int unsigned words;
+    if (!$value$plusargs({option, "=%s"}, path)) begin
+      $fatal(1, "no +%s given", option);
+    end
+    for (int unsigned word = 0; word < (1 << 17); word++) begin
+      gold[(slot << 17) | word] = '0;
+    end
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $fatal(1, "cannot open %s", path);
+    end
+    words = 0;
+    while ($fgets(line, fd) != 0) begin
+      logic [31:0] addr;
+      logic [63:0] data;
+      if (line.len() < 2 || line[0] == "#") begin
+        continue;
+      end
+      if ($sscanf(line, "%h %h", addr, data) != 2 || addr[2:0] != 0 || addr[31:22] != 0) begin
+        $fatal(1, "%s: bad line '%s'", path, line);
+      end
+      if (addr[16:14] != 3'(KIND_ACTIVATE)) begin
+        gold[(slot << 17) | 32'(addr[19:3])] = data;
+        words++;
+      end
+    end
+    $fclose(fd);
+    if (words == 0) begin
+      $fatal(1, "%s holds no image word", path);
+    end
+    $display("%s: %0d words", path, words);
+    load_slot(slot);
+  endtask
+
+  // the 12x18 honeycomb profile as compiled for eight beats a slice (code 3) and for seven
+  task automatic test_profiles();
+    load_image_file("image_eight_beats", 3);
+    activate_expect(3, 3, "honeycomb_eight_beats");
+    $display("scan of the eight-beat image: %0d cycles", scan_cycles);
+    load_image_file("image_seven_beats", 3);
+    activate_expect(3, 0, "honeycomb_seven_beats");
+    $display("scan of the seven-beat image: %0d cycles", scan_cycles);
+    if (slot_state[3] != SLOT_ACTIVE) begin
+      $fatal(1, "profiles: slot 3 not active");
+    end
   endtask
 
   task automatic test_late_ack();
@@ -1514,8 +1627,8 @@ module tb_sched_store;
     test_partial_strobe();
     announce("selection");
     test_selection();
-    announce("r8_bank_collision");
-    test_r8_bank_collision();
+    announce("bank_collision");
+    test_bank_collision();
     announce("check_codes");
     test_check_codes();
     announce("split_checks");
@@ -1532,6 +1645,8 @@ module tb_sched_store;
     test_reset_mid_burst();
     announce("random");
     test_random(10, 40);
+    announce("profiles");
+    test_profiles();
 
     if (bursts_checked < 500 || flits_checked < 10000 || fences_seen < 20 ||
         continued_beats == 0) begin

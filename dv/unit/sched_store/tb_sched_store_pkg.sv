@@ -5,8 +5,9 @@ package tb_sched_store_pkg;
   localparam int unsigned SLOTS = PROFILES;
   localparam int unsigned WORD_SPACE = 1 << 19;
   localparam int unsigned WORDS_PER_BEAT = 64;
-  // a slot moves the posterior banks by the stride of 289, modulo the 128 banks
-  localparam int unsigned BankShift = 289 % 128;
+  // posterior banks, and the bank stride of one round back
+  localparam int unsigned BANK_COUNT = 160;
+  localparam int unsigned ROUND_STRIDE = 289;
   localparam int unsigned KIND_SLOT_HEADER = 0;
   localparam int unsigned KIND_PHASE_HEADER = 1;
   localparam int unsigned KIND_DETECTORS = 2;
@@ -20,12 +21,12 @@ package tb_sched_store_pkg;
   localparam int unsigned LIMIT_DETS = 96;
   localparam int unsigned LIMIT_MECHS = 288;
   localparam int unsigned LIMIT_LANES = 864;
-  localparam int unsigned LIMIT_BEATS = 8;
-  // 864 lanes fill seven beats
-  localparam int unsigned LIMIT_IMAGE_BEATS = 7;
+  localparam int unsigned LIMIT_BEATS = 7;
   localparam int unsigned LIMIT_CHECK_LANES = 12;
+  // the beat table and the continued field keep room for eight beats
+  localparam int unsigned IMAGE_BEAT_COUNT = 8;
   localparam int unsigned BEAT_TABLE_WORDS = LIMIT_BEATS * WORDS_PER_BEAT;
-  localparam int unsigned BEAT_MAP_WORDS = BEAT_TABLE_WORDS;
+  localparam int unsigned BEAT_MAP_WORDS = IMAGE_BEAT_COUNT * WORDS_PER_BEAT;
 
   // one AXI write burst as the drivers send it
   class axi_burst;
@@ -129,6 +130,18 @@ package tb_sched_store_pkg;
     return int'(((int'(phase) - int'(steps)) % int'(phases) + int'(phases)) % int'(phases));
   endfunction
 
+  // (mech - 289 back) mod 160
+  function automatic int unsigned bank_key(int unsigned mech, int unsigned back);
+    int key;
+    key = (int'(mech) - int'(ROUND_STRIDE * back)) % int'(BANK_COUNT);
+    return key < 0 ? int'(BANK_COUNT) + key : key;
+  endfunction
+
+  // the lowest mechanism of a key at a lookback
+  function automatic int unsigned key_mech(int unsigned key, int unsigned back);
+    return (key + ROUND_STRIDE * back) % BANK_COUNT;
+  endfunction
+
   function automatic logic [31:0] garbage_lane();
     logic [31:0] word;
     word = 32'(rnd64());
@@ -136,23 +149,20 @@ package tb_sched_store_pkg;
     return word;
   endfunction
 
-  // a lane of a check, its bank given and its mechanism and reach random
-  function automatic logic [31:0] random_lane(int unsigned bank, int unsigned read_mechs[7],
+  // a lane of a check, its bank key given and its mechanism and reach random
+  function automatic logic [31:0] random_lane(int unsigned key, int unsigned read_mechs[7],
                                               bit first, int unsigned det);
     int unsigned back;
     int unsigned mech;
     back = rnd_range(0, MAX_LOOKBACK);
-    mech = (bank + BankShift * back) % LANES;
-    if (mech + LANES < read_mechs[back] && chance(50)) begin
-      mech += LANES;
-      if (mech + LANES < read_mechs[back] && chance(50)) begin
-        mech += LANES;
-      end
+    mech = key_mech(key, back);
+    if (mech + BANK_COUNT < read_mechs[back] && chance(50)) begin
+      mech += BANK_COUNT;
     end
     return lane_word(mech, back, first, chance(50), 1'b1, det);
   endfunction
 
-  function automatic void shuffle(ref int unsigned values[LANES], input int unsigned count);
+  function automatic void shuffle(ref int unsigned values[BANK_COUNT], input int unsigned count);
     for (int i = int'(count) - 1; i > 0; i--) begin
       int unsigned j;
       int unsigned t;
@@ -179,7 +189,7 @@ package tb_sched_store_pkg;
     for (int p = 0; p < PHASES; p++) begin
       c[p] = checks[p] != 0 ? checks[p] : rnd_range(1, LIMIT_CHECKS);
       d[p] = dets[p] != 0 ? dets[p] : rnd_range(1, LIMIT_DETS);
-      m[p] = mechs[p] != 0 ? mechs[p] : rnd_range(LANES, LIMIT_MECHS);
+      m[p] = mechs[p] != 0 ? mechs[p] : rnd_range(BANK_COUNT, LIMIT_MECHS);
       b[p] = beats[p] != 0 ? beats[p] : rnd_range(1, LIMIT_BEATS);
     end
 
@@ -188,7 +198,7 @@ package tb_sched_store_pkg;
     gold[word_addr(slot, 7, KIND_SLOT_HEADER, 0)] = header;
 
     for (int p = 0; p < PHASES; p++) begin
-      int unsigned det_order[LANES];
+      int unsigned det_order[BANK_COUNT];
       int unsigned det_next;
       int unsigned read_mechs[7];
       int unsigned lanes_left;
@@ -206,7 +216,7 @@ package tb_sched_store_pkg;
       // beats: checks of 1 to 12 lanes, every valid lane of a beat in its own bank and every
       // check with a detector of its own, until the phase runs out of detectors or lanes; a full
       // beat before the last may continue its last check into the next beat
-      for (int i = 0; i < LANES; i++) begin
+      for (int i = 0; i < int'(BANK_COUNT); i++) begin
         det_order[i] = i;
       end
       shuffle(det_order, d[p]);
@@ -221,15 +231,17 @@ package tb_sched_store_pkg;
       for (int beat = 0; beat < LIMIT_BEATS; beat++) begin
         logic [31:0] lanes[LANES];
         if (p < int'(phases) && beat < int'(b[p])) begin
-          int unsigned banks[LANES];
+          int unsigned banks[BANK_COUNT];
           int unsigned filled;
           int unsigned count;
           bit split;
-          for (int i = 0; i < LANES; i++) begin
+          for (int i = 0; i < int'(BANK_COUNT); i++) begin
             banks[i] = i;
+          end
+          for (int i = 0; i < LANES; i++) begin
             lanes[i] = garbage_lane();
           end
-          shuffle(banks, LANES);
+          shuffle(banks, BANK_COUNT);
           split = splits && beat + 1 < int'(b[p]) && chance(30) && lanes_left >= LANES + 1;
           count = chance(10) ? 0 : (chance(20) ? LANES : rnd_range(1, LANES));
           if (split) begin
@@ -351,10 +363,13 @@ package tb_sched_store_pkg;
         int unsigned back;
         int unsigned mech;
         det = i / 9;
-        back = i % LANES == 31 ? 0 : rnd_range(0, MAX_LOOKBACK);
-        // the lane's position in its beat is its bank
-        mech = (i % LANES + BankShift * back) % LANES + (chance(50) ? LANES : 0);
-        if (i % LANES == 31) begin
+        back = i % LANES == LANES - 1 ? 0 : rnd_range(0, MAX_LOOKBACK);
+        // the lane's position in its beat is its bank key
+        mech = key_mech(i % LANES, back);
+        if (mech + BANK_COUNT < LIMIT_MECHS && chance(50)) begin
+          mech += BANK_COUNT;
+        end
+        if (i % LANES == LANES - 1) begin
           mech = LIMIT_MECHS - 1;
         end
         lanes[i] = lane_word(mech, back, i % 9 == 0, chance(50), 1'b1, det);
@@ -369,7 +384,7 @@ package tb_sched_store_pkg;
         gold[word_addr(slot, p, KIND_BEATS, w)] = rnd64();
       end
       gold[word_addr(slot, p, KIND_PHASE_HEADER, 0)] =
-          phase_header_word(LIMIT_CHECKS, LIMIT_DETS, LIMIT_MECHS, LIMIT_IMAGE_BEATS, continued);
+          phase_header_word(LIMIT_CHECKS, LIMIT_DETS, LIMIT_MECHS, LIMIT_BEATS, continued);
       for (int w = 0; w < 288; w++) begin
         logic [63:0] word;
         word = '0;
@@ -437,17 +452,17 @@ package tb_sched_store_pkg;
         fault[3] = 1;
       end else begin
         // a continued flag on the last beat or past it
-        for (int beat = int'(beats[p]) - 1; beat < int'(LIMIT_BEATS); beat++) begin
+        for (int beat = int'(beats[p]) - 1; beat < int'(IMAGE_BEAT_COUNT); beat++) begin
           if (continued[p][beat]) begin
             fault[5] = 1;
           end
         end
         for (int beat = 0; beat < int'(beats[p]); beat++) begin
-          bit used[LANES];
+          bit used[BANK_COUNT];
           bit seen_invalid;
           bit follows;
           follows = beat > 0 && continued[p][beat-1];
-          for (int i = 0; i < LANES; i++) begin
+          for (int i = 0; i < int'(BANK_COUNT); i++) begin
             used[i] = 0;
           end
           seen_invalid = 0;
@@ -504,15 +519,15 @@ package tb_sched_store_pkg;
             if (back > MAX_LOOKBACK) begin
               fault[4] = 1;
             end else begin
-              int bank;
+              int unsigned key;
               if (mech >= mechs[earlier(p, back, phases)]) begin
                 fault[2] = 1;
               end
-              bank = ((int'(mech) - BankShift * int'(back)) % 128 + 128) % 128;
-              if (used[bank]) begin
+              key = bank_key(mech, back);
+              if (used[key]) begin
                 fault[1] = 1;
               end
-              used[bank] = 1;
+              used[key] = 1;
             end
           end
         end
