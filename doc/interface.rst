@@ -58,7 +58,7 @@ The other limits are fixed in every build.
    * - edges per round
      - 864
    * - beats per round, of 128 lanes each
-     - 8
+     - 7
    * - terms per detector
      - 12
    * - rounds a detector term or an edge reaches back
@@ -68,9 +68,8 @@ The other limits are fixed in every build.
    * - phases per profile
      - 6
 
-A round slice (the beats of one phase) may have up to 8 beats, and every
-job is charged for 8 beats a slice whatever its image uses. The architecture
-aimed at 7 beats a slice, which the shipped 12x18 honeycomb does not reach.
+A round slice (the beats of one phase) may have up to 7 beats, and every
+job is charged for 7 beats a slice whatever its image uses.
 
 Ports
 -----
@@ -568,7 +567,7 @@ of them is taken.
    * - 3 beats
      - 0 to 5
      - 512
-     - word ``64 b + l / 2`` holds lane ``l`` of beat ``b`` (0 to 7), even lanes in bits 31:0
+     - word ``64 b + l / 2`` holds lane ``l`` of beat ``b`` (0 to 7), even lanes in bits 31:0, beat 7 unused
    * - 4 priors
      - 0 to 5
      - 24
@@ -649,9 +648,17 @@ reaches of an image must keep to the limits given under Configuration, and
 the load-time checks refuse an image that breaks them. A detector term of
 round ``r`` with offset ``k`` reads check ``check`` of round ``r - k``. A beat
 lane of a check of round ``r`` is an edge to mechanism ``mech`` of round
-``r - back``. No two valid lanes of one beat may map to the same bank,
-``(mech - 33 back) mod 128``, so a phase needs at least as many beats as its
-busiest bank has edges.
+``r - back``.
+
+The posteriors are held in 160 banks. Two valid lanes of one beat use the
+same bank exactly when their bank keys ``(mech - 289 back) mod 160`` are
+equal, in whichever window slot the beat is run, and no two valid lanes of a
+beat may do so. A phase therefore needs at least as many beats as its busiest
+bank has edges.
+
+The beat table keeps room for 8 beats, but a phase may use only 7. Words of
+beat 7 are accepted with ``OKAY`` and then dropped, and a phase header with a
+beat count of 8 fails activation.
 
 The valid lanes of a beat are lanes 0 to n - 1. Each check occupies
 contiguous lanes that begin at a lane with ``first`` set and run up to the
@@ -691,11 +698,11 @@ ended.
    * - code
      - failed check
    * - 1
-     - two valid lanes of one beat map to one bank, that is ``(mech - 33 back) mod 128`` repeats
+     - two valid lanes of one beat map to one bank, that is ``(mech - 289 back) mod 160`` repeats
    * - 2
      - an index out of range: ``det`` at or beyond the phase's detectors, a lane's ``mech`` at or beyond the mechanisms of the phase it reads, or a term's ``check`` at or beyond the checks of the phase it reads
    * - 3
-     - a phase count of 0 or above 6, or a beat count of a used phase of 0 or above 8
+     - a phase count of 0 or above 6, or a beat count of a used phase of 0 or above 7
    * - 4
      - a term offset or lane ``back`` above the limit on reaching back
    * - 5
@@ -711,14 +718,17 @@ with these exceptions. A phase count that fails code 3 stops every other
 check, and the lanes of a phase whose beat count fails code 3 are not read. A
 term whose offset is above the limit on reaching back is left out of the
 ``check`` index test, and a lane whose ``back`` is above it is left out of the
-``mech`` index test and the bank test.
+``mech`` index test and the bank test. The bank test covers every other
+valid lane, including lanes whose edges a window later masks (at a start or
+swap boundary, for example). It reduces the whole 9-bit ``mech`` field, so a
+lane with ``mech`` of 288 or more whose key repeats is reported with code 1
+rather than code 2.
 
-A phase within the edge limit needs at most 7 beats by its lane count (864
-edges over 128 lanes), so only its bank load can need 8. A phase whose
-busiest bank has more than 8 edges cannot be placed in 8 beats, so it is
-refused either with code 3 (a beat count above 8) or with code 1 (two edges
-of one bank in a beat). A phase of 8 beats that passes the other checks is
-accepted.
+A phase within the edge limit fits 7 beats by its lane count (864 edges over
+128 lanes), so only its bank load can need more. A phase whose busiest bank
+has more than 7 edges cannot be placed in 7 beats, so it is refused either
+with code 3 (a beat count of 8, which the image has room for) or with code 1
+(two edges of one bank in a beat).
 
 Profile selection
 ~~~~~~~~~~~~~~~~~

@@ -87,11 +87,17 @@ registered, so a new address can be taken every second cycle.
 A started burst takes one beat per cycle. A refused burst takes its beats and
 writes nothing. In an accepted burst a beat with ``wstrb`` all ones is written
 and sent as one table flit, and any other beat is dropped and marks the
-response ``SLVERR``. The beat table holds the 8 beats a phase may have. The burst length comes from ``awlen``, and ``wlast`` is
+response ``SLVERR``. The burst length comes from ``awlen``, and ``wlast`` is
 only checked by an assertion. Table flits leave through a two-entry buffer
 whose ready is registered, so ``wready`` does not depend on ``table_ready_i``
 in the same cycle. The first successful table write moves the slot to
 ``LOADING``.
+
+The beat table has room for 8 beats, of which a phase may use 7. Words of
+beat 7 (index 448 to 511) are written like any other word, so they move the
+slot to ``LOADING`` and get ``OKAY``, but they are neither sent as table flits
+nor copied for the checks. A phase header with 8 beats is refused only at
+activation.
 
 Write responses are held in a queue of four entries in burst order. An entry
 is returned when its burst has taken every beat, and for an activation when
@@ -133,7 +139,7 @@ two RAMs behind ``fbp_ram_1r1w``, with only the fields the checks read.
    * - storage
      - size
    * - beat lanes
-     - 12,288 rows of two 21-bit lanes (4 slots, 6 phases, 512 words)
+     - 10,752 rows of two 21-bit lanes (4 slots, 6 phases, 448 words)
    * - detector terms
      - 6,912 rows of four 13-bit terms (4 slots, 6 phases, 288 words)
    * - headers
@@ -141,24 +147,56 @@ two RAMs behind ``fbp_ram_1r1w``, with only the fields the checks read.
 
 The scan first reads the phase count. A count of 0 or above 6 ends the scan
 with code 3. Otherwise the headers of the phases below the count are judged
-at once from the flops: a beat count of 0 or above 8 gives code 3 and that
+at once from the flops: a beat count of 0 or above 7 gives code 3 and that
 phase's beats are skipped, a check, detector or mechanism count above 288, 96
 or 288 gives code 6, and a ``continued`` bit at or above the beat count minus
 one gives code 5. Two pipelined scanners then run at once. The lane scanner
 reads one word, that is two lanes, per cycle over every beat below the beat
 count of every phase. The term scanner reads one word of four terms per cycle
 over words 0 to ``3 d - 1`` of every phase, with ``d`` the detector count
-clamped to 96. The lane RAM is read at row ``512 g + word`` and the term RAM
-at row ``288 g + word``, with ``g = 6 slot + phase``. A full slot takes about 2,700 cycles.
+clamped to 96. The lane RAM is read at row ``448 g + word`` and the term RAM
+at row ``288 g + word``, with ``g = 6 slot + phase``. A scan takes the longer
+scanner's word count plus 6 cycles when the lanes are longer, and plus 5 when
+the terms are. The shipped 12x18 honeycomb profile (6 phases of 7 beats) takes
+2,694 cycles, and its 8-beat image, whose lanes are not read, takes 1,301
+(``make test-sched_store``).
 
 Only valid lanes and valid terms are checked. A lane or term that reaches more
 than six rounds back gives code 4 and takes no part in the bank and range
 checks. The phase a lane or term reads is found by subtracting its offset
-modulo the phase count. A 128-bit mask per beat records the banks of the
-valid lanes, and a lane whose bank is already set gives code 1. A 128-bit mask
-per phase records the detectors of the checks begun so far (``det`` of each
-valid lane with ``first``), and a check whose detector is already set gives
-code 5.
+modulo the phase count. A 128-bit mask per phase records the detectors of the
+checks begun so far (``det`` of each valid lane with ``first``), and a check
+whose detector is already set gives code 5.
+
+The lane scanner runs in three stages after the RAM read. The bank test
+compares bank keys ``(mech - 289 back) mod 160``, which match for two lanes
+exactly when they share a bank in any window slot. The key is formed in stage
+2 without a divider.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - 1
+     - the phase each lane reads, from the RAM output
+   * - 2
+     - ``mech mod 160`` by comparing the 9-bit field with 160, 320 and 480 and subtracting, then subtraction of the lookback's bank move ``289 back mod 160`` (0, 129, 98, 67, 36, 5 and 134 for ``back`` 0 to 6), adding 160 to a negative difference
+   * - 3
+     - range, layout and bank checks, with a 160-bit mask per beat of the keys of its valid lanes, where a lane whose key is already set gives code 1
+
+A word's faults reach the fault flops four cycles after its read address. The
+key mask is cleared after the last word of each beat rather than at its first
+word, so the clear does not lie on the path through the key select. Stage 1
+holds no key logic, because the RAM's row select already takes most of that
+cycle. In the unit timing run (``make synth-unit
+SYNTH_TOP=fbp_sched_store_check``) every lane stage has at least 377 ps of
+slack against 1,667 ps, with 740 ps at the key flops and 286 ps at the fault
+flops. The same report gives the scan word counters (``lane_word_q``,
+``term_word_q``) negative slack, because it reads the netlist as written and
+one inverter there drives about 86 loads unbuffered. The run's own estimate,
+which buffers such nets, meets the clock for the whole unit with 3 ps to
+spare.
 
 The lane scanner carries four values from one word to the next: the gap flag
 (an invalid lane seen in the beat), the run length of the open check, the
@@ -228,14 +266,14 @@ load-time check is a direct loop over the image.
      - partial ``wstrb`` in a data burst and on the activate word
    * - ``selection``
      - selection of a slot that is not active and of a patch out of range, slots in use by a pending selection, an active selection and ``slot_busy_i``, ``select_taken_i`` before and after a new selection, activation of an emptied slot
-   * - ``r8_bank_collision``
-     - a collision made only by ``back`` (mech 33 back 1 against mech 0 back 0), its near misses, a full beat of 128 lanes
+   * - ``bank_collision``
+     - pairs against mech 0 at back 0: mech 160 and mech 129 at back 1 (code 1), mech 128 and mech 33 at back 1 (accepted), the colliding ``mech`` at every ``back`` with the keys on either side, the same against mech 159 (key 159, whose difference wraps), ``mech`` 320 and 480 (code 1) and 481 (code 2), and full beats of 128 lanes over keys 0 to 127 and over keys 0 to 63 with 96 to 159, each with a collision between the last lanes
    * - ``check_codes``
      - crafted images for codes 2 to 5, with a near miss for each, one detector in two checks of a phase (in one beat and across beats) and in two phases, and two failing checks at once, each failure followed by an activation that passes and clears the code
    * - ``split_checks``
      - a check split over two beats at 11, 12 and 13 lanes in all, ``continued`` on the last beat, past the beat count, on the wrong beat and missing, a continued beat of 127 lanes, and lane 0 after a continued beat with ``first`` set, another ``det`` or invalid
    * - ``limits``
-     - an image at every limit in two phases (288 checks, 96 detectors, 288 mechanisms, 864 lanes in 7 beats with a split check at every beat boundary), then one more check, detector, mechanism, lane or beat, and nine edges of one bank in 8 beats (code 1) and in 9 beats (code 3)
+     - an image at every limit in two phases (288 checks, 96 detectors, 288 mechanisms, 864 lanes in 7 beats with a split check at every beat boundary and keys 0 to 127 once a beat), then one more check, detector, mechanism, lane or beat, and eight edges of one bank in 7 beats (code 1) and in 8 beats, the eighth written to beat 7 (code 0 with a beat count of 7, code 3 with 8)
    * - ``late_ack``
      - one replica acknowledges the fence after the scan has ended, with bursts for another slot and the same slot queued behind
    * - ``race``
@@ -244,3 +282,5 @@ load-time check is a direct loop over the image.
      - 40 rounds of 40 random bursts with random slots in use, faults, activations and deactivations
    * - ``reset_mid_burst``
      - reset asserted between clock edges in a 200-beat burst, then an address in the first cycle after reset
+   * - ``profiles``
+     - the stored 12x18 honeycomb image compiled for 8 beats a slice (code 3) and for 7 (code 0), loaded from the files named in the test's ``plusargs``

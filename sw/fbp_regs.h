@@ -143,7 +143,7 @@
 #define FBP_PHASE_MECHANISMS(n)     (((uint64_t)(n) & 0xFFFFu) << 32)
 #define FBP_PHASE_BEATS(n)          (((uint64_t)(n) & 0xFFu) << 48)
 #define FBP_PHASE_CONTINUED(b)      ((uint64_t)1u << (56u + (uint32_t)(b)))
-#define FBP_PHASE_BEATS_MAX         8u
+#define FBP_PHASE_BEATS_MAX         7u
 #define FBP_PHASE_CHECKS_MAX        288u
 #define FBP_PHASE_DETECTORS_MAX     96u
 #define FBP_PHASE_MECHANISMS_MAX    288u
