@@ -249,7 +249,11 @@ random gaps on AW and W, random ``bready`` and ``table_ready_i``, and fence
 acknowledges after random delays. A model in the testbench applies every
 burst in order to its own image of the slots and predicts each response,
 table flit, slot state, error code, phase count and pending selection. Its
-load-time check is a direct loop over the image.
+load-time check is a direct loop over the image. Each of these faults, put
+into a copy of the check's RTL, fails the test at seeds 1 and 2: the key
+without its wrap, without the top compare of ``mech mod 160``, computed by the
+former rule ``(mech - 33 back) mod 128`` or with its top bit dropped, a beat
+limit of 8, and a key mask never cleared.
 
 .. list-table::
    :header-rows: 1
