@@ -589,13 +589,16 @@ module fbp_sched_store_check
   end
 
   // lane stage 3: ranges, layout and bank use within the beat
-  logic [       BANKS-1:0] bank_used_q;
+  // widened to every value of a key, so that no read leaves it
+  localparam int unsigned KEY_SPAN = 1 << BANK_W;
+
+  logic [    KEY_SPAN-1:0] bank_used_q;
   logic [       RUN_W-1:0] run_q;
   logic                    gap_q;
   logic [  (1<<DET_W)-1:0] det_seen_q;
   logic [       DET_W-1:0] check_det_q;
   logic [LANE_COUNT_W-1:0] lane_count_q;
-  logic [       BANKS-1:0] bank_used;
+  logic [    KEY_SPAN-1:0] bank_used;
   logic [       RUN_W-1:0] run;
   logic                    gap;
   logic [  (1<<DET_W)-1:0] det_seen;
