@@ -466,8 +466,12 @@ make later records late.
      - ``patch``
      - patch index
 
-In a decision record ``fault_cause`` is zero. In a fault record every field
-other than ``patch``, ``first_round``, ``fault`` and ``fault_cause`` is zero.
+In a decision record ``fault_cause`` is zero. In a fault record ``fault`` is 1,
+``fault_cause`` is 1 to 3 as in ``P_STATUS``, and ``latency``, ``iterations``,
+``final``, ``late``, ``failed``, ``observables``, ``rounds`` and the reserved bits
+are 0. Its ``first_round`` equals ``P_STATUS.expected`` while the patch is
+``FAULTED``. For ``DET_FULL`` it can be one less, because a packet of the
+patch whose first beat came before the fault can still be accepted.
 
 A job whose reserved extra iterations are revoked (see the scheduling chapter)
 gives a record with ``failed`` set and the iterations it ran, never fewer than
@@ -1066,6 +1070,12 @@ The counters are 32 bits and stop at 0xFFFF_FFFF. The per-patch counters and
 ``MAX_LATENCY`` are cleared by reset and at the end of the patch's flush, and
 ``MALFORMED`` and ``STALE`` by reset only.
 
+``COMMITS``, ``FAILURES`` and ``LATE`` count a record from the cycle in which it
+is first offered on the frame port. ``MAX_LATENCY`` takes the record's
+``latency`` one cycle later, so a read in the cycle in which the record is
+first offered returns the maximum without it, and a read in any later cycle
+includes it.
+
 A write to ``ITER`` with ``guaranteed`` 0 or above ``maximum``, or with
 ``maximum`` above 32, gets ``PSLVERR`` and leaves ``ITER`` as it was. A
 maximum above 32 is refused, not clamped. The top-level tests ``iter_fields``
@@ -1110,12 +1120,18 @@ described under Faults and flush.
      - the write succeeds and the new values apply to the experiment that the round starts
    * - a write to ``ITER``, or to a patch's ``P_WEIGHT`` or ``P_PERIOD``, and the jobs it applies to
      - a job whose window's last round arrives after the write uses the new value. An earlier job may use either value, which is free
-   * - register writes to a patch while it is ``FLUSHING``
-     - ``W`` and ``C`` changes get ``PSLVERR``, and ``P_PROFILE``, ``P_PERIOD`` and ``P_WEIGHT`` writes take effect and are kept. The value of ``enable`` when the flush ends decides between ``ARMED`` and ``DISABLED``
-   * - a counter increment or a new ``MAX_LATENCY`` and the end of the patch's flush
-     - the register is cleared and the update is lost
+   * - a ``P_CTRL`` write to a patch while it is ``FLUSHING``
+     - a write that changes ``W`` or ``C`` gets ``PSLVERR`` and changes nothing. Otherwise ``enable`` takes the written value, a clear ``enable`` starts no second flush and ``flush`` is ignored. The value of ``enable`` when the flush ends decides between ``ARMED`` and ``DISABLED``
+   * - a ``P_PROFILE``, ``P_PERIOD`` or ``P_WEIGHT`` write to a patch while it is ``FLUSHING``
+     - the write is checked and takes effect as in any other state, and the flush keeps it. An accepted ``P_PROFILE`` selection stays pending and takes effect at the patch's first start round after the flush
+   * - any access to a patch in the first cycle after its flush ends
+     - ``P_CTRL.flush`` reads 0, ``P_STATUS`` reads ``ARMED`` or ``DISABLED`` with ``expected`` and ``fault_cause`` 0, and every counter and ``MAX_LATENCY`` of the patch reads 0. ``P_ACTIVE`` keeps its ``slot`` and ``pending`` bits and reads ``phase`` and ``boundary`` 0. A write of ``W`` and ``C`` within their limits succeeds, and a write of ``flush`` starts a new flush
+   * - a counter or ``MAX_LATENCY`` update of a patch and the end of the patch's flush
+     - the flush ends in the last cycle in which ``P_CTRL.flush`` reads 1. A read in that cycle returns the value before the clear, and an update in that cycle is lost with the clear. Only the ``ROUNDS``, ``DROPS`` or ``REPEATS`` count of a packet that ended during the flush can fall in that cycle, and the clear removes it in any case. Every update from a result whose header was taken before the flush lands before the flush ends, and no update from before the flush lands after it
    * - a write of 1 to an ``IRQ_STATUS`` bit and a new event of that cause in the same cycle
-     - the bit stays set
+     - the bit stays set and reads 1 in the next cycle, and ``irq_o`` stays high without a low cycle while the cause is enabled. A fault or late event falls in the cycle before ``FAULTS`` or ``LATE`` reads the new count, and a store event in the first cycle in which ``STORE_STATUS`` reads the failed slot as ``LOADING``
+   * - a profile burst, or an activate write, to a slot that no patch selects while stored rounds, queued jobs or results of a patch were formed from it
+     - the burst gets ``SLVERR`` and writes nothing, and the slot stays ``ACTIVE``. The rounds are decoded and their observables taken with the slot's tables as they were before the burst. The slot is free a few cycles after the last such round is committed or flushed
 
 Faults and flush
 ----------------
@@ -1141,11 +1157,20 @@ detector memory, committed history and counters (the profile selection is
 kept), advances its epoch (so any result of an older job is discarded) and
 returns the patch to ``ARMED``, or to ``DISABLED`` when ``enable`` is clear.
 
+A result that passes the commit unit's checks with a header taken in or
+before the access cycle of the ``P_CTRL`` write that starts the flush is kept. Its decisions are handed
+to the window manager and its record is delivered before the flush ends,
+however long the gaps between the result's flits and however long the frame
+port is held. A result whose header is taken after that cycle is discarded and
+counted in ``STALE``.
+
 A fault record does not hold the flush. One that is still waiting in the
 commit unit when the flush ends is discarded with the rest, so a fault that
 software flushes while the frame port is held can end without its record. One
-that is already offered on the frame port stays offered, as the stream
-protocol requires, and is taken after the flush has ended. No round, job or
+that is already offered on the frame port stays offered unchanged, as the
+stream protocol requires, and can be taken after the flush has ended, when
+``P_STATUS`` already reads ``ARMED`` or ``DISABLED``. A fault of the patch after
+the flush gives a record of its own behind it. No round, job or
 result of the patch from before the flush changes any state after it, and no
 flush or fault of one patch changes any state of another.
 
