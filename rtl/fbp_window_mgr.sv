@@ -399,6 +399,8 @@ module fbp_window_mgr #(
   end
 
   // profile slots in use
+  // A round counts from the cycle it is stored, because the former no longer reports it then
+  // and the stored rounds below reach the register a cycle later.
   logic [PROFILES-1:0] slot_busy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -409,6 +411,9 @@ module fbp_window_mgr #(
         logic busy;
         busy = 1'b0;
         for (int p = 0; p < Patches; p++) begin
+          if (det_store[p] && int'(det_round_i.profile) == k) begin
+            busy = 1'b1;
+          end
           for (int s = 0; s < DET_SLOTS; s++) begin
             slot_t offset;
             offset = slot_t'(s) - head_q[p];

@@ -350,6 +350,10 @@ module tb_window_mgr;
     end
     expect_fault = 1'b0;
     busy_now = model_slot_busy();
+    // a slot reads busy from the cycle after its round is stored, with no gap behind the former
+    if ((busy_now & ~slot_busy_o) != '0) begin
+      $fatal(1, "slot_busy %b misses stored rounds %b", slot_busy_o, busy_now);
+    end
     if (busy_prev[0] == busy_now && busy_prev[1] == busy_now && busy_prev[2] == busy_now &&
         slot_busy_o != busy_now) begin
       $fatal(1, "slot_busy %b, expected %b", slot_busy_o, busy_now);
