@@ -487,6 +487,26 @@ module fbp_csr
     end
   end
 
+  // latency event, registered ahead of the maximum compare for timing
+  logic latency_valid_q;
+  patch_t latency_patch_q;
+  logic [15:0] latency_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      latency_valid_q <= 1'b0;
+    end else begin
+      latency_valid_q <= latency_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (latency_valid_i) begin
+      latency_patch_q <= latency_patch_i;
+      latency_q       <= latency_i;
+    end
+  end
+
   // per-patch registers, flush and counters
   logic [CFG.patches-1:0] flush_start;
   logic [CFG.patches-1:0] flush_ready;
@@ -585,9 +605,9 @@ module fbp_csr
           if (fault_new[patch] && (counter_q[patch][COUNT_FAULTS] != '1)) begin
             counter_q[patch][COUNT_FAULTS] <= counter_q[patch][COUNT_FAULTS] + 1'b1;
           end
-          if (latency_valid_i && (32'(latency_patch_i) == patch) &&
-              (32'(latency_i) > counter_q[patch][COUNT_LATENCY])) begin
-            counter_q[patch][COUNT_LATENCY] <= 32'(latency_i);
+          if (latency_valid_q && (32'(latency_patch_q) == patch) &&
+              (32'(latency_q) > counter_q[patch][COUNT_LATENCY])) begin
+            counter_q[patch][COUNT_LATENCY] <= 32'(latency_q);
           end
         end
       end
@@ -663,6 +683,13 @@ module fbp_csr
   for (genvar patch = 0; patch < CFG.patches; patch++) begin : g_window_check
     commit_below_window_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) commit_q[patch] < window_q[patch]);
+  end
+
+  // the result holds its patch's flush until its record is taken, so the late maximum is kept
+  for (genvar patch = 0; patch < CFG.patches; patch++) begin : g_latency_check
+    latency_before_flush_end_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        latency_valid_q && (32'(latency_patch_q) == patch) |-> !flush_ready[patch]);
   end
 
   iter_maximum_in_limit_a :
