@@ -174,7 +174,7 @@ Ports
    * - ``slot_busy_o``
      - out
      - 1 per profile slot
-     - a stored round of the profile exists in some patch, registered
+     - a stored round of the profile exists in some patch, from the cycle after the round is stored, and for up to two cycles after it is committed or flushed
    * - ``fault_o``
      - out
      - ``fbp_fault_event_t``
