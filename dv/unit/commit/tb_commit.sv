@@ -5,6 +5,7 @@ module tb_commit;
   localparam fbp_cfg_t CFG = FBP_DEFAULT_CFG;
   localparam int unsigned P = CFG.patches;
   localparam int unsigned WATCHDOG = 400_000;
+  localparam int BEFORE_LAST = 1000;
 
   logic clk;
   logic rst_n;
@@ -102,6 +103,13 @@ module tb_commit;
   bit frame_hold;
   int unsigned sent_lengths[$];
   int unsigned result_stalls;
+  int gap_after;
+  int unsigned gap_cycles;
+  bit gap_each;
+  bit in_gap;
+  int unsigned record_cycle[P];
+  int unsigned decisions_cycle[P];
+  int unsigned gap_flushes;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) cycle <= 0;
@@ -183,6 +191,7 @@ module tb_commit;
           end
           records_seen++;
           record_cycles.push_back(cycle);
+          record_cycle[int'(record_seen.patch)] = cycle;
           if (held[int'(record_seen.patch)] == 0) $fatal(1, "record of a result that was not held");
           held[int'(record_seen.patch)]--;
         end
@@ -190,7 +199,10 @@ module tb_commit;
       if (wm_valid && wm_ready) begin
         if (!wm_in_packet) wm_patch = wm_flit.data[PATCH_W-1:0];
         wm_in_packet = !wm_flit.last;
-        if (wm_flit.last) transfers_owed[int'(wm_patch)]--;
+        if (wm_flit.last) begin
+          transfers_owed[int'(wm_patch)]--;
+          decisions_cycle[int'(wm_patch)] = cycle;
+        end
         if (expected_wm.size() == 0) $fatal(1, "unexpected decision flit");
         if (wm_flit.data !== expected_wm.pop_front()) $fatal(1, "decision flit mismatch");
         if (wm_flit.last !== expected_wm_last.pop_front()) $fatal(1, "decision last mismatch");
@@ -318,8 +330,18 @@ module tb_commit;
       if (f == 0 && !stale && !halted) held[patch]++;
       result_valid = 1'b0;
       if (halted) halt[patch] = 1'b0;
-      if (!gapless && $urandom_range(4) == 0) step();
+      if (f < flits - 1 &&
+          (f == gap_after || (gap_after == BEFORE_LAST && f == flits - 2) || gap_each)) begin
+        // valid low between flits, as a result network stage can leave it
+        in_gap = 1'b1;
+        repeat (gap_each ? $urandom_range(6, 1) : gap_cycles) step();
+        in_gap = 1'b0;
+      end else if (!gapless && $urandom_range(4) == 0) begin
+        step();
+      end
     end
+    gap_after = -1;
+    gap_each  = 1'b0;
   endtask
 
   // the register unit's flush: halt, then one pulse once the commit unit holds nothing of the patch
@@ -369,6 +391,44 @@ module tb_commit;
       $fatal(1, "old-epoch result of patch %0d not discarded", patch);
   endtask
 
+  // A flush asked while a kept result's valid is low between flits. The commit unit holds the
+  // flush across the gap, so the record is taken and the decisions handed over before it ends.
+  task automatic flush_in_gap(int patch, int after, bit each, int unsigned lead, bit hold_frame);
+    int unsigned flushed = 0;
+    int unsigned records_before = records_seen;
+    int unsigned stale_before = stale_seen;
+    ready_percent = 100;
+    gap_after = after;
+    gap_each = each;
+    gap_cycles = 12 + $urandom_range(20);
+    frame_hold = hold_frame;
+    fork
+      send_result(patch, 1'b0, 1'b0);
+      begin
+        while (!in_gap) step();
+        repeat (lead) step();
+        flush_patch(patch);
+        flushed = cycle;
+      end
+      begin
+        if (hold_frame) begin
+          repeat (80) step();
+          frame_hold = 1'b0;
+        end
+      end
+    join
+    if (records_seen != records_before + 1 || stale_seen != stale_before) begin
+      $fatal(1, "flush in a gap of patch %0d: %0d records and %0d stale, expected 1 and 0", patch,
+             records_seen - records_before, stale_seen - stale_before);
+    end
+    if (flushed <= record_cycle[patch] || flushed <= decisions_cycle[patch]) begin
+      $fatal(1, "flush of patch %0d ended at %0d, record at %0d, decisions at %0d", patch, flushed,
+             record_cycle[patch], decisions_cycle[patch]);
+    end
+    gap_flushes++;
+    drain();
+  endtask
+
   task automatic drain();
     int unsigned guard = 0;
     while ((expected_records.size() != 0 || expected_wm.size() != 0) && guard < 20_000) begin
@@ -408,6 +468,13 @@ module tb_commit;
     gapless = 1'b0;
     frame_hold = 1'b0;
     result_stalls = 0;
+    gap_after = -1;
+    gap_cycles = 0;
+    gap_each = 1'b0;
+    in_gap = 1'b0;
+    gap_flushes = 0;
+    foreach (record_cycle[patch]) record_cycle[patch] = 0;
+    foreach (decisions_cycle[patch]) decisions_cycle[patch] = 0;
     repeat (3) step();
     rst_n = 1'b1;
 
@@ -474,6 +541,17 @@ module tb_commit;
     for (int patch = 0; patch < P; patch++) begin
       flush_after_header(patch, patch % 2 == 1);
     end
+
+    // flush while the result's valid is low: after the header, after a middle flit, before the
+    // last flit, and between every flit, with the frame port free and held
+    for (int round = 0; round < 2 * P; round++) begin
+      int where;
+      where = $urandom_range(2);
+      flush_in_gap(round % P, (where == 2) ? BEFORE_LAST : where, round % 4 == 3, $urandom_range(3),
+                   round % 2 == 1);
+    end
+    $display("flush in a gap: %0d results recorded and handed over before their flush ended",
+             gap_flushes);
 
     // fault records: one per fault, after the result in progress
     ready_percent = 30;
