@@ -217,6 +217,42 @@ module fbp_det_former #(
     assert (PATCHES >= 1 && PATCHES <= fbp_pkg::MAX_PATCHES)
     else $fatal(1, "patch count out of range");
   end
+
+  // formed rounds at the port
+  det_patch_in_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      det_valid_o |-> 32'(det_round_o.patch) < PATCHES);
+
+  det_phase_in_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      det_valid_o |-> 32'(det_round_o.phase) < fbp_pkg::PHASES);
+
+  table_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      table_valid_i && !table_ready_o |=> table_valid_i && $stable(
+      table_flit_i
+  ));
+
+  // one round between capture and forming per free load stage and output slot
+  handoff_into_free_load_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) handoff |-> load_free);
+
+  start_with_free_slot_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> $past(slot_free));
+
+  // selections per patch
+  for (genvar p = 0; p < PATCHES; p++) begin : g_selection_check
+    taken_when_pending_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        select_taken_o[p] |-> $past(pending_valid_i[p]));
+
+    // a flush keeps the selection and restarts the phase and boundary
+    flush_keeps_selection_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        flush_i[p] |=> active_valid_o[p] == $past(active_valid_o[p]) &&
+        active_profile_o[p] == $past(active_profile_o[p]) && active_phase_o[p] == '0 &&
+        boundary_round_o[p] == '0);
+  end
 `endif
 
 endmodule
