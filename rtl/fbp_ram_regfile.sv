@@ -53,4 +53,25 @@ module fbp_ram_regfile #(
     $error("no register-file macro of %0d words of %0d bits", WORDS, BITS);
   end
 
+`ifndef SYNTHESIS
+  // The macro returns the old word for a read of the row written on the same edge, so that
+  // meeting is allowed. An unknown enable or address would corrupt the macro's contents.
+  /* verilator lint_off PROCASSINIT */
+  logic checks_on = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk_i) checks_on <= 1'b1;
+
+  enables_known_a :
+  assert property (@(posedge clk_i) checks_on |-> !$isunknown({write_i, read_i}));
+
+  write_addr_in_range_a :
+  assert property (@(posedge clk_i)
+      checks_on && write_i |-> !$isunknown(write_addr_i) && 32'(write_addr_i) < WORDS);
+
+  read_addr_in_range_a :
+  assert property (@(posedge clk_i)
+      checks_on && read_i |-> !$isunknown(read_addr_i) && 32'(read_addr_i) < WORDS);
+`endif
+
 endmodule

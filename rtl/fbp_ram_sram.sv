@@ -60,4 +60,21 @@ module fbp_ram_sram #(
     $error("no single-port macro of %0d words of %0d bits", WORDS, BITS);
   end
 
+`ifndef SYNTHESIS
+  // The macro has one port, so a cycle reads or writes one row and never both. An unknown
+  // enable, write or address would corrupt the macro's contents.
+  /* verilator lint_off PROCASSINIT */
+  logic checks_on = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk_i) checks_on <= 1'b1;
+
+  enable_known_a :
+  assert property (@(posedge clk_i) checks_on |-> !$isunknown(enable_i));
+
+  access_in_range_a :
+  assert property (@(posedge clk_i)
+      checks_on && enable_i |-> !$isunknown({write_i, addr_i}) && 32'(addr_i) < WORDS);
+`endif
+
 endmodule
