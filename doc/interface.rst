@@ -1070,6 +1070,14 @@ The counters are 32 bits and stop at 0xFFFF_FFFF. The per-patch counters and
 ``MAX_LATENCY`` are cleared by reset and at the end of the patch's flush, and
 ``MALFORMED`` and ``STALE`` by reset only.
 
+The ingress decides a packet's counts and fault when its ``tlast`` is accepted,
+and they reach the registers one cycle later. A read returns the packet's
+``ROUNDS``, ``DROPS``, ``REPEATS`` or ``MALFORMED`` count, and the ``FAULTS`` count
+and ``fault_cause`` of its fault, from the second cycle after that ``tlast``,
+while ``P_STATUS`` reads the new state from the first. For a ``DET_FULL`` fault,
+``FAULTS`` reads the new count from the first cycle in which ``P_STATUS`` reads
+``FAULTED``.
+
 ``COMMITS``, ``FAILURES`` and ``LATE`` count a record from the cycle in which it
 is first offered on the frame port. ``MAX_LATENCY`` takes the record's
 ``latency`` one cycle later, so a read in the cycle in which the record is
@@ -1127,7 +1135,7 @@ described under Faults and flush.
    * - any access to a patch in the first cycle after its flush ends
      - ``P_CTRL.flush`` reads 0, ``P_STATUS`` reads ``ARMED`` or ``DISABLED`` with ``expected`` and ``fault_cause`` 0, and every counter and ``MAX_LATENCY`` of the patch reads 0. ``P_ACTIVE`` keeps its ``slot`` and ``pending`` bits and reads ``phase`` and ``boundary`` 0. A write of ``W`` and ``C`` within their limits succeeds, and a write of ``flush`` starts a new flush
    * - a counter or ``MAX_LATENCY`` update of a patch and the end of the patch's flush
-     - the flush ends in the last cycle in which ``P_CTRL.flush`` reads 1. A read in that cycle returns the value before the clear, and an update in that cycle is lost with the clear. Only the ``ROUNDS``, ``DROPS`` or ``REPEATS`` count of a packet that ended during the flush can fall in that cycle, and the clear removes it in any case. Every update from a result whose header was taken before the flush lands before the flush ends, and no update from before the flush lands after it
+     - the flush ends in the last cycle in which ``P_CTRL.flush`` reads 1. A read in that cycle returns the value before the clear, and an update in that cycle is lost with the clear. Only the ``ROUNDS``, ``DROPS`` or ``REPEATS`` count of a packet whose ``tlast`` was accepted in the cycle before can fall in that cycle (see Registers for the cycle in which a count lands), and the clear removes it in any case. Every update from a result whose header was taken before the flush lands before the flush ends, and no update from before the flush lands after it
    * - a write of 1 to an ``IRQ_STATUS`` bit and a new event of that cause in the same cycle
      - the bit stays set and reads 1 in the next cycle, and ``irq_o`` stays high without a low cycle while the cause is enabled. A fault or late event falls in the cycle before ``FAULTS`` or ``LATE`` reads the new count, and a store event in the first cycle in which ``STORE_STATUS`` reads the failed slot as ``LOADING``
    * - a profile burst, or an activate write, to a slot that no patch selects while stored rounds, queued jobs or results of a patch were formed from it
