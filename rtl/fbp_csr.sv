@@ -685,7 +685,8 @@ module fbp_csr
     assert property (@(posedge clk_i) disable iff (!rst_ni) commit_q[patch] < window_q[patch]);
   end
 
-  // the result holds its patch's flush until its record is taken, so the late maximum is kept
+  // the result holds its patch's flush until its record is taken, so the delayed maximum
+  // always lands before the flush clears it
   for (genvar patch = 0; patch < CFG.patches; patch++) begin : g_latency_check
     latency_before_flush_end_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
