@@ -233,7 +233,7 @@ module fbp_det_former #(
       table_flit_i
   ));
 
-  // one round between capture and forming per free load stage and output slot
+  // stage hand-offs
   handoff_into_free_load_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) handoff |-> load_free);
 
