@@ -54,8 +54,9 @@ module fbp_ram_regfile #(
   end
 
 `ifndef SYNTHESIS
-  // The macro returns the old word for a read of the row written on the same edge, so that
-  // meeting is allowed. An unknown enable or address would corrupt the macro's contents.
+  // The macro returns the old word for a read of the row written on the same edge, so a read
+  // and a write of one row in a cycle are allowed. An unknown enable or address would corrupt
+  // the macro's contents.
   /* verilator lint_off PROCASSINIT */
   logic checks_on = 1'b0;
   /* verilator lint_on PROCASSINIT */
