@@ -76,6 +76,14 @@ module fbp_tb_scoreboard
   bit memory_check[MaxPatches];
   int unsigned stored[MaxPatches];
 
+  // record on the frame port, from its first offer until it is taken
+  bit frm_offered = 0;
+  longint frm_offer_cycle;
+  logic [63:0] frm_held;
+
+  // In a fault record only these fields may be nonzero: cause, fault, first round and patch.
+  localparam logic [63:0] FaultFields = 64'h01C0_0000_200F_FFFF;
+
   // faults and records
   // first beat of the packet that faulted the patch, or the flush write
   longint halt_time[MaxPatches];
@@ -85,6 +93,9 @@ module fbp_tb_scoreboard
   int unsigned fault_cause[MaxPatches];
   int unsigned fault_round[MaxPatches];
   bit fault_reported[MaxPatches];
+  int fault_experiment[MaxPatches];
+  bit fault_offered_at_flush[MaxPatches];
+  int unsigned fault_records;
   int unsigned next_round[MaxPatches];
   bit sequence_open[MaxPatches];
   expect_t expected[MaxPatches][$];
@@ -131,6 +142,7 @@ module fbp_tb_scoreboard
       clear_counters(p);
       fault_due[p] = 0;
       fault_reported[p] = 0;
+      fault_offered_at_flush[p] = 0;
       sequence_open[p] = 0;
       node[p] = 0;
       share_arrival[p].delete();
@@ -140,6 +152,7 @@ module fbp_tb_scoreboard
     end
     ctrl_enable = 1;
     malformed_count = 0;
+    fault_records = 0;
     time_known = 0;
   endfunction
 
@@ -224,6 +237,7 @@ module fbp_tb_scoreboard
     fault_due[p] = 1;
     fault_cause[p] = cause;
     fault_round[p] = expected_round[p];
+    fault_experiment[p] = experiment[p];
     halt_time[p] = judged_beat;
     faults_count[p]++;
     faulted_since_flush[p] = 1;
@@ -363,10 +377,13 @@ module fbp_tb_scoreboard
     end
   endfunction
 
+  // A fault record already offered stays offered and is taken after the flush. Any other fault
+  // record of the patch is discarded with the flush.
   function automatic void end_flush(int p);
     state[p] = enable[p] ? ST_ARMED : ST_DISABLED;
     clear_counters(p);
-    fault_due[p] = 0;
+    fault_offered_at_flush[p] = fault_due[p] && frm_offered && frm_held[29] && int'(frm_held[3:0]) == p;
+    fault_due[p] = fault_offered_at_flush[p];
     fault_reported[p] = 0;
     sequence_open[p] = 0;
     end_seen[p] = 0;
@@ -406,17 +423,20 @@ module fbp_tb_scoreboard
     // fault record
     if (data[29]) begin
       if (!fault_due[p]) $fatal(1, "sb: fault record with no fault of the patch: %s", text);
-      if (data[56:54] != 3'(fault_cause[p]) || first != fault_round[p] || rounds != 0)
-        $fatal(
-            1,
-            "sb: fault record %s, expected cause %0d round %04h rounds 0",
-            text,
-            fault_cause[p],
-            fault_round[p]
-        );
+      if ((data & ~FaultFields) != 0)
+        $fatal(1, "sb: fault record with a field set besides patch, first round and cause: %s", text);
+      if (data[56:54] != 3'(fault_cause[p]) || first != fault_round[p])
+        $fatal(1, "sb: fault record %s, expected cause %0d round %04h", text, fault_cause[p],
+               fault_round[p]);
+      fault_records++;
       fault_due[p] = 0;
+      if (fault_offered_at_flush[p]) begin
+        fault_offered_at_flush[p] = 0;
+        $display("[%0d] sb: %s, taken after the patch's flush", now, text);
+        return;
+      end
       fault_reported[p] = 1;
-      drop_experiment(p, experiment[p]);
+      drop_experiment(p, fault_experiment[p]);
       sequence_open[p] = 0;
       $display("[%0d] sb: %s", now, text);
       return;
@@ -512,9 +532,6 @@ module fbp_tb_scoreboard
   longint syn_first_beat;
   int unsigned syn_beats = 0;
   bit syn_malformed = 0;
-  bit frm_offered = 0;
-  longint frm_offer_cycle;
-  logic [63:0] frm_held;
 
   initial begin
     forever begin
