@@ -88,9 +88,10 @@ endtask
 
 // Patch 0 is flushed in the cycle after the commit unit takes the header of its second result,
 // with the frame port free or held from that cycle on for FlushHold cycles. Patches 1 to 3
-// decode beside it. The result may leave as a record before the flush ends, or be discarded
-// and counted in STALE, but no record of the old epoch may leave once the flush has ended, and
-// the patch's next experiment must decode as from a clean start.
+// decode beside it. The commit unit holds that result from its header, so the flush must wait
+// until its record has been taken, and nothing is counted in STALE. No record of the old epoch
+// may leave once the flush has ended, and the patch's next experiment must decode as from a
+// clean start.
 task automatic flush_in_flight_run(bit hold);
   string what = hold ? "held port" : "free port";
   longint header_edge;
@@ -130,6 +131,14 @@ task automatic flush_in_flight_run(bit hold);
   $display(
       "[%0d] flush (%s): seen ended %0d cycles after the header, %0d records of patch %0d before it and %0d while it ran",
       cycle, what, int'(cycle - header_edge), earlier, p, taken - earlier);
+  if (taken != FlushedJob)
+    tb_error($sformatf(
+             "flush (%s): %0d records of patch %0d by the end of its flush, expected %0d, one for each result header taken before the flush",
+             what,
+             taken,
+             p,
+             FlushedJob
+             ));
 
   // the frame port drains before the patch starts again
   wait_cycles(hold ? FlushHold + 1500 : 1500);
@@ -166,9 +175,9 @@ task automatic flush_in_flight_run(bit hold);
                ));
   end
   $display("flush (%s): STALE %0d", what, stale);
-  if (result_headers[p] != u_sb.observed[p].size() + stale)
+  if (result_headers[p] != u_sb.observed[p].size() || stale != 0)
     tb_error($sformatf(
-             "flush (%s): patch %0d had %0d results, %0d records and STALE %0d",
+             "flush (%s): patch %0d had %0d results, %0d records and STALE %0d, expected a record of every result and STALE 0",
              what,
              p,
              result_headers[p],
