@@ -94,7 +94,9 @@ module fbp_tb_scoreboard
   int unsigned fault_round[MaxPatches];
   bit fault_reported[MaxPatches];
   int fault_experiment[MaxPatches];
-  bit fault_offered_at_flush[MaxPatches];
+  bit carried_due[MaxPatches];
+  int unsigned carried_cause[MaxPatches];
+  int unsigned carried_round[MaxPatches];
   int unsigned fault_records;
   int unsigned next_round[MaxPatches];
   bit sequence_open[MaxPatches];
@@ -142,7 +144,7 @@ module fbp_tb_scoreboard
       clear_counters(p);
       fault_due[p] = 0;
       fault_reported[p] = 0;
-      fault_offered_at_flush[p] = 0;
+      carried_due[p] = 0;
       sequence_open[p] = 0;
       node[p] = 0;
       share_arrival[p].delete();
@@ -228,7 +230,7 @@ module fbp_tb_scoreboard
 
   function automatic int unsigned outstanding();
     int unsigned total = 0;
-    for (int p = 0; p < MaxPatches; p++) total += expected[p].size() + fault_due[p];
+    for (int p = 0; p < MaxPatches; p++) total += expected[p].size() + fault_due[p] + carried_due[p];
     return total;
   endfunction
 
@@ -377,13 +379,17 @@ module fbp_tb_scoreboard
     end
   endfunction
 
-  // A fault record already offered stays offered and is taken after the flush. Any other fault
-  // record of the patch is discarded with the flush.
+  // A fault record already offered stays offered and is taken after the flush, ahead of any
+  // record of a later fault. Any other fault record of the patch is discarded with the flush.
   function automatic void end_flush(int p);
     state[p] = enable[p] ? ST_ARMED : ST_DISABLED;
     clear_counters(p);
-    fault_offered_at_flush[p] = fault_due[p] && frm_offered && frm_held[29] && int'(frm_held[3:0]) == p;
-    fault_due[p] = fault_offered_at_flush[p];
+    if (fault_due[p] && frm_offered && frm_held[29] && int'(frm_held[3:0]) == p) begin
+      carried_due[p]   = 1;
+      carried_cause[p] = fault_cause[p];
+      carried_round[p] = fault_round[p];
+    end
+    fault_due[p] = 0;
     fault_reported[p] = 0;
     sequence_open[p] = 0;
     end_seen[p] = 0;
@@ -422,19 +428,22 @@ module fbp_tb_scoreboard
 
     // fault record
     if (data[29]) begin
-      if (!fault_due[p]) $fatal(1, "sb: fault record with no fault of the patch: %s", text);
+      if (!fault_due[p] && !carried_due[p]) $fatal(1, "sb: fault record with no fault of the patch: %s", text);
       if ((data & ~FaultFields) != 0)
         $fatal(1, "sb: fault record with a field set besides patch, first round and cause: %s", text);
-      if (data[56:54] != 3'(fault_cause[p]) || first != fault_round[p])
-        $fatal(1, "sb: fault record %s, expected cause %0d round %04h", text, fault_cause[p],
-               fault_round[p]);
       fault_records++;
-      fault_due[p] = 0;
-      if (fault_offered_at_flush[p]) begin
-        fault_offered_at_flush[p] = 0;
+      if (carried_due[p]) begin
+        if (data[56:54] != 3'(carried_cause[p]) || first != carried_round[p])
+          $fatal(1, "sb: fault record %s taken after the flush, expected cause %0d round %04h", text,
+                 carried_cause[p], carried_round[p]);
+        carried_due[p] = 0;
         $display("[%0d] sb: %s, taken after the patch's flush", now, text);
         return;
       end
+      if (data[56:54] != 3'(fault_cause[p]) || first != fault_round[p])
+        $fatal(1, "sb: fault record %s, expected cause %0d round %04h", text, fault_cause[p],
+               fault_round[p]);
+      fault_due[p] = 0;
       fault_reported[p] = 1;
       drop_experiment(p, fault_experiment[p]);
       sequence_open[p] = 0;

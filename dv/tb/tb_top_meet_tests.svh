@@ -392,6 +392,14 @@ task automatic test_flush_writes();
     tb_error($sformatf("flush writes: W and C written in cycle %0d, the first after the flush, got pslverr", first));
   reg_check(patch_reg(q, P_CTRL), changed, "P_CTRL after a write in the first cycle after the flush");
   reg_check(patch_reg(q, P_STATUS), ST_ARMED, "P_STATUS after the write", 32'h7);
+
+  // a flush written in the first cycle after a flush starts a new one
+  flush_run(q, 1, int'(first), 1, patch_reg(q, P_CTRL), p_ctrl_value(1, 8, 4, 1), first + 2, -100, 0);
+  $display("flush writes: flush written in cycle %0d, flush bit read clear again in cycle %0d", first, meet_ended);
+  if (meet_access_error) tb_error($sformatf("flush writes: a flush written in cycle %0d got pslverr", first));
+  if (meet_ended <= first + 2)
+    tb_error($sformatf("flush writes: a flush written in cycle %0d, the first after a flush, did not run", first));
+  reg_check(patch_reg(q, P_STATUS), ST_ARMED, "P_STATUS after the second flush", 32'h7);
 endtask
 
 // Patch 0 swaps from slot 0 to slot 1 in mid-run with no other patch selecting slot 0. Once the
@@ -468,8 +476,8 @@ function automatic int unsigned committed_rounds(int p);
 endfunction
 
 // A MISSING fault record offered on the held frame port when its patch is flushed: the flush
-// ends without it, the record stays offered and is taken afterwards, and the patch then starts
-// a new experiment.
+// ends without it and the record stays offered. A second fault of the patch then gives its own
+// record behind the held one, and after another flush the patch starts a new experiment.
 task automatic test_fault_offered_flush();
   int p = 0;
   int unsigned round = 16'h2400;
@@ -507,21 +515,32 @@ task automatic test_fault_offered_flush();
   reg_check(patch_reg(p, P_STATUS), ST_ARMED, "P_STATUS after the flush", 32'h7);
   check_patch(p);
 
-  wait_cycles(100);
+  // a new fault of the patch while the old record is still offered
+  queue_packet(p, 16'h2600, 1);
+  wait_cycles(40);
+  queue_packet(p, 16'h2602, 0);
+  wait_cycles(60);
+  if (u_sb.state[p] != ST_FAULTED) $fatal(1, "fault offered: the scoreboard did not fault patch %0d again", p);
+  check_patch(p);
   if (!frm_tvalid || frm_tdata != held) tb_error("fault offered: the record was withdrawn after the flush");
   u_consumer.ready_percent = 100;
-  wait_cycles(20);
-  if (u_sb.observed[p].size() != 1 || !u_sb.observed[p][0].data[29])
-    tb_error($sformatf("fault offered: %0d records of patch %0d, expected its one fault record",
+  wait_cycles(40);
+  if (u_sb.observed[p].size() != 2 || u_sb.observed[p][0].data != held || !u_sb.observed[p][1].data[29])
+    tb_error($sformatf("fault offered: %0d records of patch %0d, expected the held fault record and then the new one",
                        u_sb.observed[p].size(), p));
+  else
+    $display("[%0d] fault offered: held record taken after the flush, then the new fault's record (%s)", cycle,
+             record_text(u_sb.observed[p][1].data));
 
-  // the flushed patch starts again, and no second fault record comes
-  queue_packet(p, 16'h2600, 1);
+  // the patch starts again after a second flush, and no further record comes
+  flush_to(p, 1);
+  check_patch(p);
+  queue_packet(p, 16'h2800, 1);
   wait_cycles(40);
   check_patch(p);
   reg_check(patch_reg(p, P_ROUNDS), 1, "ROUNDS after the new start");
   wait_cycles(200);
-  if (u_sb.observed[p].size() != 1)
+  if (u_sb.observed[p].size() != 2)
     tb_error($sformatf("fault offered: %0d records of patch %0d after the new start", u_sb.observed[p].size(), p));
   $display("fault offered: %0d fault records checked", u_sb.fault_records);
 endtask
