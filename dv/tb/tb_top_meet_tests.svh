@@ -141,6 +141,9 @@ task automatic test_irq_clear_event();
   $display("irq clear: FAULTS first reads 1 in cycle %0d (%0d, %0d), the faulting packet's last beat is in cycle 5",
            event_cycle + 1, even, odd);
   if (event_cycle + ClearOffsetLow < 2) $fatal(1, "irq clear: the event in cycle %0d is too early for the sweep", event_cycle);
+  if (event_cycle + 1 != 7)
+    tb_error($sformatf("irq clear: FAULTS first reads 1 in cycle %0d, not in cycle 7, the second after the faulting packet's last beat",
+                       event_cycle + 1));
 
   for (int d = ClearOffsetLow; d <= ClearOffsetHigh; d++) begin
     int write_at;
@@ -227,9 +230,11 @@ task automatic finish_fault(int p);
 endtask
 
 // Packets of an enabled patch back to back across the end of its flush, in five phases, with
-// DROPS read in the last cycle of the flush and in the first after it. A packet judged in the
-// flush and ending before its last cycle is counted and then cleared, one that spans the end is
-// counted nowhere, and one whose first beat comes after the end is dropped and counted.
+// DROPS read in the last cycle of the flush and in the first after it. A packet's count reaches
+// the register in the cycle after its last beat, so a read sees it from the second cycle. The
+// count of a packet that ends in the cycle before the flush's last lands in that last cycle and
+// is lost with the clear, one that spans the end is counted nowhere, and one whose first beat
+// comes after the end is dropped and counted.
 task automatic test_flush_end_counters();
   int p = MeetPatch;
   int unsigned first;
@@ -260,9 +265,9 @@ task automatic test_flush_end_counters();
       reg_read(patch_reg(p, P_DROPS), drops_before);
       flush_run(p, 1, at, 0, patch_reg(p, P_DROPS), 0, 0, first_beat, MeetPackets);
       foreach (meet_tlasts[k]) begin
-        if (meet_tlasts[k] < int'(first) - 1) counted_before++;
+        if (meet_tlasts[k] + 2 <= int'(first) - 1) counted_before++;
         if (meet_tlasts[k] - 4 >= int'(first)) counted_after++;
-        if (meet_tlasts[k] == int'(first) - 1) event_met = 1;
+        if (meet_tlasts[k] + 1 == int'(first) - 1) event_met = 1;
       end
       if (meet_tlasts.size() != MeetPackets)
         $fatal(1, "%s: %0d packets ended in the run, expected %0d", what, meet_tlasts.size(), MeetPackets);
@@ -284,9 +289,9 @@ task automatic test_flush_end_counters();
       flush_to(p, 1);
     end
   end
-  $display("flush end counters: %0d runs with a last beat in the flush's last cycle, %0d with the read in it too",
+  $display("flush end counters: %0d runs with a drop landing in the flush's last cycle, %0d with the read in it too",
            met, read_met);
-  if (met == 0 || read_met == 0) tb_error("flush end counters: no drop was counted in the last cycle of a flush");
+  if (met == 0 || read_met == 0) tb_error("flush end counters: no drop landed in the last cycle of a flush");
   check_patch(p);
 endtask
 
