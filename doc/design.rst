@@ -320,14 +320,14 @@ from the wrappers having no write mask.
 
 The engine's memories are sized by the longest window of the build
 (``CFG.window_rounds``, written ``W`` here) rather than by the package's eight
-rounds. The message memory holds ``8 W`` rows, one for each beat a window
-may have, every posterior bank holds ``ceil(289 W / 128)`` entries (the slot
-stride of the algorithm chapter) with their decision bits, and the walker keeps
-its slot registers for ``W`` slots. The ports keep the package's widths, and
-a build of a shorter window leaves the upper slots of its inputs unread. The
-history bits keep the layout of an eight-round window, so every bank still
-reads 19 entries of history, and the beat and prior tables hold whole
-profiles whatever the window.
+rounds. The message memory holds ``7 W`` rows, one for each beat a window
+may have, each of the 160 posterior banks holds ``ceil(289 W / 160)`` entries
+(the layout of the engine chapter) with their decision bits, and the walker
+keeps its slot registers for ``W`` slots. The ports keep the package's widths,
+and a build of a shorter window leaves the upper slots of its inputs unread.
+The history rounds sit at negative entries of the same layout, so every bank
+holds 11 entries of history whatever the window, and the beat and prior
+tables hold whole profiles.
 
 .. list-table:: Engine memories by the longest window
    :header-rows: 1
@@ -336,14 +336,14 @@ profiles whatever the window.
      - message rows
      - posterior entries a bank
    * - 8 (shipped)
-     - 64
-     - 19
+     - 56
+     - 15
    * - 5
-     - 40
-     - 12
+     - 35
+     - 10
    * - 2
-     - 16
-     - 5
+     - 14
+     - 4
 
 The macros have a single timing view, which serves both corners of the
 layout. The platform's register-file abstracts draw their M4 power stripes
@@ -365,10 +365,11 @@ bank and the check tree are laid out whole. The walker and the
 message-passing core are laid out at a quarter of the lanes and a two-round
 window, through the builds ``fbp_graph_walker_small`` and
 ``fbp_bp_engine_small`` in ``dv/lint``, which set the modules' ``LANE_COUNT``
-parameter to 32 and ``CFG.window_rounds`` to 2. ``LANE_COUNT`` defaults to
-the package's 128 lanes. A build of fewer lanes keeps the table words of the
-package and stores only its own columns, and it cannot decode the shipped
-profiles, whose beats are packed for 128 banks, so it serves layout only.
+parameter to 32, ``BANK_COUNT`` to 40 and ``CFG.window_rounds`` to 2.
+``LANE_COUNT`` and ``BANK_COUNT`` default to the package's 128 lanes and 160
+banks. A build of fewer lanes keeps the table words of the package and stores
+only its own columns, and it cannot decode the shipped profiles, whose beats
+are packed for 160 banks, so it serves layout only.
 
 The engine's units have thousands of ports on small cores (3,962 on the
 convergence control), more than the pin layers hold at every second track,

@@ -9,7 +9,8 @@ and the convergence control, a fifth (V) from an independent review of the
 one-budget-per-stored-job mechanism before it was built, a sixth (W) from the
 top-level tests on the full-size profiles, and a seventh (X) from working the
 split checks, the final flush and the overlapping commit unit through
-concrete cases. Each finding that held is listed with the failing case, its
+concrete cases. An eighth (Y) came from an independent review of the
+posterior memory of more banks than lanes before it was built. Each finding that held is listed with the failing case, its
 severity, the change made and the test or run that covers it.
 
 .. list-table::
@@ -184,7 +185,7 @@ severity, the change made and the test or run that covers it.
    * - W2
      - All eight patches end one round after an aligned window on the full-size profile: two regular and two final jobs an engine take about 2,850 cycles from the wave under the charges, so four final records come up to 2,563 cycles after their last round.
      - medium
-     - Final jobs are predicted from their end rounds (X2), the load of a job overlaps the unload of the one before, the packets of a wave go to their engines side by side (V4) and the commit unit takes a result flit every cycle (W1). The records then end 2,396 cycles after their last round at most. The timetable's own worst-case sum at eight beats a slice still exceeds the final jobs' deadline, so the margin comes from engines that finish before their charges (see the README's known issues).
+     - Final jobs are predicted from their end rounds (X2), the load of a job overlaps the unload of the one before, the packets of a wave go to their engines side by side (V4) and the commit unit takes a result flit every cycle (W1). At 7 beats a slice the scheduling chapter's own worst-case sum ends the last final record by 2,808 cycles after the aligned round, within the final jobs' 3,000 (Aligned final flush).
      - top-level tests ``full_aligned_final_flush`` and ``full_aligned_final_flush_capped``
    * - W3
      - Four final jobs of the full-size profile revoke the reserved extras of all four engines with deadlines within 30 cycles, but the revocations go out one at a time with the settling time between them, about 62 cycles apart, so two records are late (2,424 and 2,476 cycles).
@@ -194,13 +195,13 @@ severity, the change made and the test or run that covers it.
    * - X1
      - A phase within every count limit whose mechanisms each have two edges into their own round's slice and one into the next puts 8 edges on each of 32 banks of every slice. A beat takes one edge per bank, so the slice needs 8 beats whatever its lane count, and counting lanes alone missed it.
      - high
-     - A slice's beats are the larger of its lane bound, ``ceil(edges / 128)``, and its busiest bank's edge count. The store counts both bounds, one edge per bank in a beat (code 1) and at most 8 beats (code 3). The compiler packs checks, split where needed, into the fewest beats both bounds allow, and the posterior layout moved to the slot stride of 289. The shipped 12x18 honeycomb still needs 8 beats against the aim of 7 (known issue).
+     - A slice's beats are the larger of its lane bound, ``ceil(edges / 128)``, and its busiest bank's edge count. The store counts both bounds, one edge per bank in a beat (code 1) and at most 7 beats (code 3). The compiler packs checks, split where needed, into the fewest beats both bounds allow. With 160 banks behind the 128 lanes (Y1 to Y3) the shipped 12x18 honeycomb packs in 7 beats.
      - ``sched_store`` unit test (``split_checks`` and ``limits``), the model's compiler tests (``dv/model/test_compiler.py``, ``make test-model``)
    * - X2
      - At cycle 1,067 of the aligned final flush the last second-wave job was placed with 8 extras, because final jobs were never predicted and no waiting final job's spare time fell low enough to revoke them. The last final job was placed at 2,785 and its record came at about 3,361, past 3,000.
      - high
      - When a patch's end-of-experiment round leaves the ingress, its next job is predicted at the later of the round's stamp plus ``FORM`` and ``E_p`` (or at the regular prediction when that is earlier), and every later regular placement of the patch keeps predicting it until the final job is placed.
-     - ``fair_sched`` unit test (aligned final flush case: no second-wave job gets extras where rule 2 alone would allow them, and every final record fits 3,000 cycles after the aligned round). At the shipped 8 beats a slice the case runs 10 guaranteed iterations, because 12 do not fit two regular and two final jobs an engine in 3,000 cycles (see W2). Top-level tests ``aligned_final_flush`` and ``aligned_final_flush_capped``
+     - ``fair_sched`` unit test (aligned final flush case: no second-wave job gets extras where rule 2 alone would allow them, and every final record fits 3,000 cycles after the aligned round). The case runs 12 guaranteed iterations at 7 beats a slice. Top-level tests ``aligned_final_flush`` and ``aligned_final_flush_capped``
    * - X3
      - A split check whose first part passed on only its message-sign parity read as satisfied when one edge had ``P = +2`` and ``C_old = +5`` (``V`` negative, hard decision 0). With every other check satisfied, the iteration was declared converged although that check's syndrome was not reproduced.
      - medium
@@ -211,3 +212,18 @@ severity, the change made and the test or run that covers it.
      - medium
      - ``holding_o`` covers every kept result from the cycle after its header until its record is taken, in the header stage, the decision stage and the record register. A header is taken only while the record register is empty, and the last flit's transfer and the record are loaded in the same cycle.
      - ``commit`` unit test (flush one cycle after a header with the frame port free and held, then a result of the old epoch discarded and one of the new epoch recorded), proofs ``commit_order`` and ``commit_once_prove``
+   * - Y1
+     - With 144 banks and a slot stride of 329, a lane of slot 5 with lookback 2 and mechanism 250 needs the per-slot constants 123 and 6, a compare and subtract to 106, an add to 229, a compare and subtract to bank 85 and an add to entry 8. Four dependent carry steps replaced one 12-bit add on the stage that forms a lane's bank and entry, already the engine's latest path.
+     - medium
+     - B = 160 banks, stride 289. The walker forms each lane's key ``(m - 289 back) mod 160`` and quotient on the table write path and stores them in the beat tables, so the lane stage only selects them. At ``R - 1`` bank ``b`` matches the lane whose key equals a per-slot constant and adds a per-bank, per-slot constant to its quotient. No stage was added and D stays 17.
+     - ``engine`` unit test (the walker's ``lane_layout_a`` and the testbench's bank map, recomputed from ``g = 289 t + m`` on every lane), ``make synth-unit SYNTH_TOP=fbp_engine`` (+9 ps), ``make synth SYNTH_TOP=fbp_engine SYNTH_KEEP="fbp_bp_engine fbp_graph_walker"`` (+46 ps)
+   * - Y2
+     - The first packing evidence spread the 32 free lanes over all seven beats, but the engine requires a continued beat to be full, so no beat could be continued and seven beats of whole checks hold at most 70 of the 72 checks. Under the engine's rule a full beat leaves 16 of 144 banks free, not 20, and that layout had not been annealed.
+     - medium
+     - The compiler anneals under the engine's rule, with beats of 120, 120, 120, 120, 128, 128 and 128 lanes, the last three joined by split checks. At 160 banks it packs the 12x18 honeycomb in 7 beats with no collision in its ordinary run (49,870 steps).
+     - the model's compiler tests (``test_full_image_fills_seven_beats``, ``make test-model``), ``python3 dv/tb/gen_top.py --full-profile``
+   * - Y3
+     - The engine's occupancy test and the ``split_full`` vector set ran on the stored 8-beat image, and every vector set was compiled for ``g mod 128``. Under the new rule the store would refuse them or a delta would be lost in a shared bank.
+     - low
+     - The stored image and every vector set are compiled for 160 banks. The 8-beat image, remade by the compiler's bank-count option, is kept only as a case the store refuses.
+     - ``sched_store`` unit test (the 7-beat image accepted, the 8-beat image refused with code 3), ``make test-engine-vectors`` (88 of 88 bit-exact), ``engine`` test ``occupancy`` on the stored image

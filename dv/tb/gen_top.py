@@ -578,8 +578,8 @@ def compile_full_profile(model_dir, seed, path, limit=None, banks=None):
 class FullBuilder(Builder):
     """The 12x18 honeycomb torus in slot 0 and the 12x24 color-code torus in slot 2.
 
-    Every honeycomb round fills 8 beats, the fewest the compiler has found for this torus, so a
-    window of 8 rounds takes the 64 beats that the scheduler charges. The color code's torus is the largest whose rounds stay within 96
+    Every honeycomb round fills the 7 beats of a round slice, so a window of 8 rounds takes the
+    56 beats that the scheduler charges. The color code's torus is the largest whose rounds stay within 96
     detectors and 288 checks.
     """
 
