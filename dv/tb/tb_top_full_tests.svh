@@ -1,10 +1,10 @@
 // full-size profiles
 localparam int unsigned TablePhaseHeader = 1;
-localparam int unsigned FullHoneycombBeats = 8;
+localparam int unsigned FullHoneycombBeats = fbp_pkg::BEATS_PER_SLICE;
 
 // The vectors of the full-size tests sit in the folder full of the vector folder. Its slot 0
-// image is the 12x18 honeycomb torus, whose rounds fill the 8 beats that the timetable charges,
-// so the engines take their whole charge. The test stops unless every phase has 8 beats.
+// image is the 12x18 honeycomb torus, whose rounds fill the 7 beats that the timetable charges,
+// so the engines take their whole charge. The test stops unless every phase has 7 beats.
 task automatic use_full_profiles();
   vector_dir = {vector_dir, "/full"};
   read_image(0);
