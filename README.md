@@ -177,7 +177,7 @@ on this tree.
 | top-level tests under the commercial simulator, seed 1 | pass | previous tree: `registers`, `reset_midtraffic`, `flush_in_flight`, `iter_limit`, `iter_fields`, `flush_end_status`, `aligned_final_flush_capped` and `full_aligned_final_flush_capped` pass, with the records and figures of the Verilator runs; with the proof checkers bound, `one_patch`, `final_flush`, `flush_in_flight`, `iter_limit`, `flush_end_status` and `aligned_final_flush_capped` pass | the simulator targets of the Tools guide, their test lists set to these tests |
 | netlist from unknown state through reset | every control output known | previous tree: pass on the full-size netlist | `make gate-reset` |
 | one top-level test on the synthesized netlist | pass | previous tree: `one_patch` passes on the full-size netlist, 8 records, maximum 842 cycles, each compared with the model | `make gate-top GATE_TEST=one_patch` |
-| CI on an eight-core machine | 30 minutes (at most 60 for this release) | not measured: the one run of this tree on the development machine shared the machine with layout and synthesis runs and was stopped after 100 minutes, with lint (11 of 11), elaboration (5 of 5) and the proofs (14 of 14) passed, every unit build and seed, the model tests and the 88 engine vector sets passed, 3 of 3 one-engine top-level runs passed, and the default top-level build with coverage still compiling. Run alone afterwards, the 5 top-level tests of the `p1_e1_w2_m5` build pass (`make test-top TOPTB_CONFIG=p1_e1_w2_m5`); the previous tree's clean run took 55 min 2 s | `make ci` |
+| CI on an eight-core machine | 30 minutes (at most 60 for this release) | not measured: the one run of this tree on the development machine shared the machine with layout and synthesis runs and was stopped after 100 minutes, with lint (11 of 11), elaboration (5 of 5) and the proofs (14 of 14) passed, every unit build and seed, the model tests and the 88 engine vector sets passed, 3 of 3 one-engine top-level runs passed, and the default top-level build with coverage still compiling. Run alone afterwards, the 5 top-level tests of the `p1_e1_w2_m5` build pass (`make test-top TOPTB_CONFIG=p1_e1_w2_m5`), and on the default build without coverage, seed 1, `four_engines_full_load`, `aligned_final_flush`, `irq_clear_event` (seeds 1 and 2), `flush_in_flight` and the six `full_*` tests on the 7-beat image pass, none late: `full_aligned_final_flush` maximum 2,084 cycles (316 of margin, against 2,396 on the previous tree), `full_worst_case_aligned` 2,269, `full_worst_case_staggered` 2,154, `full_revocation_final_jobs` 2,303, `full_color_mix` 1,724 (`make test-top TOPTB_CONFIG=default TOPTB_ONLY=...`); the previous tree's clean run took 55 min 2 s | `make ci` |
 
 Synthesis at the ASAP7 slow corner against `syn/fbp_top.sdc` (1,667 ps).
 "Estimate" is the synthesis tool's own figure, which allows for the buffering
