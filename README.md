@@ -263,7 +263,7 @@ Each item is one line and its reason. A failing test listed here is also in
 at this release that file lists no test run and no mutant row.
 
 - The full-size `fbp_top` was not synthesized on this tree: two runs beside the CI run were stopped by the machine running out of memory (the previous tree needed 11.7 GB). Its last estimate, -39 ps on the tree before this release, ran from `u_csr.stamp_q` to `u_csr.counter_q[1071]`, whose latency event is now registered ahead of the compare (`fbp_csr` alone meets by 1 ps on a port-to-port path), with the latest engine border -42.5 ps from `u_conv.tags_q` to the walker's `tags_i`, now registered once more in the control (the engine with its walker and datapath kept meets by 46 ps). Whether the top meets is not shown, and the gate-level runs were not repeated on a new netlist (`make synth SYNTH_TOP=fbp_top`, `make gate-reset`, `make gate-top`).
-- The top-level tests, coverage and the mutant step were not run on this tree (see Measured results), so the full-size deadline tests on the 7-beat image, the 4-beat 9x12 profile's figures and the mutant rows of the changed units are not shown here. The engine, store, scheduler, commit and register changes were each tested in their unit tests and, for the register and flush changes, at the top on the tree before the bank change.
+- Coverage and the mutant step were not run on this tree, and its top-level tests only in part (see Measured results), so the full-size deadline tests on the 7-beat image, the 4-beat 9x12 profile's figures and the mutant rows of the changed units are not shown here. The engine, store, scheduler, commit and register changes were each tested in their unit tests and, for the register and flush changes, at the top on the tree before the bank change.
 - The squash reaches the datapath a cycle after a job ends, so the update of that cycle still lands, which can be the first part of a split check of the next iteration. No reported decision, count or flag changes, because the decisions are taken when the job ends and the next job initialises every posterior, but the posteriors of an ended job are then not those of one iteration.
 - When two edges of a split check tie at `min1`, the new messages do not depend on which holds the index, so no test can tell an error in the split index order.
 - The walker stores each lane's bank key and quotient beside its mechanism, so a lane takes 35 bits in the beat tables instead of 22 and the tables' RAM words grow from 44 to 70 bits, which doubles their register-file macros. Doing the mechanism-count mask on the key and quotient would let the mechanism field go.
