@@ -424,7 +424,11 @@ int unsigned job_engine;
 longint job_first_flit;
 longint job_last_flit;
 
+// The grant is an inner net of the RTL, so a netlist run of a test that watches it stops.
 task automatic watch_job_packets(int p);
+`ifdef FBP_TB_NETLIST
+  $fatal(1, "watching the grants of patch %0d needs the RTL's scheduler, not the netlist", p);
+`endif
   job_grants = 0;
   job_grant_cycle = -1;
   job_first_flit = -1;
@@ -438,6 +442,7 @@ task automatic watch_job_packets(int p);
         @(negedge clk_i);
         #1;
         if (!rst_ni) continue;
+`ifndef FBP_TB_NETLIST
         if (u_dut.u_load_check.grant_i.valid && int'(u_dut.u_load_check.grant_i.patch) == p) begin
           job_grants++;
           if (job_grants == 1) begin
@@ -445,6 +450,7 @@ task automatic watch_job_packets(int p);
             job_engine = int'(u_dut.u_load_check.grant_i.engine);
           end
         end
+`endif
         for (int e = 0; e < int'(CFG.engines); e++) begin
           if (!(u_dut.u_coverage.job_valid[e] && u_dut.u_coverage.job_ready[e])) continue;
           if (!in_packet[e]) begin
