@@ -86,7 +86,7 @@ GATE_PARAMS = $(filter -G%,$(gate_config_words))
 GATE_VECTOR_OPTIONS = $(filter-out -G%,$(gate_config_words))
 GATE_VECTORS = $(if $(GATE_VECTOR_OPTIONS),$(TOPTB_VECTORS)_$(GATE_CONFIG),$(TOPTB_VECTORS))
 GATE_DEFINES = $(foreach word,$(GATE_PARAMS),-D FBP_GATE_$(patsubst -G%,%,$(word)))
-GATE_POPPY = $(POPPY) sim --threads 2 --cache $(GATE_BUILD)/cache -nospecify --timescale 1ns/1ps --seed 1 \
+GATE_POPPY = $(POPPY) sim --threads 2 --cache $(GATE_BUILD)/cache -nospecify --timescale 1ns/1ps --seed 1 -D FBP_TB_NETLIST \
   $(GATE_DEFINES) $(GATE_CELLS) -f $(MACRO_MODELS) $(GATE_BUILD)/netlist.v rtl/fbp_pkg.sv dv/gate/fbp_top.sv
 
 .PHONY: gate-netlist gate-reset gate-top gate-vectors
