@@ -61,7 +61,26 @@ def solve(matrix, target):
     return solve_many(matrix, target)[0]
 
 
+def _packed(rows):
+    """Each row of a 0/1 matrix as one integer, column 0 in the lowest bit."""
+    data = np.packbits(np.asarray(rows, np.uint8) & 1, axis=-1, bitorder="little")
+    return [int.from_bytes(row.tobytes(), "little") for row in np.atleast_2d(data)]
+
+
 def in_span(rows, vector):
-    if rows.shape[0] == 0:
-        return not np.any(vector)
-    return solve(rows, vector) is not None
+    """Whether vector is a sum of rows, by elimination on rows packed into integers."""
+    basis = {}
+    for row in _packed(rows):
+        while row:
+            top = row.bit_length() - 1
+            if top not in basis:
+                basis[top] = row
+                break
+            row ^= basis[top]
+    rest = _packed(vector)[0]
+    while rest:
+        top = rest.bit_length() - 1
+        if top not in basis:
+            return False
+        rest ^= basis[top]
+    return True
