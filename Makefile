@@ -16,6 +16,12 @@ CI_TOOLS := $(VERILATOR) $(VERILATOR_COVERAGE) $(SLANG) $(SBY) $(PYTHON) g++ mak
 JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 export JOBS
 
+# The numeric library starts a thread per core for each matrix product, and the threads spin while
+# they wait. The model's products are small, so one thread is enough, and with every core busy the
+# spinning more than doubled the CPU time of the vector generation.
+# OMP_NUM_THREADS is not set, because nproc reads it and JOBS would drop to 1.
+export OPENBLAS_NUM_THREADS ?= 1
+
 # compiler cache for every Verilator build, when installed
 ifneq ($(shell command -v ccache),)
   export OBJCACHE := ccache
