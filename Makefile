@@ -103,6 +103,11 @@ CCACHE_DELTA := awk -F '\t' 'NR == FNR { before[$$1] = $$2; next } { after[$$1] 
   before["direct_cache_hit"] - before["preprocessed_cache_hit"]; \
   printf "ci: compiler cache %d hits, %d misses\n", hits, after["cache_miss"] - before["cache_miss"] }'
 
+# user and system seconds of a step and its children, from the two lines of bash's times (a pipe
+# would run times in a subshell of its own, which has no children yet, so it goes to a file first)
+CI_CPU_SECONDS := awk '{ for (k = 1; k <= NF; k++) { split($$k, part, /[ms]/); total += 60 * part[1] + part[2] } } \
+  END { printf "%d\n", total + 0.5 }'
+
 # ci steps in order, with the test runs instrumented for the coverage step
 CI_STEPS ?= lint test elab coverage formal mutants
 CI_BESIDE ?= lint elab formal
@@ -165,12 +170,15 @@ CI_ALONGSIDE = $(filter $(CI_BESIDE) $(CI_AFTER_UNITS),$(CI_STEPS))
 
 ci:
 	@ci_start=$$(date +%s); rm -rf $(BUILD)/ci; mkdir -p $(BUILD)/ci; rm -f $(UNITS_DONE); \
+	head -n 1 /proc/stat >$(BUILD)/ci/cpu.before 2>/dev/null || true; \
 	$(if $(OBJCACHE),ccache --print-stats >$(BUILD)/ci/ccache.before 2>/dev/null || true;) \
 	run_step() { \
 	  local start=$$(date +%s) status=0 args=; \
 	  case $$1 in test) args="$(CI_ARGS_test)" ;; coverage) args="$(CI_ARGS_coverage)" ;; \
 	    mutants) args="$(CI_ARGS_mutants)" ;; esac; \
-	  $${2:-} $(MAKE) --no-print-directory $$1 $$args </dev/null || status=$$?; \
+	  ( rc=0; $${2:-} $(MAKE) --no-print-directory $$1 $$args </dev/null || rc=$$?; \
+	    times >$(BUILD)/ci/$$1.times; exit $$rc ) || status=$$?; \
+	  $(CI_CPU_SECONDS) $(BUILD)/ci/$$1.times >$(BUILD)/ci/$$1.cpu; \
 	  echo $$(( $$(date +%s) - start )) >$(BUILD)/ci/$$1.time; echo $$status >$(BUILD)/ci/$$1.status; \
 	}; \
 	for step in $(filter $(CI_BESIDE),$(CI_STEPS)); do \
@@ -189,16 +197,24 @@ ci:
 	for step in $(CI_ALONGSIDE); do \
 	  echo "== $$step (beside the other steps)"; cat $(BUILD)/ci/$$step.log; \
 	done; \
-	passed=0; failed=0; \
+	passed=0; failed=0; cpu_all=0; \
 	for step in $(CI_STEPS); do \
 	  took=$$(cat $(BUILD)/ci/$$step.time 2>/dev/null || echo 0); \
+	  cpu=$$(cat $(BUILD)/ci/$$step.cpu 2>/dev/null || echo 0); cpu_all=$$((cpu_all + cpu)); \
 	  if [ "$$(cat $(BUILD)/ci/$$step.status 2>/dev/null)" = 0 ]; then status=pass; passed=$$((passed + 1)); \
 	  else status=fail; failed=$$((failed + 1)); fi; \
-	  printf 'ci: %-9s %s in %dm%02ds%s\n' $$step $$status $$((took / 60)) $$((took % 60)) \
+	  printf 'ci: %-9s %s in %dm%02ds, %d CPU s (%d.%d cores)%s\n' $$step $$status $$((took / 60)) $$((took % 60)) \
+	    $$cpu $$((cpu / (took > 0 ? took : 1))) $$((cpu * 10 / (took > 0 ? took : 1) % 10)) \
 	    "$$(echo " $(CI_ALONGSIDE) " | grep -q " $$step " && echo ', beside the other steps')"; \
 	done; \
 	took=$$(( $$(date +%s) - ci_start )); \
-	printf 'ci: %dm%02ds in all with JOBS=%s\n' $$((took / 60)) $$((took % 60)) $(JOBS); \
+	printf 'ci: %dm%02ds in all with JOBS=%s, %d CPU s (%d.%d of %d cores)%s\n' $$((took / 60)) $$((took % 60)) $(JOBS) \
+	  $$cpu_all $$((cpu_all / (took > 0 ? took : 1))) $$((cpu_all * 10 / (took > 0 ? took : 1) % 10)) $$(nproc) \
+	  "$$([ -r /proc/stat ] && awk 'NR == FNR { before = $$0; next } { split(before, b); \
+	    busy = ($$2 + $$3 + $$4 + $$7 + $$8 + $$9) - (b[2] + b[3] + b[4] + b[7] + b[8] + b[9]); \
+	    idle = ($$5 + $$6) - (b[5] + b[6]); \
+	    printf ", machine %d%% busy", 100 * busy / (busy + idle + (busy + idle == 0)) }' \
+	    $(BUILD)/ci/cpu.before <(head -n 1 /proc/stat) 2>/dev/null)"; \
 	$(if $(OBJCACHE),ccache --print-stats 2>/dev/null | $(CCACHE_DELTA) $(BUILD)/ci/ccache.before - || true;) \
 	echo "ci: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
