@@ -16,6 +16,10 @@ CI_TOOLS := $(VERILATOR) $(VERILATOR_COVERAGE) $(SLANG) $(SBY) $(PYTHON) g++ mak
 JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 export JOBS
 
+# A make started by another that runs jobs side by side takes its job slots from that one, so that
+# make test runs JOBS builds and runs at once in all, not JOBS in each of its parts.
+JOIN_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(1))
+
 # The numeric library starts a thread per core for each matrix product, and the threads spin while
 # they wait. The model's products are small, so one thread is enough, and with every core busy the
 # spinning more than doubled the CPU time of the vector generation.
@@ -58,13 +62,12 @@ ENGINE_VECTORS := $(BUILD)/test/engine_vectors
 ENGINE_MSG_WIDTHS ?= 5 6 7 8
 ENGINE_UNIT_WIDTH := 6
 ENGINE_LINKED := $(if $(wildcard dv/unit/engine/sources.f),$(filter $(ENGINE_UNIT_WIDTH),$(ENGINE_MSG_WIDTHS)))
-ENGINE_STEPS = env ENGINE_VECTORS=$(ENGINE_VECTORS) ENGINE_UNIT_WIDTH=$(ENGINE_UNIT_WIDTH) WAIVERS='$(WAIVERS)' \
-  PYTHON=$(PYTHON) scripts/engine_vectors.sh
+ENGINE_ENV = ENGINE_VECTORS=$(ENGINE_VECTORS) ENGINE_UNIT_WIDTH=$(ENGINE_UNIT_WIDTH) WAIVERS='$(WAIVERS)' PYTHON=$(PYTHON)
+ENGINE_STEPS = env $(ENGINE_ENV) scripts/engine_vectors.sh
 
-# Work off the longest chain (the model tests, and lint, elab and the proofs in CI) runs at a lower
-# priority, so that it takes only the cores that the top-level tests and the unit builds leave idle.
-# The engine vectors run at the normal priority. A width takes a few CPU minutes to build and run,
-# and at the lower priority its build waited behind the top-level builds for most of the test step.
+# The model tests run at a lower priority, so that they take only the cores that the builds leave
+# idle; they need half a CPU minute. The engine vectors run at the normal priority, because at the
+# lower one a width's build waited behind the top-level builds for most of the test step.
 FILL_NICE ?= 10
 FILL := nice -n $(FILL_NICE)
 # a unit seed's wall-clock limit; the engine's seeds took up to 239 s with coverage on a loaded machine
@@ -111,7 +114,8 @@ CI_CPU_SECONDS := awk '{ for (k = 1; k <= NF; k++) { split($$k, part, /[ms]/); t
 # ci steps in order, with the test runs instrumented for the coverage step
 CI_STEPS ?= lint test elab coverage formal mutants
 CI_BESIDE ?= lint elab formal
-CI_BESIDE_FILL ?= lint elab formal
+CI_BESIDE_FILL ?=
+CI_BESIDE_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 CI_AFTER_UNITS ?= mutants
 CI_ARGS_test := COVERAGE=1
 CI_ARGS_coverage := COVERAGE_REUSE=1
@@ -161,8 +165,11 @@ check-tools:
 	fi; \
 	exit $$status
 
-# Steps named in CI_BESIDE start at once (those also in CI_BESIDE_FILL at a lower priority), and
-# those in CI_AFTER_UNITS once the unit tests of the test step are done. The mutant builds take the
+# Steps named in CI_BESIDE start at once with CI_BESIDE_JOBS jobs each (those also in CI_BESIDE_FILL
+# at a lower priority), and those in CI_AFTER_UNITS once the unit tests of the test step are done.
+# Lint and the proofs are a few long processes of one thread each, which at nice 10 beside the test
+# step took ten times their CPU time (the Verilator lint of fbp_top 1,891 s for about 140 CPU s) and made
+# the longest chains of the run, so they now run at the normal priority. The mutant builds take the
 # same options as the unit builds of the test step, so that their unchanged objects come from the
 # compiler cache. The output of these steps follows that of the others, and the summary lists every
 # step in CI_STEPS order.
@@ -176,6 +183,7 @@ ci:
 	  local start=$$(date +%s) status=0 args=; \
 	  case $$1 in test) args="$(CI_ARGS_test)" ;; coverage) args="$(CI_ARGS_coverage)" ;; \
 	    mutants) args="$(CI_ARGS_mutants)" ;; esac; \
+	  case " $(CI_BESIDE) " in *" $$1 "*) args="$$args JOBS=$(CI_BESIDE_JOBS)" ;; esac; \
 	  ( rc=0; $${2:-} $(MAKE) --no-print-directory $$1 $$args </dev/null || rc=$$?; \
 	    times >$(BUILD)/ci/$$1.times; exit $$rc ) || status=$$?; \
 	  $(CI_CPU_SECONDS) $(BUILD)/ci/$$1.times >$(BUILD)/ci/$$1.cpu; \
@@ -367,12 +375,15 @@ engine-link: unit-build.engine
 engine-gen.%:
 	@$(ENGINE_STEPS) vectors $* || true
 
-# every case of every width side by side
+# every case of every width side by side, each a make job
 engine-runs:
 	@start=$$(date +%s); mkdir -p $(ENGINE_VECTORS); rm -rf $(ENGINE_VECTORS)/results; \
 	for width in $(ENGINE_MSG_WIDTHS); do $(ENGINE_STEPS) cases $$width; done >$(ENGINE_VECTORS)/cases.txt; \
 	echo "test engine vectors: $$(wc -l <$(ENGINE_VECTORS)/cases.txt) runs"; \
-	xargs -P $(JOBS) -L 1 $(ENGINE_STEPS) run <$(ENGINE_VECTORS)/cases.txt || true; \
+	awk '{ target = "run." $$1 "." $$2; all = all " " target; \
+	  printf "%s:\n\t@scripts/engine_vectors.sh run %s %s\n", target, $$1, $$2 } \
+	  END { printf "all:%s\n.PHONY: all%s\n", all, all }' $(ENGINE_VECTORS)/cases.txt >$(ENGINE_VECTORS)/runs.mk; \
+	env $(ENGINE_ENV) $(MAKE) --no-print-directory -k $(call JOIN_JOBS,$(JOBS)) -f $(ENGINE_VECTORS)/runs.mk all || true; \
 	echo "  engine vector runs took $$(( $$(date +%s) - start )) s"; \
 	$(ENGINE_STEPS) collect $(ENGINE_VECTORS)/cases.txt
 
@@ -381,7 +392,12 @@ test-%:
 	TEST_BUILD=$(BUILD)/test scripts/unit_test.sh $* || true; \
 	$(PYTHON) scripts/test_summary.py $(KNOWN_FAILURES) $(BUILD)/test/$*/result.txt
 
-FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+# The proofs that took longest in the last full run start first, the longest first, because make
+# starts them in the order given and in name order the longest came last.
+FORMAL_LONGEST ?= sched_safety commit_once window_once_cover sched_wait commit_once_cover commit_once_prove \
+  eb_channel window_once_prove commit_order
+FORMAL_FOUND := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+FORMAL_PROOFS := $(foreach proof,$(FORMAL_LONGEST),$(filter $(proof),$(FORMAL_FOUND))) $(filter-out $(FORMAL_LONGEST),$(FORMAL_FOUND))
 
 formal:
 	@rm -rf $(BUILD)/formal; mkdir -p $(BUILD)/formal; start=$$(date +%s); \

@@ -23,9 +23,11 @@ TOPTB_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OPT=--param=sccvn-max-alia
 TOPTB_VFLAGS ?= --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --timescale 1ns/1ps -Irtl -Idv/tb --output-groups 16
 
-# builds that start first with more compile jobs, and those that carry coverage counters
+# builds that start first with more compile jobs, the first of them with the most, and those that
+# carry coverage counters
 TOPTB_FIRST ?= default e1
 TOPTB_FIRST_JOBS ?= 3
+TOPTB_CHAIN_JOBS ?= 6
 TOPTB_COVERAGE_CONFIGS ?= default e1
 
 # tests that ran longest in the last full run start first, the longest first
@@ -96,13 +98,13 @@ test-top:
 	  -v first="$(TOPTB_FIRST)" -v longest="$(TOPTB_LONGEST)" \
 	  "$$TOPTB_RULES_AWK" $(TOPTB_CONFIGS) $(TOPTB_TESTS) >$(TOPTB_BUILD)/runs.mk; \
 	rules=$$(sed -n 's/^\.PHONY: all\(.*\)/\1/p' $(TOPTB_BUILD)/runs.mk | wc -w); \
-	echo "top-level: $$rules runs, $(TOPTB_JOBS) jobs$(if $(filter 1,$(TOPTB_COVERAGE)), with coverage in $(TOPTB_COVERAGE_CONFIGS))"; \
+	echo "top-level: $$rules runs, $(if $(findstring jobserver,$(MAKEFLAGS)),in the job slots of the make above,$(TOPTB_JOBS) jobs)$(if $(filter 1,$(TOPTB_COVERAGE)), with coverage in $(TOPTB_COVERAGE_CONFIGS))"; \
 	TOPTB_BUILD=$(TOPTB_BUILD) TOPTB_TIMEOUT=$(TOPTB_TIMEOUT) TOPTB_COVERAGE=$(TOPTB_COVERAGE) \
 	TOPTB_COVERAGE_CONFIGS="$(TOPTB_COVERAGE_CONFIGS)" TOPTB_FIRST="$(TOPTB_FIRST)" \
-	TOPTB_FIRST_JOBS=$(TOPTB_FIRST_JOBS) TOPTB_BUILD_JOBS=$(TOPTB_BUILD_JOBS) \
+	TOPTB_FIRST_JOBS=$(TOPTB_FIRST_JOBS) TOPTB_CHAIN_JOBS=$(TOPTB_CHAIN_JOBS) TOPTB_BUILD_JOBS=$(TOPTB_BUILD_JOBS) \
 	TOPTB_VFLAGS='$(TOPTB_VFLAGS) $(foreach flag,$(TOPTB_OPT),-MAKEFLAGS $(flag))' WAIVERS='$(WAIVERS)' RTL_LIST=$(RTL_LIST) \
 	VERILATOR=$(VERILATOR) PYTHON=$(PYTHON) \
-	  $(MAKE) --no-print-directory -k -j $(TOPTB_JOBS) -f $(TOPTB_BUILD)/runs.mk all || true; \
+	  $(MAKE) --no-print-directory -k $(call JOIN_JOBS,$(TOPTB_JOBS)) -f $(TOPTB_BUILD)/runs.mk all || true; \
 	result=$(TOPTB_BUILD)/result.txt; \
 	cat $(TOPTB_BUILD)/results/*.txt >$$result 2>/dev/null || : >$$result; \
 	if [ "$$rules" -eq 0 ] || [ "$$(wc -l <$$result)" -ne "$$rules" ]; then \

@@ -64,7 +64,10 @@ build() {
   counted "$config" && coverage_flags=(--coverage-line --coverage-user)
 
   # The builds with the most runs get more compile jobs, and the others yield the cores to them.
-  if listed "$config" "$first_configs"; then
+  # The first of them heads the longest chain of the test step, so it gets the most.
+  if [ "$config" = "${first_configs%% *}" ]; then
+    jobs=${TOPTB_CHAIN_JOBS:-6}
+  elif listed "$config" "$first_configs"; then
     jobs=${TOPTB_FIRST_JOBS:-3}
   else
     priority=(nice -n "${TOPTB_LATER_NICE:-5}")
