@@ -91,8 +91,8 @@ the review findings and the test that covers each.
 make ci
 ```
 
-runs lint, test, elab, coverage, formal and mutants, prints the time of each
-step and ends with the line `ci: N passed, M failed`. `JOBS` (default `nproc`)
+runs lint, test, elab, coverage, formal and mutants, prints the wall and CPU
+time of each step and ends with the line `ci: N passed, M failed`. `JOBS` (default `nproc`)
 sets how many builds and runs go at once. Lint, elab and the proofs run beside
 the test step, and the mutants start once the unit tests are done. The test
 step builds every unit test and the default and one-engine top-level builds
@@ -120,6 +120,68 @@ on, and the builds (the shipped eight patches and four engines, one engine,
 and three smaller or narrower sizes) in `dv/tb/configs.txt`. Each build is
 compiled once and its tests run in parallel. The Top-level testbench guide in
 `dv/tb/` describes the builds, `TOPTB_CONFIG` and `TOPTB_ONLY`.
+
+### Time of a CI run
+
+Every summary line of `make ci` gives the wall time of a step, the user and
+system CPU seconds of the step and its children, and the cores it kept busy on
+average. The line before the tally sums the CPU time over the steps and gives
+how busy the whole machine was, which includes work outside CI. When the steps
+together keep close to `JOBS` cores busy on a machine that is near 100% busy,
+the run is limited by CPU time and not by the order of its work.
+
+The run is ordered by its chains. The longest is the default top-level build
+with coverage counters followed by its 59 runs, so that build starts first
+and compiles with six jobs (`TOPTB_CHAIN_JOBS`). Within `make test` the
+top-level builds and runs, the engine vector runs, the unit builds and seeds
+and the model tests share the `JOBS` job slots of that make, where before the
+top-level make and the engine runs each opened `JOBS` more. Lint, elaboration
+and the proofs run beside the test step with half of `JOBS` each and at the
+normal priority. They are a few long processes of one thread each, which at
+nice 10 became the longest chains of the run: the Verilator lint of `fbp_top`
+took 1,891 s for about 140 CPU s, and the proofs, which took 343 s alone with
+`JOBS=4` (Formal proofs chapter, Results), took 57 minutes. The proofs start
+longest first. Python runs the numeric library with one thread
+(`OPENBLAS_NUM_THREADS=1`), because its spinning threads multiplied the CPU
+time of the vector generation, and the model tests whether a vector lies in
+the span of GF(2) rows by elimination on rows packed into integers. Neither
+change alters a generated vector.
+
+The pieces that dominate were measured on the shared development machine,
+without the compiler cache, beside other builds:
+
+| piece | CPU time | wall time | make target |
+|---|---|---|---|
+| Verilator and slang lint of `fbp_top` | 143 s | 153 s | `make lint BUILDS=fbp_top` |
+| the same of `fbp_top_e1` | 54 s | 53 s | `make lint BUILDS=fbp_top_e1` |
+| default top-level build and the `registers` run | 1,221 s (243 s of it verilation) | 871 s | `make test-top TOPTB_CONFIG=default TOPTB_ONLY=registers` |
+| the same with coverage counters, and the vectors | 1,805 s (238 s of it verilation, about 450 s the vectors) | 927 s | `make test-top TOPTB_CONFIG=default TOPTB_ONLY=registers TOPTB_COVERAGE=1` |
+| the store's unit build with coverage and its 6 seeds | 793 s | 543 s | `make test-sched_store COVERAGE=1` |
+| vectors of the default build, before and after the two Python changes | 759 s, then 450 s | 837 s, then 337 s | `make test-top-vectors` |
+| model tests | 19 s | 36 s | `make test-model` |
+
+From these figures and the step times of the last CI run, a run needs 24,000
+to 29,000 CPU s. The upper end is set by that run, which cannot have used more
+than eight cores for its 60 minutes, and the ranges are wide because the
+top-level runs, the engine vectors and the mutants were not measured in CPU
+time. The Python changes above save about 1,000 CPU s of it. On eight cores
+that is 48 to 58 minutes even when no core is idle, so the order of the work
+cannot bring a run near 30 minutes, and only less work a run can. The longest
+chain, the default build with coverage and then its runs, is about 25 minutes
+on a machine that gives it every core it can use. A complete `make ci` with
+these changes was not run.
+
+| part | CPU time, estimated |
+|---|---|
+| lint of the five builds | 400 s |
+| elaboration | under 100 s |
+| proofs | 1,400 s at most |
+| top-level vectors, four folders | 600 s |
+| top-level builds, five | 4,000 to 5,000 s |
+| top-level runs, 78 | 7,000 to 10,000 s |
+| unit builds and seeds | 4,000 to 5,000 s |
+| engine vectors, three builds, generation and 88 runs | 4,000 to 6,000 s |
+| mutants | 3,000 to 6,000 s |
 
 ## Measured results
 
@@ -302,5 +364,5 @@ at this release that file lists no test run and no mutant row.
 - Min-sum rarely converges when an error lies in the last window slot (honeycomb) or the last four (color code), because mechanisms there share columns inside the window, so most records at realistic error rates carry `failed` and use their whole budget.
 - One patch's packets closer than ten cycles apart can fault it with `SHARE`, a limit stated in the interface chapter.
 - The RAM wrappers' range assertions have no reset qualifier, so a testbench must hold reset before the first clock edge. The reset checks of the frame port, the register port, the elastic buffers, the profile store and the top share one checker (`fbp_reset_check`), which starts after the first clock edge.
-- A complete CI run of this tree was not timed, and the previous tree's run took 55 min 2 s at `JOBS=8` against the 30 minutes aimed at; the 160-bank engines make the top-level builds larger, so the run may approach the 60 minutes this release allows (`make ci`).
+- The last CI run before the changes described under Time of a CI run took 60 min 19 s at `JOBS=8`, against the 30 minutes aimed at and the 60 this release allows. A run needs an estimated 24,000 to 29,000 CPU s, 48 to 58 minutes on eight busy cores, so it stays above 30 minutes until a run does less work, and a run with the changes was not made (`make ci`).
 - The proof checkers run bound into the top-level tests under Verilator in every run, and under the commercial simulator only in the tests of its properties row above. The simulator runs a few of the top-level tests and the gate-level runs, not the whole list (make targets in the Tools guide).
