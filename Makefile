@@ -167,12 +167,12 @@ check-tools:
 
 # Steps named in CI_BESIDE start at once with CI_BESIDE_JOBS jobs each (those also in CI_BESIDE_FILL
 # at a lower priority), and those in CI_AFTER_UNITS once the unit tests of the test step are done.
-# Lint and the proofs are a few long processes of one thread each, which at nice 10 beside the test
-# step took ten times their CPU time (the Verilator lint of fbp_top 1,891 s for about 140 CPU s) and made
-# the longest chains of the run, so they now run at the normal priority. The mutant builds take the
-# same options as the unit builds of the test step, so that their unchanged objects come from the
-# compiler cache. The output of these steps follows that of the others, and the summary lists every
-# step in CI_STEPS order.
+# Lint and the proofs are a few long processes of one thread each. At nice 10 beside the test step
+# they made the longest chains of the run (the Verilator lint of fbp_top took 1,891 s for about
+# 140 CPU s), so they run at the normal priority. The mutant builds take the same options as the
+# unit builds of the test step, so that their unchanged objects come from the compiler cache. The
+# output of these steps follows that of the others, and the summary lists every step in CI_STEPS
+# order.
 CI_ALONGSIDE = $(filter $(CI_BESIDE) $(CI_AFTER_UNITS),$(CI_STEPS))
 
 ci:
