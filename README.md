@@ -157,6 +157,7 @@ without the compiler cache, beside other builds:
 | default top-level build and the `registers` run | 1,221 s (243 s of it verilation) | 871 s | `make test-top TOPTB_CONFIG=default TOPTB_ONLY=registers` |
 | the same with coverage counters, and the vectors | 1,805 s (238 s of it verilation, about 450 s the vectors) | 927 s | `make test-top TOPTB_CONFIG=default TOPTB_ONLY=registers TOPTB_COVERAGE=1` |
 | the store's unit build with coverage and its 6 seeds | 793 s | 543 s | `make test-sched_store COVERAGE=1` |
+| the longest top-level run, `profile_swap_isolation`, on the build with coverage | 360 s | 477 s | `make test-top TOPTB_CONFIG=default TOPTB_ONLY=profile_swap_isolation TOPTB_COVERAGE=1` |
 | vectors of the default build, before and after the two Python changes | 759 s, then 450 s | 837 s, then 337 s | `make test-top-vectors` |
 | model tests | 19 s | 36 s | `make test-model` |
 
