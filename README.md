@@ -147,8 +147,8 @@ time of the vector generation, and the model tests whether a vector lies in
 the span of GF(2) rows by elimination on rows packed into integers. Neither
 change alters a generated vector.
 
-The pieces that dominate were measured on the shared development machine,
-without the compiler cache, beside other builds:
+The pieces that dominate were measured on the shared development machine
+beside other builds, without the compiler cache unless a row says otherwise:
 
 | piece | CPU time | wall time | make target |
 |---|---|---|---|
@@ -158,16 +158,17 @@ without the compiler cache, beside other builds:
 | the same with coverage counters, and the vectors | 1,805 s (238 s of it verilation, about 450 s the vectors) | 927 s | `make test-top TOPTB_CONFIG=default TOPTB_ONLY=registers TOPTB_COVERAGE=1` |
 | the store's unit build with coverage and its 6 seeds | 793 s | 543 s | `make test-sched_store COVERAGE=1` |
 | the longest top-level run, `profile_swap_isolation`, on the build with coverage | 360 s | 477 s | `make test-top TOPTB_CONFIG=default TOPTB_ONLY=profile_swap_isolation TOPTB_COVERAGE=1` |
+| engine vectors of width 8: build, generation and 22 runs, with the compiler cache | 814 s | 508 s | `make test-engine-vectors ENGINE_MSG_WIDTHS=8` |
 | vectors of the default build, before and after the two Python changes | 759 s, then 450 s | 837 s, then 337 s | `make test-top-vectors` |
 | model tests | 19 s | 36 s | `make test-model` |
 
 From these figures and the step times of the last CI run, a run needs 24,000
 to 29,000 CPU s. The upper end is set by that run, which cannot have used more
 than eight cores for its 60 minutes, and the ranges are wide because the
-top-level runs, the engine vectors and the mutants were not measured in CPU
-time. The Python changes above save about 1,000 CPU s of it. On eight cores
-that is 48 to 58 minutes even when no core is idle, so the order of the work
-cannot bring a run near 30 minutes, and only less work a run can. The longest
+top-level runs and the mutants were measured only in part or not at all. The
+Python changes above save about 1,000 CPU s of it. On eight cores that is 48
+to 58 minutes even when no core is idle, so the order of the work cannot bring
+a run near 30 minutes, and only less work a run can. The longest
 chain, the default build with coverage and then its runs, is about 25 minutes
 on a machine that gives it every core it can use. A complete `make ci` with
 these changes was not run.
@@ -181,7 +182,7 @@ these changes was not run.
 | top-level builds, five | 4,000 to 5,000 s |
 | top-level runs, 78 | 7,000 to 10,000 s |
 | unit builds and seeds | 4,000 to 5,000 s |
-| engine vectors, three builds, generation and 88 runs | 4,000 to 6,000 s |
+| engine vectors, three builds, generation and 88 runs | 3,000 to 5,000 s |
 | mutants | 3,000 to 6,000 s |
 
 ## Measured results
