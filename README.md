@@ -166,7 +166,7 @@ From these figures and the step times of the last CI run, a run needs 24,000
 to 29,000 CPU s. The upper end is set by that run, which cannot have used more
 than eight cores for its 60 minutes, and the ranges are wide because the
 top-level runs and the mutants were measured only in part or not at all. The
-Python changes above save about 1,000 CPU s of it. On eight cores that is 48
+Python changes above save 500 to 1,000 CPU s of it. On eight cores that is 48
 to 58 minutes even when no core is idle, so the order of the work cannot bring
 a run near 30 minutes, and only less work a run can. The longest
 chain, the default build with coverage and then its runs, is about 25 minutes
