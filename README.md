@@ -134,8 +134,8 @@ The run is ordered by its chains. The longest is the default top-level build
 with coverage counters followed by its 59 runs, so that build starts first
 and compiles with six jobs (`TOPTB_CHAIN_JOBS`). Within `make test` the
 top-level builds and runs, the engine vector runs, the unit builds and seeds
-and the model tests share the `JOBS` job slots of that make, where before the
-top-level make and the engine runs each opened `JOBS` more. Lint, elaboration
+and the model tests share the `JOBS` job slots of that make, rather than the
+top-level make and the engine runs each opening `JOBS` more. Lint, elaboration
 and the proofs run beside the test step with half of `JOBS` each and at the
 normal priority. They are a few long processes of one thread each, which at
 nice 10 became the longest chains of the run: the Verilator lint of `fbp_top`
