@@ -359,7 +359,11 @@ test-%:
 	TEST_BUILD=$(BUILD)/test scripts/unit_test.sh $* || true; \
 	$(PYTHON) scripts/test_summary.py $(KNOWN_FAILURES) $(BUILD)/test/$*/result.txt
 
-FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+# the longest proofs start first, so that a short one is the last to end
+FORMAL_FIRST ?= commit_once window_once_cover sched_wait sched_safety_lemma1 sched_safety_lemma0 sched_safety \
+  commit_once_prove eb_channel commit_once_cover
+FORMAL_FOUND := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+FORMAL_PROOFS := $(filter $(FORMAL_FOUND),$(FORMAL_FIRST)) $(filter-out $(FORMAL_FIRST),$(FORMAL_FOUND))
 
 formal:
 	@rm -rf $(BUILD)/formal; mkdir -p $(BUILD)/formal; start=$$(date +%s); \
@@ -393,7 +397,10 @@ formal-extra:
 formal-one.%:
 	@log=$(BUILD)/formal/$*.log; start=$$(date +%s); \
 	status=0; $(SBY) -f -d $(BUILD)/formal/$* dv/formal/$*.sby >$$log 2>&1 </dev/null || status=$$?; \
-	took="$$(( $$(date +%s) - start )) s"; \
+	times >$(BUILD)/formal/$*.times; \
+	cpu=$$(awk 'NR == 2 { split($$1 " " $$2, part, /[ms ]+/); printf "%d", part[1] * 60 + part[2] + part[3] * 60 + part[4] }' \
+	  $(BUILD)/formal/$*.times); \
+	took="$$(( $$(date +%s) - start )) s, $$cpu s CPU"; \
 	if [ $$status -eq 0 ] && tail -n 3 $$log | grep -q 'DONE (PASS'; then \
 	  echo "  PASS  formal $* ($$took)"; echo pass >$(BUILD)/formal/$*.result; \
 	else \
