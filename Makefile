@@ -395,7 +395,7 @@ formal-extra:
 	exit $$status
 
 formal-one.%:
-	@log=$(BUILD)/formal/$*.log; start=$$(date +%s); \
+	@mkdir -p $(BUILD)/formal; log=$(BUILD)/formal/$*.log; start=$$(date +%s); \
 	status=0; $(SBY) -f -d $(BUILD)/formal/$* dv/formal/$*.sby >$$log 2>&1 </dev/null || status=$$?; \
 	times >$(BUILD)/formal/$*.times; \
 	cpu=$$(awk 'NR == 2 { split($$1 " " $$2, part, /[ms ]+/); printf "%d", part[1] * 60 + part[2] + part[3] * 60 + part[4] }' \
