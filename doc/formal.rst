@@ -12,7 +12,7 @@ only. A checker carries each property twice: as a clocked assertion of one
 expression, which the proof reads, and as a concurrent SVA property under
 ```ifndef FORMAL``, which the simulations run. Every proof resets the units in
 its first cycle and leaves ``rst_ni`` free afterwards. ``make formal`` runs
-every ``.sby`` file in ``dv/formal``.
+every ``.sby`` file in ``dv/formal``, the longest first (see Run time).
 
 The wrappers of the commit unit and the window manager share four models:
 the register unit's halt, flush and epoch rules (``fbp_proof_control``), a
@@ -38,7 +38,7 @@ Proofs
      - properties
    * - ``sched_safety``
      - 2 patches, 2 engines, ``job_stages`` 2
-     - bounded model check, depth 30
+     - bounded model check, depth 30, in three tasks (see Run time)
      - grant only to a waiting request, only to a free engine, one sideband
        start per grant, extras within the headroom, no extras while another
        request has entered the timetable, extras within the deadline by
@@ -739,6 +739,163 @@ record starts one round late, and failed its induction step on each (on
 ``lag_l``). Their bounded checks were not run. The copies of the earlier unit
 had also failed their induction step. The other
 proofs added since were not run against mutants.
+
+Run time
+~~~~~~~~
+
+In ``make ci`` the proofs run beside the test step at the low priority, so
+they take mostly the cores that the tests leave idle. The step's length
+depends on the CPU time of all proofs and, once the tests have ended, on the
+longest one. ``make formal`` starts the proofs in the order of
+``FORMAL_FIRST`` in the Makefile, the longest first, and reports the wall time
+and the CPU time of each. A proof missing from that list starts after the
+listed ones.
+
+The bounded check of ``sched_safety`` runs as three tasks of one model, with
+the same assumptions and depth. ``sched_safety_lemma0`` and
+``sched_safety_lemma1`` check the lemmas of engines 0 and 1 (``g_lemma``), and
+``sched_safety`` checks every other assertion: the checker's properties,
+``granted_l`` and ``pending_l``. Each task removes the other tasks'
+assertions with ``chformal`` after it has counted the lemmas it selects (four
+per engine, eight in ``sched_safety``), and a count that differs stops the
+task with an error, so a lemma that is renamed or added to an engine cannot
+drop out of the check. Together the three tasks check every assertion to
+depth 30, as the single task did. Split this way they also took less CPU time
+in all than the single task. ``sched_safety`` rewrites its AIG with ``dc2``
+before ``bmc3``, which keeps the function of every output. With it the task
+took 76 s of CPU time (``make formal-one.sched_safety``), against 113 s
+without it in ``make formal``.
+
+The other long proofs are unchanged, because nothing tried on them was
+faster. Each spends most of its time in its last steps. Run alone outside
+make, the last ten steps of ``sched_safety`` and ``commit_once`` took about
+85 % of their time, and ``window_once_cover`` spent more than half of its time in steps 37
+to 43, looking for ``third_transfer_c`` alone. The models of the bounded checks
+hold no memory as an array (the AIG is written with ``memory_map``, and the
+SMT models of the cover tasks hold no array either), and every proof has one
+clock, with its asynchronous resets turned into synchronous ones. The
+following were tried and not kept, in runs of sby or ABC on the same files
+and models outside make, on a machine loaded by other builds.
+
+* ``bmc3`` with CaDiCaL (``-c``) took more than ten times as long for the
+  first ten steps of ``sched_safety`` and ``commit_once``, and with Glucose
+  (``-g``) ``commit_once`` took 67 s of CPU to depth 22 against 46 s.
+* smtbmc with yices in place of ``abc bmc3`` took 68 s of CPU to depth 18 of
+  ``sched_safety`` against about 30 s, and reached step 18 of ``commit_once``
+  after 81 s against 34 s. Bitwuzla was slower than yices.
+* For ``window_once_cover``, smtbmc with Boolector and ``btor btormc`` reached
+  the cases later than smtbmc with yices, and ``--stbv`` took 180 s of CPU
+  against 156 s to 180 s without it.
+* ``dc2`` before ``bmc3`` gave no consistent gain on ``commit_once`` (188 s of
+  CPU against 189 s), on the lemma tasks of ``sched_safety`` or on
+  ``sched_wait`` (148 s against 123 s and 136 s). Runs of one unchanged proof
+  differed by more than that, for example 161 s and 224 s for
+  ``commit_once``.
+* The eight checker properties of ``commit_once`` alone, without its 81
+  lemmas, needed 269 s to reach step 23, where all 89 assertions together
+  needed 126 s, so that proof stays one task.
+* ``sched_wait`` split like ``sched_safety`` took 48 s, 67 s and 37 s of CPU in
+  the three parts of its check, more than the 141 s of the single check,
+  so it stays one task.
+
+The table gives each proof's time in ``make formal JOBS=2``, before and after
+these changes, each run on a machine loaded by other builds. Both runs
+started the longest proofs first. ``make ci`` was not run after these
+changes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - CPU before
+     - wall before
+     - CPU after
+     - wall after
+   * - ``sched_safety``
+     - 367 s
+     - 460 s
+     - 85 s
+     - 85 s
+   * - ``sched_safety_lemma0``
+     - (in ``sched_safety``)
+     -
+     - 103 s
+     - 105 s
+   * - ``sched_safety_lemma1``
+     - (in ``sched_safety``)
+     -
+     - 123 s
+     - 127 s
+   * - ``commit_once``
+     - 224 s
+     - 298 s
+     - 173 s
+     - 176 s
+   * - ``window_once_cover``
+     - 180 s
+     - 228 s
+     - 161 s
+     - 159 s
+   * - ``sched_wait``
+     - 159 s
+     - 218 s
+     - 150 s
+     - 161 s
+   * - ``commit_once_prove``
+     - 50 s
+     - 83 s
+     - 38 s
+     - 41 s
+   * - ``commit_once_cover``
+     - 50 s
+     - 56 s
+     - 43 s
+     - 51 s
+   * - ``eb_channel``
+     - 32 s
+     - 41 s
+     - 28 s
+     - 29 s
+   * - ``window_once_prove``
+     - 25 s
+     - 34 s
+     - 17 s
+     - 20 s
+   * - ``commit_order``
+     - 17 s
+     - 18 s
+     - 9 s
+     - 11 s
+   * - ``commit_order_cover``
+     - 3 s
+     - 4 s
+     - 3 s
+     - 4 s
+   * - ``eb_arbiter``
+     - 1 s
+     - 1 s
+     - 1 s
+     - 2 s
+   * - ``eb_arbiter_cover``
+     - 1 s
+     - 1 s
+     - 1 s
+     - 1 s
+   * - ``eb_arbiter_four``
+     - 2 s
+     - 2 s
+     - 1 s
+     - 2 s
+   * - ``eb_channel_cover``
+     - 1 s
+     - 1 s
+     - 0 s
+     - 1 s
+   * - all, two at a time
+     - 1,112 s
+     - 758 s
+     - 936 s
+     - 489 s
 
 Simulation
 ----------
