@@ -780,6 +780,10 @@ and models outside make, on a machine loaded by other builds.
 * ``bmc3`` with CaDiCaL (``-c``) took more than ten times as long for the
   first ten steps of ``sched_safety`` and ``commit_once``, and with Glucose
   (``-g``) ``commit_once`` took 67 s of CPU to depth 22 against 46 s.
+* ``bmc3`` with no limit or a limit of 100,000 on its kept learned clauses
+  (``-P``, 10,000 by default) took 113 s and 124 s of CPU to depth 24 of
+  ``commit_once``, against 56 s and 81 s in two runs with the default. A
+  limit of 3,000 took 81 s.
 * smtbmc with yices in place of ``abc bmc3`` took 68 s of CPU to depth 18 of
   ``sched_safety`` against about 30 s, and reached step 18 of ``commit_once``
   after 81 s against 34 s. Bitwuzla was slower than yices.
