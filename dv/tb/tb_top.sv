@@ -269,6 +269,7 @@ module tb_top;
   logic [32:0] apb_results[int unsigned];
   int unsigned apb_issued = 0;
   int unsigned apb_done = 0;
+  event apb_answered;
 
   initial begin
     forever begin
@@ -291,6 +292,7 @@ module tb_top;
       apb_results[apb_done] = {error, rdata};
       void'(apb_requests.pop_front());
       apb_done++;
+      ->apb_answered;
     end
   end
 
@@ -303,7 +305,11 @@ module tb_top;
     request.data  = wdata;
     request.strb  = strb;
     apb_requests.push_back(request);
-    wait (apb_done > ticket);
+
+    // The simulator copies this task into every caller, and a wait on an expression of the copy's
+    // own ticket would add one trigger per copy that is evaluated in every time step. The shared
+    // event keeps that to one trigger.
+    while (apb_done <= ticket) @(apb_answered);
     {error, rdata} = apb_results[ticket];
     apb_results.delete(ticket);
   endtask
