@@ -417,10 +417,10 @@ module fbp_tb_scoreboard
     int unsigned last;
     longint measured;
     observed_t o;
-    string text = record_text(data);
 
-    if (data[63:57] != 0 || data[37:36] != 0) $fatal(1, "sb: reserved bits set: %s", text);
-    if (p >= int'(Patches)) $fatal(1, "sb: record of patch %0d: %s", p, text);
+    if (data[63:57] != 0 || data[37:36] != 0)
+      $fatal(1, "sb: reserved bits set: %s", record_text(data));
+    if (p >= int'(Patches)) $fatal(1, "sb: record of patch %0d: %s", p, record_text(data));
     o.data = data;
     o.offered = offered;
     o.latency = latency;
@@ -428,64 +428,68 @@ module fbp_tb_scoreboard
 
     // fault record
     if (data[29]) begin
-      if (!fault_due[p] && !carried_due[p]) $fatal(1, "sb: fault record with no fault of the patch: %s", text);
+      if (!fault_due[p] && !carried_due[p])
+        $fatal(1, "sb: fault record with no fault of the patch: %s", record_text(data));
       if ((data & ~FaultFields) != 0)
-        $fatal(1, "sb: fault record with a field set besides patch, first round and cause: %s", text);
+        $fatal(1, "sb: fault record with a field set besides patch, first round and cause: %s",
+               record_text(data));
       fault_records++;
       if (carried_due[p]) begin
         if (data[56:54] != 3'(carried_cause[p]) || first != carried_round[p])
-          $fatal(1, "sb: fault record %s taken after the flush, expected cause %0d round %04h", text,
-                 carried_cause[p], carried_round[p]);
+          $fatal(1, "sb: fault record %s taken after the flush, expected cause %0d round %04h",
+                 record_text(data), carried_cause[p], carried_round[p]);
         carried_due[p] = 0;
-        $display("[%0d] sb: %s, taken after the patch's flush", now, text);
+        $display("[%0d] sb: %s, taken after the patch's flush", now, record_text(data));
         return;
       end
       if (data[56:54] != 3'(fault_cause[p]) || first != fault_round[p])
-        $fatal(1, "sb: fault record %s, expected cause %0d round %04h", text, fault_cause[p],
-               fault_round[p]);
+        $fatal(1, "sb: fault record %s, expected cause %0d round %04h", record_text(data),
+               fault_cause[p], fault_round[p]);
       fault_due[p] = 0;
       fault_reported[p] = 1;
       drop_experiment(p, fault_experiment[p]);
       sequence_open[p] = 0;
-      $display("[%0d] sb: %s", now, text);
+      $display("[%0d] sb: %s", now, record_text(data));
       return;
     end
-    if (fault_reported[p]) $fatal(1, "sb: record after the patch's fault record: %s", text);
-    if (data[56:54] != 0) $fatal(1, "sb: fault cause in a decision record: %s", text);
+    if (fault_reported[p])
+      $fatal(1, "sb: record after the patch's fault record: %s", record_text(data));
+    if (data[56:54] != 0) $fatal(1, "sb: fault cause in a decision record: %s", record_text(data));
 
     // rounds committed once and in order
     if (!sequence_open[p]) begin
       if (!arrival[p].exists(round_key(record_experiment[p], first)))
-        $fatal(1, "sb: record starts at a round the patch never accepted: %s", text);
+        $fatal(1, "sb: record starts at a round the patch never accepted: %s", record_text(data));
       sequence_open[p] = 1;
       next_round[p] = first;
     end
     if (first != next_round[p])
-      $fatal(1, "sb: record %s, expected first round %04h", text, next_round[p]);
+      $fatal(1, "sb: record %s, expected first round %04h", record_text(data), next_round[p]);
     if (rounds == 0 || rounds > window[p])
-      $fatal(1, "sb: rounds out of range (W %0d): %s", window[p], text);
+      $fatal(1, "sb: rounds out of range (W %0d): %s", window[p], record_text(data));
     if (!data[28] && rounds != commit[p])
       $fatal(1, "sb: normal record commits %0d, C is %0d", rounds, commit[p]);
     next_round[p] = (first + rounds) & 16'hFFFF;
     last = (first + (data[28] ? rounds : window[p]) - 1) & 16'hFFFF;
     if (!arrival[p].exists(round_key(record_experiment[p], last)))
-      $fatal(1, "sb: window's last round %04h not accepted: %s", last, text);
+      $fatal(1, "sb: window's last round %04h not accepted: %s", last, record_text(data));
     if (data[28]) begin
       if (!(end_seen[p] || state[p] == ST_ENDING || record_experiment[p] < experiment[p]))
-        $fatal(1, "sb: final record before the end round: %s", text);
+        $fatal(1, "sb: final record before the end round: %s", record_text(data));
     end
 
     // latency against the stamp of the window's last round
     measured = offered - arrival[p][round_key(record_experiment[p], last)];
     if (latency != int'(measured % 65536))
-      $fatal(1, "sb: latency field %0d, measured %0d cycles: %s", latency, measured, text);
-    if (data[27] != (latency > deadline)) $fatal(1, "sb: late flag wrong: %s", text);
+      $fatal(1, "sb: latency field %0d, measured %0d cycles: %s", latency, measured,
+             record_text(data));
+    if (data[27] != (latency > deadline)) $fatal(1, "sb: late flag wrong: %s", record_text(data));
     latency_records++;
     latency_sum += measured;
     if (measured > longint'(latency_max)) latency_max = int'(measured);
     if (data[27]) begin
       late_records++;
-      $display("[%0d] sb: late record %s", now, text);
+      $display("[%0d] sb: late record %s", now, record_text(data));
     end
 
     commits_count[p]++;
@@ -495,30 +499,31 @@ module fbp_tb_scoreboard
     if (latency > max_latency[p]) max_latency[p] = latency;
 
     // contents against the model at the reported iterations and flag
-    if (expected[p].size() == 0) $fatal(1, "sb: unexpected record: %s", text);
+    if (expected[p].size() == 0) $fatal(1, "sb: unexpected record: %s", record_text(data));
     begin
       expect_t e = expected[p][0];
       longint job;
       longint key;
       if (e.first_round != first || e.rounds != rounds || e.final_job != data[28])
-        $fatal(1, "sb: record %s, model %s", text, expect_text(e));
+        $fatal(1, "sb: record %s, model %s", record_text(data), expect_text(e));
       if (e.job == 0) node[p] = 0;
       job = job_key(p, e.experiment, e.job, node[p]);
       key = outcome_key(job, data[35:30], data[26]);
       if (!allowed.exists(job))
-        $fatal(1, "sb: no model outcome for job %0d of experiment %0d: %s", e.job, e.experiment, text);
+        $fatal(1, "sb: no model outcome for job %0d of experiment %0d: %s", e.job, e.experiment,
+               record_text(data));
       if (!outcome.exists(key))
         $fatal(
             1,
             "sb: record %s, the model allows iterations%s (f failed, c converged)",
-            text,
+            record_text(data),
             allowed[job]
         );
       if (outcome[key].observables != data[25:24])
         $fatal(
             1,
             "sb: record %s, model observables %0d after %0d iterations",
-            text,
+            record_text(data),
             outcome[key].observables,
             data[35:30]
         );
