@@ -156,7 +156,11 @@ module fbp_fair_sched_order
         for (int other = 0; other < PATCHES; other++) begin
           // An overdue job goes ahead of one that is not, and two overdue jobs keep the order
           // they had when the later one fell due, so no wait reads as negative again.
-          if (overdue_q[patch] && overdue_q[other]) begin
+          // the diagonal is never read, and a deadline left unknown while no request stands
+          // would otherwise reach it
+          if (other == patch) begin
+            before_q[patch][other] <= 1'b0;
+          end else if (overdue_q[patch] && overdue_q[other]) begin
             before_q[patch][other] <= before_q[patch][other];
           end else if (overdue_q[patch] != overdue_q[other]) begin
             before_q[patch][other] <= overdue_q[patch];
