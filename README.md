@@ -238,9 +238,9 @@ on this tree.
 | every build through the synthesis lint (no latch, loop, undriven or multiply driven net) | 5 of 5 builds | 5 of 5 pass | `make elab` |
 | line and branch coverage of `rtl/`, unit runs and the default and one-engine top-level runs merged | 90%, every cover bin | previous tree: lines 96.2% (1,842 of 1,914), branches 98.4% (1,039 of 1,056), 63 of 63 cover bins, two bins excluded with their reasons in `dv/coverage_exclusions.txt` | `make coverage` |
 | mutant rows | 30 rows, every row killed or proved equivalent, at most two waived | previous tree: not met: 36 rows over the joined units, 18 of them control logic, all run on the release tree: 27 killed, M18, M21, M22, M26, M27 and M31 proved equivalent, M19 and M20 waived, and M42 surviving (listed as a known issue) | `make mutants` |
-| top-level tests under the commercial simulator, seed 1 | pass | previous tree: `registers`, `reset_midtraffic`, `flush_in_flight`, `iter_limit`, `iter_fields`, `flush_end_status`, `aligned_final_flush_capped` and `full_aligned_final_flush_capped` pass, with the records and figures of the Verilator runs; with the proof checkers bound, `one_patch`, `final_flush`, `flush_in_flight`, `iter_limit`, `flush_end_status` and `aligned_final_flush_capped` pass | the simulator targets of the Tools guide, their test lists set to these tests |
-| netlist from unknown state through reset | every control output known | previous tree: pass on the full-size netlist | `make gate-reset` |
-| one top-level test on the synthesized netlist | pass | previous tree: `one_patch` passes on the full-size netlist, 8 records, maximum 842 cycles, each compared with the model | `make gate-top GATE_TEST=one_patch` |
+| top-level tests under the commercial simulator, seed 1 | pass | this tree: `registers` and `iter_fields` pass; before the order matrix's diagonal was held at zero, the order module's irreflexivity assertion failed in every cycle of both under the four-state simulator, because the deadline of a patch without a request is unknown there (the RTL simulated under Verilator is two-state). Previous tree: `registers`, `reset_midtraffic`, `flush_in_flight`, `iter_limit`, `iter_fields`, `flush_end_status`, `aligned_final_flush_capped` and `full_aligned_final_flush_capped` pass, with the records and figures of the Verilator runs; with the proof checkers bound, `one_patch`, `final_flush`, `flush_in_flight`, `iter_limit`, `flush_end_status` and `aligned_final_flush_capped` pass | the simulator targets of the Tools guide, their test lists set to these tests |
+| netlist from unknown state through reset | every control output known | pass on the full-size netlist (59 s) | `make gate-reset` |
+| one top-level test on the synthesized netlist | pass | `one_patch` passes on the full-size netlist, 8 records, mean 695 and maximum 746 cycles, none late, each compared with the model (6 minutes, 6.3 GB) | `make gate-top GATE_TEST=one_patch` |
 | CI on an eight-core machine | 30 minutes (at most 60 for this release) | not measured: the one run of this tree on the development machine shared the machine with layout and synthesis runs and was stopped after 100 minutes, with lint (11 of 11), elaboration (5 of 5) and the proofs (14 of 14) passed, every unit build and seed, the model tests and the 88 engine vector sets passed, 3 of 3 one-engine top-level runs passed, and the default top-level build with coverage still compiling. Run alone afterwards, the 5 top-level tests of the `p1_e1_w2_m5` build pass (`make test-top TOPTB_CONFIG=p1_e1_w2_m5`), and on the default build without coverage, seed 1, `four_engines_full_load`, `aligned_final_flush`, `irq_clear_event` (seeds 1 and 2), `flush_in_flight` and the six `full_*` tests on the 7-beat image pass, none late: `full_aligned_final_flush` maximum 2,084 cycles (316 of margin, against 2,396 on the previous tree), `full_worst_case_aligned` 2,269, `full_worst_case_staggered` 2,154, `full_revocation_final_jobs` 2,303, `full_color_mix` 1,724 (`make test-top TOPTB_CONFIG=default TOPTB_ONLY=...`); the previous tree's clean run took 55 min 2 s | `make ci` |
 
 Synthesis at the ASAP7 slow corner against `syn/fbp_top.sdc` (1,667 ps).
@@ -251,13 +251,13 @@ macro pins or the reset net. A unit alone has its ports at the SDC's 400 ps
 input delay, so its border paths are stricter than in the top. The two tops,
 each engine inside the full-size top, `fbp_graph_walker` alone, `fbp_det_former`,
 `fbp_syn_ingress` and the three subnetworks were measured on the tree before
-this release and were not repeated; every other row was measured on this
-tree.
+this release and were not repeated; every other row, the full-size top
+included, was measured on this tree.
 
 | unit | cells | area (um2) | flops | macros | estimate (ps) | make target |
 | --- | --- | --- | --- | --- | --- | --- |
-| `fbp_top`, full size, four engines, previous tree | 3,611,722 | 724,564 | 600,037 | 785 | -39 (latest path in the registers, `u_csr.stamp_q` to `u_csr.counter_q[1071]`; latest engine border -42.5 from `u_conv.tags_q` to the walker's `tags_i`; as written -7,662, the store check's `term_phase_q` to 40 macro read-address pins) | `make synth SYNTH_TOP=fbp_top SYNTH_THREADS=4` |
-| each engine inside it | 820,816 | 153,015 | 133,957 | 140 | | the same |
+| `fbp_top`, full size, four engines | 4,240,864 | 940,204 | 618,466 | 1,285 | -58 (not met; latest path from the table network's last channel stage, `head_flit_q`, to the walker's `table_flit_i`, then -17.6 on the same border and -14.6 from `u_conv.tags_out_q` to the walker's `tags_i`; inside the walker -14.7 at its `slot_valid_o` border, inside the datapath +0.3; as written -7,660, the store check's `term_phase_q` to macro read-address pins) | `make synth SYNTH_TOP=fbp_top SYNTH_THREADS=4` |
+| each engine inside it | 978,012 | 207,715 | 138,509 | 268 | | the same |
 | one patch, one engine, W 2, 5-bit messages | 907,950 | 226,784 | 163,968 | 352 | +8 (the commit unit's `stage_select_q` to `record_q`) | `make synth SYNTH_TOP=fbp_top_p1_e1_w2_m5` |
 | `fbp_engine`, alone and flattened, 160 banks | 1,008,164 | | 149,978 | | +9 (latest path from a bank's `gamma_q` through the restart blend to `post_q`; 870,532 cells and +8 with 128 banks) | `make synth-unit SYNTH_TOP=fbp_engine` |
 | `fbp_engine`, walker and datapath kept as in `fbp_top` | 987,545 | | | | +46 (latest border paths -6.2 at the datapath's `history_i` and -6.1 at `lane_active_i`) | `make synth SYNTH_TOP=fbp_engine SYNTH_KEEP="fbp_bp_engine fbp_graph_walker"` |
@@ -278,8 +278,8 @@ tree.
 | `fbp_eb_job_net`, a channel per engine stream | 13,422 | 2,050 | 4,240 | 0 | +285 | `make synth SYNTH_TOP=fbp_eb_job_net` |
 | `fbp_eb_result_net` | 12,873 | 2,160 | 4,447 | 0 | +59 | `make synth SYNTH_TOP=fbp_eb_result_net` |
 
-The full-size run of the previous tree took 16 minutes on four threads beside
-other builds, with a peak of 11.7 GB.
+The full-size run took 23 minutes and 1,611 CPU seconds on four threads,
+with a peak of 12.6 GB, and must run alone on a machine of 24 GB.
 
 The block is far past 40,000 cells, so it is laid out unit by unit from
 `pnr/config.mk` and `syn/fbp_top.sdc`, and the engine by its own units, with
@@ -326,7 +326,7 @@ Each item is one line and its reason. A failing test listed here is also in
 `dv/known_failures.txt`, so that it runs and is reported without failing CI;
 at this release that file lists no test run and no mutant row.
 
-- The full-size `fbp_top` was not synthesized on this tree: two runs beside the CI run were stopped by the machine running out of memory (the previous tree needed 11.7 GB). Its last estimate, -39 ps on the tree before this release, ran from `u_csr.stamp_q` to `u_csr.counter_q[1071]`, whose latency event is now registered ahead of the compare (`fbp_csr` alone meets by 1 ps on a port-to-port path), with the latest engine border -42.5 ps from `u_conv.tags_q` to the walker's `tags_i`, now registered once more in the control (the engine with its walker and datapath kept meets by 46 ps). Whether the top meets is not shown, and the gate-level runs were not repeated on a new netlist (`make synth SYNTH_TOP=fbp_top`, `make gate-reset`, `make gate-top`).
+- The full-size `fbp_top` misses the synthesis estimate by 58 ps, after the third attempt at its timing (`make synth SYNTH_TOP=fbp_top SYNTH_THREADS=4`). This release registered the two paths of the last run: the register block's latency event (-39 ps) is no longer late, and the control's tags went from -42.5 to -14.6 ps. Every late path crosses a border that the top-level run keeps as a module, that of the walker: from the table network's last channel stage (`head_flit_q`) to `table_flit_i`, -58 and -17.6 ps, from the control's `tags_out_q` to `tags_i`, -14.6 ps, and from the walker's own output registers to `slot_valid_o` and `lane_history_o`, -14.7 ps. The top-level side of each is one register and one inverter, so the late part is the share of the cycle that the estimate gives the border. The walker's own section of the same report starts its `table_flit_i` paths at 227 ps and meets them by 71 ps or more, but the synthesis tool gives no slack for a whole path across a kept border, and no flattened run checked it. Registering the walker's table input and its tags at its ports would remove these paths; it was not done in this release, because it moves the fence acknowledgement a cycle and needs the engine's tests, its layout and another full-size run.
 - Coverage and the mutant step were not run on this tree, and its top-level tests only in part (see Measured results), so the full-size deadline tests on the 7-beat image, the 4-beat 9x12 profile's figures and the mutant rows of the changed units are not shown here. The engine, store, scheduler, commit and register changes were each tested in their unit tests and, for the register and flush changes, at the top on the tree before the bank change.
 - The squash reaches the datapath a cycle after a job ends, so the update of that cycle still lands, which can be the first part of a split check of the next iteration. No reported decision, count or flag changes, because the decisions are taken when the job ends and the next job initialises every posterior, but the posteriors of an ended job are then not those of one iteration.
 - When two edges of a split check tie at `min1`, the new messages do not depend on which holds the index, so no test can tell an error in the split index order.
