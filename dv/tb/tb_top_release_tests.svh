@@ -1,5 +1,6 @@
 localparam int unsigned MaximumIterations = 32;
-localparam int unsigned RegularCharge = CHARGE_LOAD + Guaranteed * 64 + PIPE_DEPTH + CHARGE_UNLOAD;
+localparam int unsigned GuaranteedSlots = Guaranteed * iteration_slots(WINDOW);
+localparam int unsigned RegularCharge = CHARGE_LOAD + GuaranteedSlots + PIPE_DEPTH + CHARGE_UNLOAD;
 
 // Cycles from the port event to the halt. The interface fixes none, so this is the testbench's
 // allowance for the register write or the ingress check to reach the patch state.
@@ -151,7 +152,7 @@ task automatic test_flush_revocation();
   // its record follows within its charge and the wind-down.
   stamp0 = window_stamp(0, 0, (Start0 + 7) & 16'hFFFF);
   stamp1 = window_stamp(1, 0, (Start1 + 7) & 16'hFFFF);
-  guaranteed_end = stamp0 + FORM_ALLOWANCE + 16 + CHARGE_LOAD + Guaranteed * 64 + PIPE_DEPTH;
+  guaranteed_end = stamp0 + FORM_ALLOWANCE + 16 + CHARGE_LOAD + GuaranteedSlots + PIPE_DEPTH;
   free = flushed + HaltAllowance + HaltRevoke + REVOKE_CYCLES;
   if (free < guaranteed_end + CHARGE_UNLOAD) free = guaranteed_end + CHARGE_UNLOAD;
   bound = int'(free + PlacementDelay + RegularCharge + WIND_DOWN - stamp1);
@@ -161,7 +162,7 @@ task automatic test_flush_revocation();
   // iterations take at least twelve passes over its window's beats.
   for (int s = 0; s < 8; s++) beats += image_word(0, s % ProfilePhases, 1, 0)[55:48];
   if (beats < PIPE_DEPTH) beats = PIPE_DEPTH;
-  earliest = stamp0 + FORM_ALLOWANCE + 7 + CHARGE_LOAD + Guaranteed * 64 + PIPE_DEPTH + CHARGE_UNLOAD +
+  earliest = stamp0 + FORM_ALLOWANCE + 7 + CHARGE_LOAD + GuaranteedSlots + PIPE_DEPTH + CHARGE_UNLOAD +
       Guaranteed * beats;
   $display("flush: written %0d cycles after patch 0's window, patch 1 first latency %0d without the flush, %0d with it, bound %0d",
            flushed - stamp0, plain[0].latency, u_sb.observed[1][0].latency, bound);
@@ -177,28 +178,25 @@ task automatic test_flush_revocation();
   halt_prediction(1);
 endtask
 
-// One engine, period 600. Patch 0's first job holds extras when the patch is halted by a missing
-// round or by a flush. Patch 1's first window ends 1,364 cycles after patch 0's, so its job is
-// placed on a free engine long after the halt, while patch 0's predicted next job lies less than
-// charge(8, 18) ahead of it. With that prediction dropped, rules 1 to 3 alone set patch 1's
-// extras, and patch 1 never converges, so its first record reports them.
-// the most extras whose iterations, with a 32-cycle leg switch before each of the first
-// three, fit in spare cycles
-function automatic int unsigned extras_within(longint spare, int unsigned step);
+// the most extras whose charged time fits in spare cycles
+function automatic int unsigned extras_within(longint spare);
   int unsigned count = 0;
-  while (count < MaximumIterations &&
-         longint'(count + 1) * step + longint'((count + 1 < 3) ? count + 1 : 3) * 32 <= spare)
-    count++;
+  while (count < MaximumIterations && longint'(extra_time(count + 1, WINDOW)) <= spare) count++;
   return count;
 endfunction
 
+// One engine, period 600. Patch 0's first job holds extras when the patch is halted by a missing
+// round or by a flush. Patch 1's first window ends 1,364 cycles after patch 0's, so its job is
+// placed on a free engine long after the halt, while patch 0's predicted next job lies about
+// 1,030 cycles ahead of it, inside charge(8, 3) and the margin. With that prediction dropped,
+// rules 1 to 3 alone set patch 1's extras, and patch 1 never converges, so its first record
+// reports them.
 task automatic halt_prediction(bit flush);
   int unsigned Period = 600;
   int unsigned Lead0 = 50;
   int unsigned Lead1 = 1414;
   int unsigned Start0 = 16'h1600;
   int unsigned Start1 = 16'h1640;
-  int unsigned Step = 64;
   string what = flush ? "flush" : "fault";
   longint stamp0;
   longint stamp1;
@@ -253,12 +251,12 @@ task automatic halt_prediction(bit flush);
            halt - stamp0, entry1 - stamp0);
 
   // rule 2 at the earliest and the latest placement, and what the live prediction would allow
-  most = extras_within(stamp1 + DEADLINE_CYCLES - (entry1 + 7) - RegularCharge - WIND_DOWN - 8, Step);
-  fewest = extras_within(stamp1 + DEADLINE_CYCLES - (entry1 + 16) - RegularCharge - WIND_DOWN - 8, Step);
+  most = extras_within(stamp1 + DEADLINE_CYCLES - (entry1 + 7) - RegularCharge - WIND_DOWN - 8);
+  fewest = extras_within(stamp1 + DEADLINE_CYCLES - (entry1 + 16) - RegularCharge - WIND_DOWN - 8);
   if (most > MaximumIterations - Guaranteed) most = MaximumIterations - Guaranteed;
   if (fewest > most) fewest = most;
   predicted0 = stamp0 + 4 * Period + FORM_ALLOWANCE;
-  live_limit = extras_within(predicted0 - (entry1 + 7) - RegularCharge - 8, Step);
+  live_limit = extras_within(predicted0 - (entry1 + 7) - RegularCharge - 8);
   if (live_limit >= fewest)
     $fatal(1, "%s: patch 0's prediction would allow %0d extras, not fewer than %0d", what, live_limit,
            fewest);

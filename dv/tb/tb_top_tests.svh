@@ -727,11 +727,11 @@ endtask
 // One engine, period 750. Patch 0 never converges at the largest weight and its windows end
 // 150 cycles before patch 1's and 530 before patch 2's, one window step after both started.
 // When patch 0's job is placed, patch 1's next job is predicted 150 cycles after it enters,
-// well inside the 864 cycles of charge(8, 0) and the margin, and no other engine covers it,
-// so rule 4 leaves no extra. Placed after patches 0 and 1, patch 2's job then has 9 to 20
-// timetable cycles to spare, less than one iteration of 64, so any extra for patch 0 would
-// make it miss its deadline. Once patches 1 and 2 have placed their final jobs no prediction
-// stands, and patch 0's last job gets extras.
+// well inside the 761 cycles of charge(8, 0) and the margin, and no other engine covers it,
+// so rule 4 leaves no extra. Placed after patches 0 and 1, patch 2's job then has about 350
+// timetable cycles to spare, so up to four extras for patch 0 would still let it meet its
+// deadline and only rule 4 holds them back. Once patches 1 and 2 have placed their final jobs
+// no prediction stands, and patch 0's last job gets extras.
 task automatic test_prediction_refuses_extra();
   int unsigned records;
   if (CFG.engines != 1)
@@ -765,11 +765,12 @@ task automatic test_prediction_refuses_extra();
 endtask
 
 // Patches 0 to 3 never converge at the largest weight, their windows 20 cycles apart, so
-// each job is placed alone with no prediction standing and reserves 17 extras under rule 2.
-// Patches 4 to 7 run one experiment of eight rounds, whose only job is final. They end 350 to 380
-// cycles after patch 0's window, after patches 0 to 3 are placed, so their final jobs are
-// predicted too late to hold back those extras. They find every engine reserved until about
-// 2,320 cycles after the stamps and must revoke to meet their deadlines.
+// each job is placed alone with no prediction standing and reserves the 20 extras that ITER
+// allows, one fewer than rule 2 would. Patches 4 to 7 run one experiment of eight rounds, whose
+// only job is final. They end 350 to 380 cycles after patch 0's window, after patches 0 to 3
+// are placed, so their final jobs are predicted too late to hold back those extras. They find
+// every engine reserved until about 2,260 cycles after the stamps and must revoke to meet their
+// deadlines.
 task automatic test_revocation_final_jobs();
   bring_up(1);
   u_consumer.ready_percent = 100;
@@ -796,7 +797,7 @@ task automatic test_fault_revocation();
   int unsigned Period = 600;
   int unsigned Lead0 = 50;
   int unsigned Lead1 = 450;
-  int unsigned Base = CHARGE_LOAD + Guaranteed * 64 + PIPE_DEPTH + CHARGE_UNLOAD;
+  int unsigned Base = CHARGE_LOAD + Guaranteed * iteration_slots(WINDOW) + PIPE_DEPTH + CHARGE_UNLOAD;
   observed_t plain[$];
   int unsigned last0;
   int unsigned last1;
