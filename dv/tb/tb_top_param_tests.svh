@@ -1,16 +1,12 @@
 // parameter range and color-code schedule
 localparam int unsigned ColorSlot = 2;
-localparam int unsigned ChargeLoad = 35;
-localparam int unsigned ChargeDepth = 16;
-localparam int unsigned ChargeUnload = 37;
 
 function automatic int unsigned charge(int unsigned window);
-  int unsigned beats = 8 * window > 16 ? 8 * window : 16;
-  return ChargeLoad + Guaranteed * beats + ChargeDepth + ChargeUnload;
+  return CHARGE_LOAD + Guaranteed * iteration_slots(window) + PIPE_DEPTH + CHARGE_UNLOAD;
 endfunction
 
-// The round period keeps the timetable at most three quarters full, which is the load of the
-// shipped build at 600 cycles, so that smaller pools see the same load and no patch overflows.
+// The round period keeps the timetable at most three quarters full, and is never below 600
+// cycles, so that smaller pools see no more load than the shipped build and no patch overflows.
 function automatic int unsigned load_period();
   int unsigned demand = 0;
   int unsigned period;
