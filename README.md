@@ -163,7 +163,7 @@ on this tree.
 | a flush written one cycle after the commit unit takes the header of the patch's second result, frame port free and then held for 2,000 cycles | the record of every result whose header was taken before the flush, `STALE` 0, the next experiment and the other patches' records bit-exact | pass: with the port free the flush ended 13 cycles after the header, with the port held 2,005 cycles after it, both records taken before the flush ended and `STALE` 0; run on the tree before the bank change with this release's register and flush RTL | `make test-top` (`flush_in_flight`) |
 | requests that meet: an `IRQ_STATUS` clear with a new event of its cause, a counter event and read in the last cycle of a flush, register writes during a flush and accesses in the first cycle after it, a profile slot rewritten while stored rounds use it, a fault record on offer when its patch's flush ends, and the zero fields of every fault record | as the interface chapter states (Requests that meet, Faults and flush, Frame-update records) | all pass, each reporting that its coincidence was reached: `irq_clear_event` and `flush_end_counters` (seeds 1 and 2), `flush_writes`, `slot_in_use_rounds`, `fault_offered_flush`; run on the tree before the bank change with this release's register and flush RTL | `make test-top` |
 | a flush written while a result's valid is low between flits, after the header, a middle flit, before the last flit and between every flit, frame port free and held | the record taken and the decisions handed over before the flush ends | 3 of 3 seeds pass, 16 flushes in a gap a seed; the deliberate test bug that drops the hold while a packet is open fails every seed (Mutants guide, Deliberate test bugs) | `make test-commit` |
-| a faulted or flushed patch's extras revoked and its prediction dropped, one engine | the other patch's records as in the interface chapter | previous tree: both pass | `make test-top` (`fault_revocation`, `flush_revocation`, build `e1`) |
+| a faulted or flushed patch's extras revoked and its prediction dropped, one engine | the other patch's records as in the interface chapter | seed 1, both pass: patch 1's first record 1,063 cycles after its last round against the testbench's bound of 1,486 from the package's charges, and 20 extras once patch 0's prediction is dropped | `make test-top` (`fault_revocation`, `flush_revocation`, build `e1`) |
 | registers: `ITER.maximum` above 32, `P_STATUS` from the first cycle after a flush | `PSLVERR` and the register kept, `ARMED` or `DISABLED` with no cycle of `DISABLED` before `ARMED` | previous tree: `iter_limit`, `iter_fields` and `flush_end_status` pass | `make test-top` (`iter_limit`, `iter_fields`, `flush_end_status`) |
 | a flush 5 and 7 cycles after a W 8 grant, while the job packet is sent; the end of a flush read from `P_CTRL`, for an idle and a busy patch; clearing `P_CTRL.enable` on a running patch; a late record with the late interrupt enabled; `ITER.maximum` 14 with a patch that never converges | as the interface chapter states | previous tree: all pass: the flush ends 3 cycles after the packet's last flit, `STALE` 1 and no record of the old epoch; `P_STATUS` reads `ARMED` and the start packet is taken in the first cycle the flush bit reads clear; the implicit flush reads `FLUSHING` and then `DISABLED`; `IRQ_STATUS.late` sets a cycle after the late record is offered and `irq_o` follows every read a cycle later; no record above 14 iterations | `make test-top` (`flush_packet_in_flight`, `flush_end_control`, `enable_clear_flush`, `late_interrupt`, `iter_maximum_applied`) |
 | ports of the top in reset and after it, the `p1_e1_w2_m5` build, two resets | every ready and valid low up to edge 2, `tready` from edge 2, `awready` and `pready` from edge 3, a flush of an idle patch reading `FLUSHING` and then `DISABLED` | 3 of 3 seeds pass, and mutant rows M32 (three synchroniser stages) and M37 are killed by it | `make test-top_reset` |
