@@ -367,4 +367,8 @@ at this release that file lists no test run and no mutant row.
 - One patch's packets closer than ten cycles apart can fault it with `SHARE`, a limit stated in the interface chapter.
 - The RAM wrappers' range assertions have no reset qualifier, so a testbench must hold reset before the first clock edge. The reset checks of the frame port, the register port, the elastic buffers, the profile store and the top share one checker (`fbp_reset_check`), which starts after the first clock edge.
 - The last CI run before the changes described under Time of a CI run took 60 min 19 s at `JOBS=8`, against the 30 minutes aimed at and the 60 this release allows. A run needs an estimated 24,000 to 29,000 CPU s, 48 to 58 minutes on eight busy cores, so it stays above 30 minutes until a run does less work, and a run with the changes was not made (`make ci`).
+- In the halt case of `fault_revocation` and `flush_revocation`, the `ITER` limit of 20 binds before the 21 extras that rule 2 allows at the 7-beat charge, so the case shows that the dropped prediction is not applied but no longer shows rule 2's bound. Its loop over the window's rounds assumes a window of 8, which every build it runs on has.
+- At the 7-beat charge, patch 2 of `prediction_refuses_extra` has about 350 cycles to spare, so up to four extras for patch 0 would still be on time. The test checks that rule 4 refuses them, and no longer that an extra would make patch 2 late; that needs new stimulus.
+- `held_results` takes a hold of 900 cycles as longer than a job from a figure written in the test, not from the package's charge (761 cycles for W 8).
+- About 80% of a top-level run's CPU time goes to the engines' RTL, whose registers load in every cycle without an enable, so every bank of every engine is evaluated in every cycle, idle or not (Top-level testbench guide, Simulation speed). The testbench's own share is under 4%.
 - The proof checkers run bound into the top-level tests under Verilator in every run, and under the commercial simulator only in the tests of its properties row above. The simulator runs a few of the top-level tests and the gate-level runs, not the whole list (make targets in the Tools guide).
