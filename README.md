@@ -1,9 +1,9 @@
 # Fanning-BPD
 
-Release 1.0. Release conditions not yet shown on this tree: the full-size
-synthesis estimate, the gate-level runs, coverage, the mutant table and a
-complete CI run within 60 minutes were not measured on it, and its top-level
-tests were run only in part (see Measured results and the known issues).
+Release 1.0. Two release conditions are not met: the full-size synthesis
+estimate misses the 600 MHz clock by 58 ps, and a complete CI run takes
+65 min 32 s against the 60 minutes this release allows (30 aimed at). Both
+are given with their paths and figures in the known issues.
 
 Fanning-BPD is a real-time belief-propagation decoder for
 Floquet codes. It decodes up to eight logical patches at once, each running
@@ -162,18 +162,20 @@ beside other builds, without the compiler cache unless a row says otherwise:
 | vectors of the default build, before and after the two Python changes | 759 s, then 450 s | 837 s, then 337 s | `make test-top-vectors` |
 | model tests | 19 s | 36 s | `make test-model` |
 
-From these figures and the step times of the last CI run, a run needs 24,000
-to 29,000 CPU s. The upper end is set by that run, which cannot have used more
-than eight cores for its 60 minutes, and the ranges are wide because the
-top-level runs and the mutants were measured only in part or not at all. The
-Python changes above save 500 to 1,000 CPU s of it. On eight cores that is 48
-to 58 minutes even when no core is idle, so the order of the work cannot bring
-a run near 30 minutes, and only less work a run can. The longest
-chain, the default build with coverage and then its runs, is about 25 minutes
-on a machine that gives it every core it can use. A complete `make ci` with
-these changes was not run.
+A complete run with these changes, on a clean clone with an empty `HOME` and
+nothing else running, passed every step in 65 min 32 s (`make ci` through
+`.ci/run`, `JOBS=8`), over the 60 minutes this release allows. It used 29,656
+CPU s, 7.5 of the 8 cores on average, with the machine 94% busy, so the run is
+limited by its CPU time and not by the order of its work. The test step took
+61 min 28 s and 20,167 CPU s, the mutants 34 min 30 s and 8,002 CPU s beside
+it, the proofs 7 min 36 s and 1,035 CPU s, lint 4 min 37 s and 411 CPU s, and
+elaboration and coverage under a minute. The default top-level build with
+coverage counters took 1,275 s and the one-engine build 808 s. Only less work
+a run brings it nearer 30 minutes: about 80% of a top-level run goes to the
+engines' RTL (known issues), and the mutant step repeats a unit test's build
+and seeds for each row. The estimate made before that run, by part, was:
 
-| part | CPU time, estimated |
+| part | CPU time, estimated before the run |
 |---|---|
 | lint of the five builds | 400 s |
 | elaboration | under 100 s |
@@ -188,13 +190,10 @@ these changes was not run.
 ## Measured results
 
 Each figure names the make target that measured it. Top-level figures are from
-seed 1. Rows that begin "previous tree" were measured on the tree before this
-release's change to 160 posterior banks and 7 beats a slice, and were not
-repeated on this one: the one CI run of this tree on the development machine
-was stopped after its lint, elaboration, proof and unit steps, before its
-default top-level build had finished compiling, so those top-level figures,
-coverage and the mutant step are not re-measured. Every other row was measured
-on this tree.
+seed 1, from the complete CI run of this tree on the development machine
+unless a row says otherwise. Rows that begin "previous tree" were measured on
+the tree before this release's change to 160 posterior banks and 7 beats a
+slice, and were not repeated on this one.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
@@ -204,44 +203,44 @@ on this tree.
 | engine occupancy per job, first job flit to last result flit | about 800 cycles | 735, 741 and 735 cycles (seeds 1 to 3) against the scheduling chapter's charge of 754 | `make test-engine` (test `occupancy`) |
 | the same with 3 and 5 extras over three restart legs of one iteration, against the scheduling chapter's charge from the first flit | within the charge | 3 extras: 990, 993 and 997 cycles against 1,018; 5 extras: 1,105, 1,109 and 1,100 against 1,130; three leg switches in each run, the longest 31 cycles | `make test-engine` (test `occupancy`) |
 | engine decisions, iterations and flags against the fixed-point model, message widths 5 to 8 | bit-exact | 88 of 88 vector sets bit-exact, 22 at each width, among them 10 split-check sets a width (a split in an iteration's last beat, at the first and last beat pair of a slice, across leg switches, under a squash and a revocation, in windows shorter than D, from every starting phase, the review's X3 case, and the stored 12x18 image) | `make test-engine-vectors` |
-| converged results reproduce their window's folded syndrome, recomputed from the profile | every converged result | checked on every converged result of the engine tests on this tree and of every top-level run of the previous tree, none failing | `make test-engine`, `make test-top` |
+| converged results reproduce their window's folded syndrome, recomputed from the profile | every converged result | checked on every converged result of the engine tests on this tree and of every top-level run, none failing | `make test-engine`, `make test-top` |
 | logical failures, fixed point against floating point, honeycomb, q = 0.01, 3,000 experiments | within 10% relative | 515 against 517 (-0.4%) | `make accuracy` |
 | the same for the color code | within 10% relative | 935 against 932 (+0.3%) | `make accuracy` |
-| commit deadline at full load, sampled syndromes (eight patches, four engines, 9x12 profile) | 2,400 cycles | previous tree: 56 records, mean 1,130, maximum 1,654 cycles, none late | `make test-top` (`four_engines_full_load`) |
-| commit deadline at worst-case density, eight patches never converging at the largest weight, aligned, 9x12 profile | 2,400 cycles | previous tree: 56 records (8 with extras, which the admission refuses while other jobs wait), maximum 1,981 cycles, none late | `make test-top` (`worst_case_aligned`) |
-| the same, windows 300 cycles apart | 2,400 cycles | previous tree: 56 records, 46 with extras, maximum 1,627 cycles, none late | `make test-top` (`worst_case_staggered`) |
-| the same on the full-size 12x18 profile (every job takes its whole charge), aligned | 2,400 cycles | previous tree: 56 records, 8 with extras, mean 1,576, maximum 2,269 cycles, none late | `make test-top` (`full_worst_case_aligned`) |
-| the same, windows 300 cycles apart, full-size profile | 2,400 cycles | previous tree: 56 records, 46 with extras, maximum 2,218 cycles, none late | `make test-top` (`full_worst_case_staggered`) |
-| the same on the one-engine build, 3,000-cycle rounds, windows 1,500 cycles apart | 2,400 cycles | previous tree: 56 records, all with extras, maximum 1,696 cycles, none late | `make test-top` (`worst_case_one_engine`, build `e1`) |
-| job load, grant to the first and last flit at the engine, aligned waves of eight jobs of W = 8 | first flit by 8 cycles, last by 35 (`CHARGE_LOAD`) | previous tree: checked on every job of every top-level run by `fbp_load_check`, none failing; from the sender alone 4 and 31 cycles | `make test-top`, `make test-window_mgr` (`aligned_wave`) |
-| all eight patches end one round after an aligned window, 9x12 profile | 2,400 cycles | previous tree: 40 records, mean 1,276, maximum 2,201 cycles, none late | `make test-top` (`aligned_final_flush`) |
-| the same on the full-size profile | 2,400 cycles | previous tree: 40 records, mean 1,629, maximum 2,396 cycles, none late (4 cycles of margin) | `make test-top` (`full_aligned_final_flush`) |
-| the same with `P_WEIGHT` 63 on every patch, so every credit stands at its cap, 9x12 and full-size profiles | 2,400 cycles, every record in the model's allowed set | previous tree: 9x12: 40 records, 3 with extras, mean 1,340, maximum 2,201 cycles; full size: 40 records, 4 with extras, mean 1,677, maximum 2,396 cycles; none late, every record in the model's allowed set | `make test-top` (`aligned_final_flush_capped`, `full_aligned_final_flush_capped`) |
-| final jobs revoking the reserved extras of every engine, 9x12 and full-size profiles | no late record, revoked records bit-exact | previous tree: 9x12: 16 records, maximum 2,006 cycles, none late; full size: 16 records, mean 2,119, maximum 2,303 cycles, none late | `make test-top` (`revocation_final_jobs`, `full_revocation_final_jobs`) |
-| final jobs of patches that end at different rounds | 2,400 cycles | previous tree: 21 records, mean 1,074, maximum 2,715 cycles, one late (patch 0 sends a W 2, C 1 round every 150 cycles, above the load the deadline is promised for) | `make test-top` (`final_flush`) |
-| honeycomb and color-code (12x24) patches side by side at full load, 9x12 and full-size profiles | 2,400 cycles | previous tree: 9x12: 80 records, maximum 1,625 cycles; full size: 80 records, mean 1,381, maximum 1,916 cycles; none late | `make test-top` (`color_mix`, `full_color_mix`) |
-| isolation, one patch never converging at the largest weight | bit-identical, at most 5% | previous tree: 9x12 and full size: identical records, 35 of 35 latencies of the other patches equal (largest ratio 1.000), the noisy patch ran extras on 5 of 5 records | `make test-top` (`noisy_patch_isolation`, `full_noisy_patch_isolation`) |
-| isolation, one patch swapping its profile or converging early | bit-identical, at most 5% | previous tree: swap: identical records, 34 latencies of the other patches equal, largest ratio 1.000 (also with a noisy patch beside the swap); early finish: identical records, 30 latencies equal, largest ratio 1.011 | `make test-top` (`profile_swap_isolation`, `noisy_swap_isolation`, `early_finish_isolation`) |
-| records at the counts charged while the frame port is held for stretches longer than a job | bit-exact, no hang | previous tree: 3 of 3 seeds pass, every record matching the model at the count it reports | `make test-top` (`held_results`) |
+| commit deadline at full load, sampled syndromes (eight patches, four engines, 9x12 profile) | 2,400 cycles | 56 records, mean 1,018, maximum 1,462 cycles, none late | `make test-top` (`four_engines_full_load`) |
+| commit deadline at worst-case density, eight patches never converging at the largest weight, aligned, 9x12 profile | 2,400 cycles | 56 records (8 with extras, which the admission refuses while other jobs wait), mean 1,159, maximum 1,981 cycles, none late | `make test-top` (`worst_case_aligned`) |
+| the same, windows 300 cycles apart | 2,400 cycles | 56 records, 48 with extras, mean 1,023, maximum 1,467 cycles, none late | `make test-top` (`worst_case_staggered`) |
+| the same on the full-size 12x18 profile (every job takes its whole charge), aligned | 2,400 cycles | 56 records, 8 with extras, mean 1,466, maximum 2,269 cycles, none late | `make test-top` (`full_worst_case_aligned`) |
+| the same, windows 300 cycles apart, full-size profile | 2,400 cycles | 56 records, 48 with extras, mean 1,474, maximum 2,154 cycles, none late | `make test-top` (`full_worst_case_staggered`) |
+| the same on the one-engine build, 3,000-cycle rounds, windows 1,500 cycles apart | 2,400 cycles | 56 records, mean 1,156, maximum 1,627 cycles, none late | `make test-top` (`worst_case_one_engine`, build `e1`) |
+| job load, grant to the first and last flit at the engine, aligned waves of eight jobs of W = 8 | first flit by 8 cycles, last by 35 (`CHARGE_LOAD`) | checked on every job of every top-level run by `fbp_load_check`, none failing; from the sender alone 4 and 31 cycles | `make test-top`, `make test-window_mgr` (`aligned_wave`) |
+| all eight patches end one round after an aligned window, 9x12 profile | 2,400 cycles | 40 records, mean 1,142, maximum 1,891 cycles, none late | `make test-top` (`aligned_final_flush`) |
+| the same on the full-size profile | 2,400 cycles | 40 records, mean 1,462, maximum 2,084 cycles, none late (316 cycles of margin, against 4 with 8 beats a slice) | `make test-top` (`full_aligned_final_flush`) |
+| the same with `P_WEIGHT` 63 on every patch, so every credit stands at its cap, 9x12 and full-size profiles | 2,400 cycles, every record in the model's allowed set | 9x12: 40 records, 4 with extras, mean 1,210, maximum 1,979 cycles; full size: 40 records, 5 with extras, mean 1,529, maximum 2,269 cycles; none late, every record in the model's allowed set | `make test-top` (`aligned_final_flush_capped`, `full_aligned_final_flush_capped`) |
+| final jobs revoking the reserved extras of every engine, 9x12 and full-size profiles | no late record, revoked records bit-exact | 9x12: 16 records, mean 1,515, maximum 2,006 cycles, none late; full size: 16 records, mean 2,111, maximum 2,303 cycles, none late | `make test-top` (`revocation_final_jobs`, `full_revocation_final_jobs`) |
+| final jobs of patches that end at different rounds | 2,400 cycles | 21 records, mean 1,063, maximum 2,715 cycles, one late (patch 0 sends a W 2, C 1 round every 150 cycles, above the load the deadline is promised for) | `make test-top` (`final_flush`) |
+| honeycomb and color-code (12x24) patches side by side at full load, 9x12 and full-size profiles | 2,400 cycles | 9x12: 80 records, mean 918, maximum 1,433 cycles; full size: 80 records, mean 1,211, maximum 1,724 cycles; none late | `make test-top` (`color_mix`, `full_color_mix`) |
+| isolation, one patch never converging at the largest weight | bit-identical, at most 5% | 9x12 and full size: identical records, 35 of 35 latencies of the other patches equal (largest ratio 1.000), the noisy patch ran extras on 5 of 5 records | `make test-top` (`noisy_patch_isolation`, `full_noisy_patch_isolation`) |
+| isolation, one patch swapping its profile or converging early | bit-identical, at most 5% | swap: identical records, 35 latencies of the other patches equal, largest ratio 1.000 (also with a noisy patch beside the swap); early finish: identical records, 28 latencies equal, largest ratio 1.013 | `make test-top` (`profile_swap_isolation`, `noisy_swap_isolation`, `early_finish_isolation`) |
+| records at the counts charged while the frame port is held for stretches longer than a job | bit-exact, no hang | 3 of 3 seeds pass, every record matching the model at the count it reports (maxima 3,460, 4,418 and 4,081 cycles, late only behind the holds) | `make test-top` (`held_results`) |
 | records of results sent back to back, frame port and window manager ready | one result packet's length apart | every record of 4 waves of eight over seeds 1 to 3 leaves one packet length after the one before, and the result network never waits | `make test-commit` |
-| a flush written one cycle after the commit unit takes the header of the patch's second result, frame port free and then held for 2,000 cycles | the record of every result whose header was taken before the flush, `STALE` 0, the next experiment and the other patches' records bit-exact | pass: with the port free the flush ended 13 cycles after the header, with the port held 2,005 cycles after it, both records taken before the flush ended and `STALE` 0; run on the tree before the bank change with this release's register and flush RTL | `make test-top` (`flush_in_flight`) |
-| requests that meet: an `IRQ_STATUS` clear with a new event of its cause, a counter event and read in the last cycle of a flush, register writes during a flush and accesses in the first cycle after it, a profile slot rewritten while stored rounds use it, a fault record on offer when its patch's flush ends, and the zero fields of every fault record | as the interface chapter states (Requests that meet, Faults and flush, Frame-update records) | all pass, each reporting that its coincidence was reached: `irq_clear_event` and `flush_end_counters` (seeds 1 and 2), `flush_writes`, `slot_in_use_rounds`, `fault_offered_flush`; run on the tree before the bank change with this release's register and flush RTL | `make test-top` |
+| a flush written one cycle after the commit unit takes the header of the patch's second result, frame port free and then held for 2,000 cycles | the record of every result whose header was taken before the flush, `STALE` 0, the next experiment and the other patches' records bit-exact | pass: with the port free the flush ended 13 cycles after the header, with the port held 2,005 cycles after it, both records taken before the flush ended and `STALE` 0 | `make test-top` (`flush_in_flight`) |
+| requests that meet: an `IRQ_STATUS` clear with a new event of its cause, a counter event and read in the last cycle of a flush, register writes during a flush and accesses in the first cycle after it, a profile slot rewritten while stored rounds use it, a fault record on offer when its patch's flush ends, and the zero fields of every fault record | as the interface chapter states (Requests that meet, Faults and flush, Frame-update records) | all pass, each reporting that its coincidence was reached: `irq_clear_event` and `flush_end_counters` (seeds 1 and 2), `flush_writes`, `slot_in_use_rounds`, `fault_offered_flush` | `make test-top` |
 | a flush written while a result's valid is low between flits, after the header, a middle flit, before the last flit and between every flit, frame port free and held | the record taken and the decisions handed over before the flush ends | 3 of 3 seeds pass, 16 flushes in a gap a seed; the deliberate test bug that drops the hold while a packet is open fails every seed (Mutants guide, Deliberate test bugs) | `make test-commit` |
 | a faulted or flushed patch's extras revoked and its prediction dropped, one engine | the other patch's records as in the interface chapter | seed 1, both pass: patch 1's first record 1,063 cycles after its last round against the testbench's bound of 1,486 from the package's charges, and 20 extras once patch 0's prediction is dropped | `make test-top` (`fault_revocation`, `flush_revocation`, build `e1`) |
-| registers: `ITER.maximum` above 32, `P_STATUS` from the first cycle after a flush | `PSLVERR` and the register kept, `ARMED` or `DISABLED` with no cycle of `DISABLED` before `ARMED` | previous tree: `iter_limit`, `iter_fields` and `flush_end_status` pass | `make test-top` (`iter_limit`, `iter_fields`, `flush_end_status`) |
-| a flush 5 and 7 cycles after a W 8 grant, while the job packet is sent; the end of a flush read from `P_CTRL`, for an idle and a busy patch; clearing `P_CTRL.enable` on a running patch; a late record with the late interrupt enabled; `ITER.maximum` 14 with a patch that never converges | as the interface chapter states | previous tree: all pass: the flush ends 3 cycles after the packet's last flit, `STALE` 1 and no record of the old epoch; `P_STATUS` reads `ARMED` and the start packet is taken in the first cycle the flush bit reads clear; the implicit flush reads `FLUSHING` and then `DISABLED`; `IRQ_STATUS.late` sets a cycle after the late record is offered and `irq_o` follows every read a cycle later; no record above 14 iterations | `make test-top` (`flush_packet_in_flight`, `flush_end_control`, `enable_clear_flush`, `late_interrupt`, `iter_maximum_applied`) |
+| registers: `ITER.maximum` above 32, `P_STATUS` from the first cycle after a flush | `PSLVERR` and the register kept, `ARMED` or `DISABLED` with no cycle of `DISABLED` before `ARMED` | `iter_limit`, `iter_fields` and `flush_end_status` pass | `make test-top` (`iter_limit`, `iter_fields`, `flush_end_status`) |
+| a flush 5 and 7 cycles after a W 8 grant, while the job packet is sent; the end of a flush read from `P_CTRL`, for an idle and a busy patch; clearing `P_CTRL.enable` on a running patch; a late record with the late interrupt enabled; `ITER.maximum` 14 with a patch that never converges | as the interface chapter states | all pass: the flush ends 3 cycles after the packet's last flit, `STALE` 1 and no record of the old epoch; `P_STATUS` reads `ARMED` and the start packet is taken in the first cycle the flush bit reads clear; the implicit flush reads `FLUSHING` and then `DISABLED`; `IRQ_STATUS.late` sets a cycle after the late record is offered and `irq_o` follows every read a cycle later; no record above 14 iterations | `make test-top` (`flush_packet_in_flight`, `flush_end_control`, `enable_clear_flush`, `late_interrupt`, `iter_maximum_applied`) |
 | ports of the top in reset and after it, the `p1_e1_w2_m5` build, two resets | every ready and valid low up to edge 2, `tready` from edge 2, `awready` and `pready` from edge 3, a flush of an idle patch reading `FLUSHING` and then `DISABLED` | 3 of 3 seeds pass, and mutant rows M32 (three synchroniser stages) and M37 are killed by it | `make test-top_reset` |
 | the aligned final flush at 12 guaranteed iterations and joint revocation in the scheduler alone, eight patches and four engines | every final record by 3,000 cycles, one revocation decision | 3 of 3 seeds pass: all 16 placements at the scheduling chapter's cycles, the last final record by 2,942 cycles (the chapter's worst-case sum 2,808), with the testbench's own reference check of rules 1 to 4 and of the engine choice on every grant; lowest channel occupancy decided 21, 19 and 22 of the 36 grants of the directed rounds | `make test-fair_sched` |
 | load-time checks of profile images | each refused kind with its code, an image at every limit accepted | 6 of 6 seeds pass, codes 1 to 6, bank keys modulo 160 at every lookback, a slice of 8 beats refused (code 3), split checks in random images, a phase of 288 checks, 96 detectors, 288 mechanisms and 864 lanes in 7 beats accepted, the stored 7-beat 12x18 image accepted and the 8-beat one refused | `make test-sched_store` |
-| SymbiYosys proofs: elastic channel and arbiter, scheduler safety and bounded wait, commit order, exactly once | every proof passes, bounded ones at their stated depths | 14 of 14 pass (43 min 37 s at the low priority beside the test step of the CI run on the development machine); `commit_once_prove` and `window_once_prove` unbounded by k-induction, `commit_once` to depth 30, `commit_order` to depth 16 on the reduced package, `sched_safety` to depth 30 with the grant spacing among its properties, `sched_wait` to depth 32 | `make formal` |
+| SymbiYosys proofs: elastic channel and arbiter, scheduler safety and bounded wait, commit order, exactly once | every proof passes, bounded ones at their stated depths | 16 of 16 pass (7 min 36 s and 1,035 CPU s beside the test step of the CI run on the development machine, `sched_safety` checked as three tasks of one model); `commit_once_prove` and `window_once_prove` unbounded by k-induction, `commit_once` to depth 30, `commit_order` to depth 16 on the reduced package, `sched_safety` to depth 30 with the grant spacing among its properties, `sched_wait` to depth 32 | `make formal` |
 | Verilator `-Wall` and slang on the five builds | clean | 11 of 11 pass | `make lint` |
 | every build through the synthesis lint (no latch, loop, undriven or multiply driven net) | 5 of 5 builds | 5 of 5 pass | `make elab` |
-| line and branch coverage of `rtl/`, unit runs and the default and one-engine top-level runs merged | 90%, every cover bin | previous tree: lines 96.2% (1,842 of 1,914), branches 98.4% (1,039 of 1,056), 63 of 63 cover bins, two bins excluded with their reasons in `dv/coverage_exclusions.txt` | `make coverage` |
-| mutant rows | 30 rows, every row killed or proved equivalent, at most two waived | previous tree: not met: 36 rows over the joined units, 18 of them control logic, all run on the release tree: 27 killed, M18, M21, M22, M26, M27 and M31 proved equivalent, M19 and M20 waived, and M42 surviving (listed as a known issue) | `make mutants` |
+| line and branch coverage of `rtl/`, unit runs and the default and one-engine top-level runs merged | 90%, every cover bin | lines 95.7% (1,924 of 2,010), branches 98.4% (1,065 of 1,082), 63 of 63 cover bins, from 63 unit runs and 64 top-level runs, two bins excluded with their reasons in `dv/coverage_exclusions.txt` | `make coverage` |
+| mutant rows | 30 rows, every row killed or proved equivalent, at most two waived | 34 rows over the joined units, 17 of them control logic: 26 killed, M18, M21, M22, M26, M27 and M31 proved equivalent, M19 and M20 waived, none surviving (M24 and M42 left the table with their lines) | `make mutants` |
 | top-level tests under the commercial simulator, seed 1 | pass | this tree: `registers` and `iter_fields` pass; before the order matrix's diagonal was held at zero, the order module's irreflexivity assertion failed in every cycle of both under the four-state simulator, because the deadline of a patch without a request is unknown there (the RTL simulated under Verilator is two-state). Previous tree: `registers`, `reset_midtraffic`, `flush_in_flight`, `iter_limit`, `iter_fields`, `flush_end_status`, `aligned_final_flush_capped` and `full_aligned_final_flush_capped` pass, with the records and figures of the Verilator runs; with the proof checkers bound, `one_patch`, `final_flush`, `flush_in_flight`, `iter_limit`, `flush_end_status` and `aligned_final_flush_capped` pass | the simulator targets of the Tools guide, their test lists set to these tests |
 | netlist from unknown state through reset | every control output known | pass on the full-size netlist (59 s) | `make gate-reset` |
 | one top-level test on the synthesized netlist | pass | `one_patch` passes on the full-size netlist, 8 records, mean 695 and maximum 746 cycles, none late, each compared with the model (6 minutes, 6.3 GB) | `make gate-top GATE_TEST=one_patch` |
-| CI on an eight-core machine | 30 minutes (at most 60 for this release) | not measured: the one run of this tree on the development machine shared the machine with layout and synthesis runs and was stopped after 100 minutes, with lint (11 of 11), elaboration (5 of 5) and the proofs (14 of 14) passed, every unit build and seed, the model tests and the 88 engine vector sets passed, 3 of 3 one-engine top-level runs passed, and the default top-level build with coverage still compiling. Run alone afterwards, the 5 top-level tests of the `p1_e1_w2_m5` build pass (`make test-top TOPTB_CONFIG=p1_e1_w2_m5`), and on the default build without coverage, seed 1, `four_engines_full_load`, `aligned_final_flush`, `irq_clear_event` (seeds 1 and 2), `flush_in_flight` and the six `full_*` tests on the 7-beat image pass, none late: `full_aligned_final_flush` maximum 2,084 cycles (316 of margin, against 2,396 on the previous tree), `full_worst_case_aligned` 2,269, `full_worst_case_staggered` 2,154, `full_revocation_final_jobs` 2,303, `full_color_mix` 1,724 (`make test-top TOPTB_CONFIG=default TOPTB_ONLY=...`); the previous tree's clean run took 55 min 2 s | `make ci` |
+| CI on an eight-core machine | 30 minutes (at most 60 for this release) | not met: 65 min 32 s, every step passing (lint 11 of 11, 41 unit runs, the model's 42 tests, 88 engine vector sets and 78 top-level runs, elaboration 5 of 5, coverage, proofs 16 of 16, mutants 34 of 34), 29,656 CPU s on 7.5 cores on average; the run before this release's CI changes took 60 min 19 s with one failing test (see Time of a CI run) | `make ci` |
 
 Synthesis at the ASAP7 slow corner against `syn/fbp_top.sdc` (1,667 ps).
 "Estimate" is the synthesis tool's own figure, which allows for the buffering
@@ -327,7 +326,6 @@ Each item is one line and its reason. A failing test listed here is also in
 at this release that file lists no test run and no mutant row.
 
 - The full-size `fbp_top` misses the synthesis estimate by 58 ps, after the third attempt at its timing (`make synth SYNTH_TOP=fbp_top SYNTH_THREADS=4`). This release registered the two paths of the last run: the register block's latency event (-39 ps) is no longer late, and the control's tags went from -42.5 to -14.6 ps. Every late path crosses a border that the top-level run keeps as a module, that of the walker: from the table network's last channel stage (`head_flit_q`) to `table_flit_i`, -58 and -17.6 ps, from the control's `tags_out_q` to `tags_i`, -14.6 ps, and from the walker's own output registers to `slot_valid_o` and `lane_history_o`, -14.7 ps. The top-level side of each is one register and one inverter, so the late part is the share of the cycle that the estimate gives the border. The walker's own section of the same report starts its `table_flit_i` paths at 227 ps and meets them by 71 ps or more, but the synthesis tool gives no slack for a whole path across a kept border, and no flattened run checked it. Registering the walker's table input and its tags at its ports would remove these paths; it was not done in this release, because it moves the fence acknowledgement a cycle and needs the engine's tests, its layout and another full-size run.
-- Coverage and the mutant step were not run on this tree, and its top-level tests only in part (see Measured results), so the full-size deadline tests on the 7-beat image, the 4-beat 9x12 profile's figures and the mutant rows of the changed units are not shown here. The engine, store, scheduler, commit and register changes were each tested in their unit tests and, for the register and flush changes, at the top on the tree before the bank change.
 - The squash reaches the datapath a cycle after a job ends, so the update of that cycle still lands, which can be the first part of a split check of the next iteration. No reported decision, count or flag changes, because the decisions are taken when the job ends and the next job initialises every posterior, but the posteriors of an ended job are then not those of one iteration.
 - When two edges of a split check tie at `min1`, the new messages do not depend on which holds the index, so no test can tell an error in the split index order.
 - The walker stores each lane's bank key and quotient beside its mechanism, so a lane takes 35 bits in the beat tables instead of 22 and the tables' RAM words grow from 44 to 70 bits, which doubles their register-file macros. Doing the mechanism-count mask on the key and quotient would let the mechanism field go.
@@ -366,7 +364,7 @@ at this release that file lists no test run and no mutant row.
 - Min-sum rarely converges when an error lies in the last window slot (honeycomb) or the last four (color code), because mechanisms there share columns inside the window, so most records at realistic error rates carry `failed` and use their whole budget.
 - One patch's packets closer than ten cycles apart can fault it with `SHARE`, a limit stated in the interface chapter.
 - The RAM wrappers' range assertions have no reset qualifier, so a testbench must hold reset before the first clock edge. The reset checks of the frame port, the register port, the elastic buffers, the profile store and the top share one checker (`fbp_reset_check`), which starts after the first clock edge.
-- The last CI run before the changes described under Time of a CI run took 60 min 19 s at `JOBS=8`, against the 30 minutes aimed at and the 60 this release allows. A run needs an estimated 24,000 to 29,000 CPU s, 48 to 58 minutes on eight busy cores, so it stays above 30 minutes until a run does less work, and a run with the changes was not made (`make ci`).
+- CI misses the 60 minutes this release allows: the complete run of this tree passed every step in 65 min 32 s at `JOBS=8`, using 29,656 CPU s on 7.5 of 8 cores, after this release moved lint and the proofs to the normal priority, shared the test step's job slots, split the longest proof and cut the vector generation's CPU time; the run before those changes took 60 min 19 s. With the machine that busy, only less work a run shortens it, chiefly the engines' simulation cost and the mutant step's 8,002 CPU s (`make ci`, Time of a CI run).
 - In the halt case of `fault_revocation` and `flush_revocation`, the `ITER` limit of 20 binds before the 21 extras that rule 2 allows at the 7-beat charge, so the case shows that the dropped prediction is not applied but no longer shows rule 2's bound. Its loop over the window's rounds assumes a window of 8, which every build it runs on has.
 - At the 7-beat charge, patch 2 of `prediction_refuses_extra` has about 350 cycles to spare, so up to four extras for patch 0 would still be on time. The test checks that rule 4 refuses them, and no longer that an extra would make patch 2 late; that needs new stimulus.
 - `held_results` takes a hold of 900 cycles as longer than a job from a figure written in the test, not from the package's charge (761 cycles for W 8).
