@@ -106,9 +106,10 @@ CCACHE_DELTA := awk -F '\t' 'NR == FNR { before[$$1] = $$2; next } { after[$$1] 
   before["direct_cache_hit"] - before["preprocessed_cache_hit"]; \
   printf "ci: compiler cache %d hits, %d misses\n", hits, after["cache_miss"] - before["cache_miss"] }'
 
-# user and system seconds of a step and its children, from the two lines of bash's times (a pipe
-# would run times in a subshell of its own, which has no children yet, so it goes to a file first)
-CI_CPU_SECONDS := awk '{ for (k = 1; k <= NF; k++) { split($$k, part, /[ms]/); total += 60 * part[1] + part[2] } } \
+# user and system seconds of a CI step or a proof and its children, from the two lines of bash's
+# times (a pipe would run times in a subshell of its own, which has no children yet, so it goes to
+# a file first)
+CPU_SECONDS := awk '{ for (k = 1; k <= NF; k++) { split($$k, part, /[ms]/); total += 60 * part[1] + part[2] } } \
   END { printf "%d\n", total + 0.5 }'
 
 # ci steps in order, with the test runs instrumented for the coverage step
@@ -186,7 +187,7 @@ ci:
 	  case " $(CI_BESIDE) " in *" $$1 "*) args="$$args JOBS=$(CI_BESIDE_JOBS)" ;; esac; \
 	  ( rc=0; $${2:-} $(MAKE) --no-print-directory $$1 $$args </dev/null || rc=$$?; \
 	    times >$(BUILD)/ci/$$1.times; exit $$rc ) || status=$$?; \
-	  $(CI_CPU_SECONDS) $(BUILD)/ci/$$1.times >$(BUILD)/ci/$$1.cpu; \
+	  $(CPU_SECONDS) $(BUILD)/ci/$$1.times >$(BUILD)/ci/$$1.cpu; \
 	  echo $$(( $$(date +%s) - start )) >$(BUILD)/ci/$$1.time; echo $$status >$(BUILD)/ci/$$1.status; \
 	}; \
 	for step in $(filter $(CI_BESIDE),$(CI_STEPS)); do \
@@ -431,8 +432,7 @@ formal-one.%:
 	@mkdir -p $(BUILD)/formal; log=$(BUILD)/formal/$*.log; start=$$(date +%s); \
 	status=0; $(SBY) -f -d $(BUILD)/formal/$* dv/formal/$*.sby >$$log 2>&1 </dev/null || status=$$?; \
 	times >$(BUILD)/formal/$*.times; \
-	cpu=$$(awk 'NR == 2 { split($$1 " " $$2, part, /[ms ]+/); printf "%d", part[1] * 60 + part[2] + part[3] * 60 + part[4] }' \
-	  $(BUILD)/formal/$*.times); \
+	cpu=$$($(CPU_SECONDS) $(BUILD)/formal/$*.times); \
 	took="$$(( $$(date +%s) - start )) s, $$cpu s CPU"; \
 	if [ $$status -eq 0 ] && tail -n 3 $$log | grep -q 'DONE (PASS'; then \
 	  echo "  PASS  formal $* ($$took)"; echo pass >$(BUILD)/formal/$*.result; \
