@@ -1,6 +1,7 @@
 // parameter range and color-code schedule
 localparam int unsigned ColorSlot = 2;
 
+// a job's charge without extras
 function automatic int unsigned charge(int unsigned window);
   return CHARGE_LOAD + Guaranteed * iteration_slots(window) + PIPE_DEPTH + CHARGE_UNLOAD;
 endfunction

@@ -1,6 +1,6 @@
 localparam int unsigned MaximumIterations = 32;
 localparam int unsigned GuaranteedSlots = Guaranteed * iteration_slots(WINDOW);
-localparam int unsigned RegularCharge = CHARGE_LOAD + GuaranteedSlots + PIPE_DEPTH + CHARGE_UNLOAD;
+localparam int unsigned RegularCharge = charge(WINDOW);
 
 // Cycles from the port event to the halt. The interface fixes none, so this is the testbench's
 // allowance for the register write or the ingress check to reach the patch state.

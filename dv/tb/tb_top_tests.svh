@@ -797,7 +797,7 @@ task automatic test_fault_revocation();
   int unsigned Period = 600;
   int unsigned Lead0 = 50;
   int unsigned Lead1 = 450;
-  int unsigned Base = CHARGE_LOAD + Guaranteed * iteration_slots(WINDOW) + PIPE_DEPTH + CHARGE_UNLOAD;
+  int unsigned Base = charge(WINDOW);
   observed_t plain[$];
   int unsigned last0;
   int unsigned last1;
