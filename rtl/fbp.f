@@ -5,6 +5,7 @@ rtl/fbp_ram_regfile.sv
 rtl/fbp_ram_sram.sv
 rtl/fbp_reset_sync.sv
 rtl/fbp_reset_check.sv
+rtl/fbp_clock_gate.sv
 rtl/fbp_eb_buffer.sv
 rtl/fbp_eb_channel.sv
 rtl/fbp_eb_arbiter.sv
