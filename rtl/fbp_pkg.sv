@@ -296,7 +296,9 @@ package fbp_pkg;
   typedef struct packed {
     logic [FLIT_W-MAX_WINDOW*(PROFILE_W+PHASE_W)-64-1:0] reserved;
     logic [MAX_WINDOW-1:0][PROFILE_W+PHASE_W-1:0] profile_phase;
-    logic [4:0] reserved_status;
+    logic [2:0] reserved_status;
+    logic       osd_none;
+    logic       osd_found;
     stamp_t     deadline;
     engine_t    engine;
     logic       revoked;
@@ -407,11 +409,13 @@ package fbp_pkg;
 
   // scheduler and engine sideband
   // tag: the job a start names, and the job a grant or revoke is meant for
+  // osd: the start reserves the ordered-statistics pass
   typedef struct packed {
     logic  start;
     logic  tag;
     iter_t guaranteed;
     iter_t extra;
+    logic  osd;
     logic  grant_extra;
     logic  revoke;
   } fbp_sched_to_engine_t;
@@ -479,6 +483,33 @@ package fbp_pkg;
     patch_t  patch;
     engine_t engine;
   } fbp_job_grant_t;
+
+  // ordered-statistics pass: candidates kept (M) and rows of the elimination array (R)
+  localparam int unsigned OSD_CANDIDATES = 128;
+  localparam int unsigned OSD_ROWS = 384;
+  localparam int unsigned OSD_RANK_W = $clog2(OSD_CANDIDATES);
+  localparam int unsigned OSD_ROW_W = $clog2(OSD_ROWS + 1);
+
+  // step cycles of the pass
+  localparam int unsigned OSD_RANK_PASSES = 3;
+  localparam int unsigned OSD_RANK_LATENCY = 8;
+  localparam int unsigned OSD_ELIMINATION_LATENCY = 4;
+  localparam int unsigned OSD_DECISION_LATENCY = 4;
+
+  typedef enum logic [1:0] {
+    OSD_FOUND       = 2'd0,
+    OSD_UNREACHED   = 2'd1,
+    OSD_ROWS_OVER   = 2'd2,
+    OSD_UNSPANNED   = 2'd3
+  } fbp_osd_outcome_e;
+
+  // T_OSD(W): ranking passes over the bank rows, one gathering pass of the window's beats,
+  // at most M elimination cycles and the decision write over the bank rows
+  function automatic int unsigned osd_time(int unsigned window);
+    return OSD_RANK_PASSES * bank_entries(window, BANKS) + OSD_RANK_LATENCY +
+        iteration_slots(window) + PIPE_DEPTH + OSD_CANDIDATES + OSD_ELIMINATION_LATENCY +
+        bank_entries(window, BANKS) + OSD_DECISION_LATENCY;
+  endfunction
 
   // per-patch fault report to the registers
   typedef struct packed {
