@@ -193,6 +193,56 @@ every message is reset to 0, and every posterior is reset in its bank to
 its value at the end of the previous leg. Slot numbering restarts with the
 leg. A leg switch costs at most 32 cycles.
 
+Ordered-statistics pass
+-----------------------
+
+A job whose start reserves the pass and whose last permitted iteration does
+not converge is finished by an OSD-0 pass on the engine that ran it. The pass
+starts from the posteriors ``P`` at the end of the reported iteration, with
+every update of that iteration landed and none of a later one. Its result is
+the same whichever row the elimination takes as a pivot and wherever it stops,
+so the rules below fix every reported bit.
+
+#. Candidates. Every mechanism ``m`` of a window slot ``t`` (``0 <= t < W``)
+   below the mechanism count of slot ``t``'s phase is a candidate. No window
+   round lies before the start boundary, and the swap boundary masks edges
+   rather than mechanisms, so no candidate is excluded by a boundary.
+#. Ranking. Candidates are ordered by ``P``, lowest first, and equal values by
+   window index ``288 t + m``, lowest first. The first ``M = 128`` candidates
+   (``OSD_CANDIDATES``) are kept, and candidate ``k`` of the order has rank
+   ``k``. A window with fewer candidates keeps them all.
+#. Rows. Every enabled check of the window, a split check counted once,
+   whose active edges reach a kept candidate gives one row. Bit ``k`` of the
+   row is the parity of the check's active edges to the candidate of rank
+   ``k``, and the row's syndrome bit is the check's folded syndrome. Masked
+   and history edges, and active edges to candidates that were not kept,
+   contribute no bit. A disabled check gives no row.
+#. Elimination. For ``k`` from 0 to ``M - 1``, among the rows not yet pivoted,
+   one with bit ``k`` set (if any) becomes the pivot of column ``k`` and is
+   added to every other row with bit ``k`` set, syndrome bit included. The
+   elimination may stop after any column at which every row not yet pivoted
+   has syndrome 0.
+#. Decision. The decision of the kept candidate of rank ``k`` is the syndrome
+   bit of column ``k``'s pivot row when column ``k`` has a pivot, and 0
+   otherwise. Every other mechanism's decision is 0.
+
+The pass ends without a solution in three ways, and reports the first that
+applies in this order:
+
+#. an enabled check with folded syndrome 1 whose active edges reach no kept
+   candidate (``OSD_UNREACHED``),
+#. more than ``R = 384`` rows (``OSD_ROWS``, outcome ``OSD_ROWS_OVER``),
+#. a row not pivoted after column ``M - 1`` with syndrome 1
+   (``OSD_UNSPANNED``).
+
+Otherwise the pass has found a solution (``OSD_FOUND``), which reproduces the
+folded syndrome of every enabled check. Its decision is reported as
+converged, with the bit that says it came from the pass, and ``iterations``
+stays the index of the last iteration. A pass without a solution, or one
+revoked before its decision is complete, reports the BP decision of the last
+iteration with ``failed`` set, as without the pass. The decision reported
+covers the committed slots as in Convergence, bit ``288 s + m``.
+
 Observables
 -----------
 

@@ -1,0 +1,153 @@
+Ordered-statistics pass
+=======================
+
+``fbp_osd`` finishes a job that BP leaves unconverged with the OSD-0 pass of
+the decoding algorithm (Ordered-statistics pass). It sits in every engine
+instance beside the datapath, because the posteriors it ranks never leave the
+banks, and its time is engine time that the scheduler reserves, charges and
+revokes with the extra iterations. The unit ranks the window's candidates by
+reading the banks a bank row at a time, writes each candidate's rank back into
+its posterior register, gathers the rows of the elimination from one more
+pass of the window's beats, eliminates one candidate column a cycle, and
+writes the decision of every mechanism beside the BP decision bits.
+
+Steps and cycles
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - work
+     - cycles at most
+   * - ranking
+     - ``OSD_RANK_PASSES`` reads of the ``E(W)`` bank rows that hold the window, counting the values and then the ranks, and the rank write of each row
+     - ``3 E(W) + 8``
+   * - gathering
+     - one pass of the window's beats through the walker and the read crossbar, in which a lane receives its mechanism's rank and kept flag instead of its posterior
+     - ``L(W) + 17``
+   * - elimination
+     - one candidate column a cycle, at most ``M`` columns
+     - ``M + 4``
+   * - decision
+     - one read of each bank row's ranks and the write of its decision bits
+     - ``E(W) + 4``
+
+``E(W)`` is ``bank_entries(W, 160)``, the bank rows that hold a window of W
+slots (15 at ``W = 8``), and ``L(W)`` is ``iteration_slots(W)``. The sum is
+``T_OSD(W)``, the package function ``osd_time``, which the scheduler charges:
+
+.. list-table::
+   :header-rows: 1
+
+   * - W
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+   * - ``T_OSD(W)``
+     - 194
+     - 206
+     - 221
+     - 236
+     - 247
+     - 262
+     - 277
+
+Ports
+-----
+
+The parameters are ``CFG`` and ``BANK_COUNT`` (160 in every build that
+decodes the shipped profiles). ``PW`` is the posterior width,
+``CFG.msg_width + 2``. Every input is sampled at the rising edge of ``clk_i``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction, width
+     - meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - clock and asynchronous active-low reset
+   * - ``start_i``
+     - in, 1
+     - one-cycle pulse that starts a pass on the window now held in the banks
+   * - ``revoke_i``
+     - in, 1
+     - one-cycle pulse that ends the pass at once, without a decision
+   * - ``window_rounds_i``
+     - in, ``window_t``
+     - W, stable from ``start_i`` to the end of the pass
+   * - ``slot_mechs_i``
+     - in, 8 x 16
+     - mechanism count of each window slot's phase, stable like W
+   * - ``busy_o``
+     - out, 1
+     - high from the cycle after ``start_i`` to the cycle of ``done_o``, or to the cycle after ``revoke_i``
+   * - ``row_read_o``, ``row_entry_o``
+     - out, 1 and ``ENTRY_W``
+     - read of bank row ``row_entry_o`` in every bank
+   * - ``row_valid_i``, ``row_value_i``, ``row_keep_i``
+     - in, 1, 160 x ``PW`` and 160
+     - the row read, in the order of the reads, a fixed number of cycles later; ``row_value_i`` is the posterior, or the rank once the row's rank is written, and ``row_keep_i`` the kept flag
+   * - ``rank_write_o``, ``rank_entry_o``, ``rank_o``, ``rank_keep_o``
+     - out, 1, ``ENTRY_W``, 160 x ``OSD_RANK_W`` and 160
+     - rank and kept flag of every entry of a bank row, written over its posterior
+   * - ``gather_start_o``
+     - out, 1
+     - one-cycle pulse that asks for the gathering pass of the window's beats
+   * - ``gather_valid_i``, ``gather_last_i``, ``gather_continued_i``
+     - in, 1 each
+     - a beat of the gathering pass, the window's last beat, and a beat whose last check goes on in the next valid beat
+   * - ``lane_valid_i``, ``lane_first_i``, ``lane_active_i``, ``lane_history_i``
+     - in, 128 each
+     - the lane carries an edge, starts a check, is active, is a history edge; a valid lane that is neither active nor history is masked
+   * - ``lane_syndrome_i``, ``lane_enable_i``
+     - in, 128 each
+     - syndrome and enable bit of the check, at the check's first lane
+   * - ``lane_rank_i``, ``lane_keep_i``
+     - in, 128 x ``OSD_RANK_W`` and 128
+     - rank and kept flag of an active lane's mechanism
+   * - ``lane_decision_i``
+     - in, 128
+     - committed decision of a history lane's mechanism
+   * - ``decision_write_o``, ``decision_entry_o``, ``decision_o``
+     - out, 1, ``ENTRY_W`` and 160
+     - the pass's decision of every entry of a bank row
+   * - ``done_o``, ``outcome_o``
+     - out, 1 and ``fbp_osd_outcome_e``
+     - one-cycle pulse at the end of a pass that was not revoked, with its outcome, after the last decision write
+   * - ``rows_o``, ``kept_o``
+     - out, ``OSD_ROW_W`` and 8
+     - rows gathered (saturating at ``R + 1``) and candidates kept, held from ``done_o`` to the next start
+
+Lanes and beats follow the datapath's conventions (engine chapter, Pipeline
+and Split checks). Beats arrive in window order, at most one a cycle, and a
+continued beat is followed by its joined beat as the next valid beat. Lane 0
+of a joined beat continues the open check and is not a first lane. A check
+ends at the lane before the next first lane or invalid lane, or at lane 127
+when the beat is not continued.
+
+Bank rows
+---------
+
+Entry ``e`` of bank ``b`` holds the mechanism with linear index
+``g = 160 e + b``, slot ``t = g div 289`` and index ``m = g mod 289``, so a
+bank row holds 160 consecutive linear indices and bank order within a row is
+window-index order. The unit takes the slot and index of every bank and row
+from constant tables selected by the row, never by a divide, and marks the
+entry as a candidate when ``t < W`` and ``m`` is below slot ``t``'s mechanism
+count. A row is read once in each ranking pass and once for the decision. A bank that receives a rank write replaces its
+posterior with the rank and keeps the kept flag beside it. The posteriors are
+not needed after the ranking, because the BP decision bits are kept apart and
+a revoked or failed pass reports them.
+
+The decision bits written by ``decision_write_o`` are a store of their own in
+each bank entry. The unload takes its source from them instead of the BP
+decision bits when the control sets the job's pass flag on ``done_o`` with
+``OSD_FOUND``. A revoke that reaches the control in the cycle of ``done_o``
+wins: the job ends as revoked with the BP decision.
