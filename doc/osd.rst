@@ -24,8 +24,8 @@ Steps and cycles
      - ``OSD_RANK_PASSES`` reads of the ``E(W)`` bank rows that hold the window, counting the values and then the ranks, and the rank write of each row
      - ``3 E(W) + 8``
    * - gathering
-     - one pass of the window's beats through the walker and the read crossbar, in which a lane receives its mechanism's rank and kept flag instead of its posterior
-     - ``L(W) + 17``
+     - one pass of the window's beats through the walker and the read crossbar, in which a lane receives its mechanism's rank and kept flag instead of its posterior, with the beats held while the unit writes rows
+     - ``L(W) + 17``, plus the cycles that the rows of a beat hold it
    * - elimination
      - one candidate column a cycle, at most ``M`` columns
      - ``M + 4``
@@ -102,7 +102,10 @@ decodes the shipped profiles). ``PW`` is the posterior width,
      - one-cycle pulse that asks for the gathering pass of the window's beats
    * - ``gather_valid_i``, ``gather_last_i``, ``gather_continued_i``
      - in, 1 each
-     - a beat of the gathering pass, the window's last beat, and a beat whose last check goes on in the next valid beat
+     - a beat of the gathering pass, the window's last beat, and a beat whose last check goes on in the next beat
+   * - ``gather_ready_o``
+     - out, 1
+     - the unit takes the beat on the lane inputs in a cycle with ``gather_valid_i`` and ``gather_ready_o`` both high, and the source holds it until then
    * - ``lane_valid_i``, ``lane_first_i``, ``lane_active_i``, ``lane_history_i``
      - in, 128 each
      - the lane carries an edge, starts a check, is active, is a history edge; a valid lane that is neither active nor history is masked
@@ -127,7 +130,7 @@ decodes the shipped profiles). ``PW`` is the posterior width,
 
 Lanes and beats follow the datapath's conventions (engine chapter, Pipeline
 and Split checks). Beats arrive in window order, at most one a cycle, and a
-continued beat is followed by its joined beat as the next valid beat. Lane 0
+continued beat is followed by its joined beat as the next beat taken. Lane 0
 of a joined beat continues the open check and is not a first lane. A check
 ends at the lane before the next first lane or invalid lane, or at lane 127
 when the beat is not continued.
