@@ -60,9 +60,16 @@ slots (15 at ``W = 8``), and ``L(W)`` is ``iteration_slots(W)``. The sum is
 Ports
 -----
 
-The parameters are ``CFG`` and ``BANK_COUNT`` (160 in every build that
-decodes the shipped profiles). ``PW`` is the posterior width,
-``CFG.msg_width + 2``. Every input is sampled at the rising edge of ``clk_i``.
+The parameters are ``CFG``, ``BANK_COUNT`` (160 in every build that decodes
+the shipped profiles), ``LANE_COUNT`` (128, ``LANES``), ``CANDIDATES`` (``M``,
+default ``OSD_CANDIDATES``) and ``ROWS`` (``R``, default ``OSD_ROWS``). Only
+the reduced builds for layout and proofs change the last four. ``PW`` is the
+posterior width, ``CFG.msg_width + 2``, and ``ENTRY_W`` is
+``$clog2(bank_entries(8, BANK_COUNT))``, the package's ``ENTRY_W`` at 160
+banks. The widths below are given for the default sizes; lane ports have
+``LANE_COUNT`` entries and bank ports ``BANK_COUNT``. Rank ports keep
+``OSD_RANK_W`` bits at every size. Every input is sampled at the rising edge
+of ``clk_i``.
 
 .. list-table::
    :header-rows: 1
@@ -75,7 +82,7 @@ decodes the shipped profiles). ``PW`` is the posterior width,
      - clock and asynchronous active-low reset
    * - ``start_i``
      - in, 1
-     - one-cycle pulse that starts a pass on the window now held in the banks
+     - one-cycle pulse that starts a pass on the window now held in the banks, ignored while ``busy_o`` is high
    * - ``revoke_i``
      - in, 1
      - one-cycle pulse that ends the pass at once, without a decision
@@ -87,16 +94,16 @@ decodes the shipped profiles). ``PW`` is the posterior width,
      - mechanism count of each window slot's phase, stable like W
    * - ``busy_o``
      - out, 1
-     - high from the cycle after ``start_i`` to the cycle of ``done_o``, or to the cycle after ``revoke_i``
+     - high from the cycle after ``start_i`` up to and including the cycle of ``done_o``, and low from the cycle after a ``revoke_i``
    * - ``row_read_o``, ``row_entry_o``
      - out, 1 and ``ENTRY_W``
      - read of bank row ``row_entry_o`` in every bank
    * - ``row_valid_i``, ``row_value_i``, ``row_keep_i``
      - in, 1, 160 x ``PW`` and 160
-     - the row read, in the order of the reads, a fixed number of cycles later; ``row_value_i`` is the posterior, or the rank once the row's rank is written, and ``row_keep_i`` the kept flag
+     - the row read, in the order of the reads, a fixed number of cycles later (``OSD_READ_LATENCY`` or fewer for the charge); ``row_value_i`` is the posterior, or the rank in its low ``OSD_RANK_W`` bits once the row's rank is written, and ``row_keep_i`` the kept flag
    * - ``rank_write_o``, ``rank_entry_o``, ``rank_o``, ``rank_keep_o``
      - out, 1, ``ENTRY_W``, 160 x ``OSD_RANK_W`` and 160
-     - rank and kept flag of every entry of a bank row, written over its posterior
+     - rank and kept flag of every entry of a bank row, written over its posterior; an entry that is not kept, candidate or not, gets rank 0 and kept flag 0
    * - ``gather_start_o``
      - out, 1
      - one-cycle pulse that asks for the gathering pass of the window's beats
@@ -120,10 +127,10 @@ decodes the shipped profiles). ``PW`` is the posterior width,
      - committed decision of a history lane's mechanism
    * - ``decision_write_o``, ``decision_entry_o``, ``decision_o``
      - out, 1, ``ENTRY_W`` and 160
-     - the pass's decision of every entry of a bank row
+     - the pass's decision of every entry of a bank row, written only by a pass that ends with ``OSD_FOUND``
    * - ``done_o``, ``outcome_o``
      - out, 1 and ``fbp_osd_outcome_e``
-     - one-cycle pulse at the end of a pass that was not revoked, with its outcome, after the last decision write
+     - one-cycle pulse at the end of a pass that was not revoked, after its last decision write; ``outcome_o`` is held from ``done_o`` to the next ``done_o``
    * - ``rows_o``, ``kept_o``
      - out, ``OSD_ROW_W`` and 8
      - rows gathered (saturating at ``R + 1``) and candidates kept, held from ``done_o`` to the next start

@@ -490,11 +490,18 @@ package fbp_pkg;
   localparam int unsigned OSD_RANK_W = $clog2(OSD_CANDIDATES);
   localparam int unsigned OSD_ROW_W = $clog2(OSD_ROWS + 1);
 
-  // step cycles of the pass
-  localparam int unsigned OSD_RANK_PASSES = 3;
-  localparam int unsigned OSD_RANK_LATENCY = 8;
+  // sub-rows of a bank row in the count and rank passes, and rows written a cycle
+  localparam int unsigned OSD_COUNT_SPLIT = 2;
+  localparam int unsigned OSD_RANK_SPLIT = 4;
+  localparam int unsigned OSD_WRITE_SLOTS = 8;
+
+  // step cycles of the pass beyond the bank rows, beats and columns, for a bank read
+  // latency of at most OSD_READ_LATENCY
+  localparam int unsigned OSD_READ_LATENCY = 2;
+  localparam int unsigned OSD_RANK_LATENCY = 16;
+  localparam int unsigned OSD_GATHER_LATENCY = 8;
   localparam int unsigned OSD_ELIMINATION_LATENCY = 4;
-  localparam int unsigned OSD_DECISION_LATENCY = 4;
+  localparam int unsigned OSD_DECISION_LATENCY = 6;
 
   typedef enum logic [1:0] {
     OSD_FOUND       = 2'd0,
@@ -503,12 +510,14 @@ package fbp_pkg;
     OSD_UNSPANNED   = 2'd3
   } fbp_osd_outcome_e;
 
-  // T_OSD(W): ranking passes over the bank rows, one gathering pass of the window's beats,
-  // at most M elimination cycles and the decision write over the bank rows
+  // T_OSD(W): the count and rank passes over the bank rows, one gathering pass of the window's
+  // beats with at most R / OSD_WRITE_SLOTS cycles of row writes held, at most M + 1
+  // elimination steps and the decision write over the bank rows
   function automatic int unsigned osd_time(int unsigned window);
-    return OSD_RANK_PASSES * bank_entries(window, BANKS) + OSD_RANK_LATENCY +
-        iteration_slots(window) + PIPE_DEPTH + OSD_CANDIDATES + OSD_ELIMINATION_LATENCY +
-        bank_entries(window, BANKS) + OSD_DECISION_LATENCY;
+    return (OSD_COUNT_SPLIT + OSD_RANK_SPLIT) * bank_entries(window, BANKS) + OSD_RANK_LATENCY +
+        iteration_slots(window) + PIPE_DEPTH + OSD_GATHER_LATENCY + OSD_ROWS / OSD_WRITE_SLOTS +
+        OSD_CANDIDATES + OSD_ELIMINATION_LATENCY + bank_entries(window, BANKS) +
+        OSD_DECISION_LATENCY;
   endfunction
 
   // per-patch fault report to the registers
