@@ -2,6 +2,7 @@
 
 // the package's constants serve every unit, and a unit linted alone reads only some of them
 lint_off -rule UNUSEDPARAM -file "*rtl/fbp_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/fbp_det_former_pkg.sv"
 
 // the reset term of an assertion's disable iff counts as a synchronous use of rst_ni here,
 // so every module with an asynchronous reset and assertions would warn
