@@ -37,6 +37,10 @@ rtl/fbp_bp_bank.sv
 rtl/fbp_bp_check_tree.sv
 rtl/fbp_bp_engine.sv
 rtl/fbp_conv_ctrl.sv
+rtl/fbp_osd_rank.sv
+rtl/fbp_osd_gather.sv
+rtl/fbp_osd_eliminate.sv
+rtl/fbp_osd.sv
 rtl/fbp_engine.sv
 rtl/fbp_commit.sv
 rtl/fbp_top.sv
