@@ -120,7 +120,7 @@ Result packet
    * - flits
      - contents
    * - 0
-     - ``fbp_result_header_t``: patch, epoch, window start, committed rounds n, final, iterations, converged, revoked, engine, deadline, profile and phase of each slot
+     - ``fbp_result_header_t``: patch, epoch, window start, committed rounds n, final, iterations, converged, revoked, ``osd_found`` (the decision is the ordered-statistics pass's), ``osd_none`` (the pass ran and found no solution), engine, deadline, profile and phase of each slot
    * - 1 to ``ceil(288 n / 128)``
      - decisions, bit ``288 s + m`` for committed slot ``s``
 
@@ -162,7 +162,8 @@ Each engine has a narrow pipelined sideband to the scheduler
 (``fbp_sched_to_engine_t`` and ``fbp_engine_to_sched_t``). ``start`` carries
 the guaranteed budget for the job the engine is about to receive,
 ``grant_extra`` grants one extra iteration and ``revoke`` ends the job at its
-last completed iteration. The engine reports ``idle``, ``ending`` (its decision
+last completed iteration, or ends its ordered-statistics pass. ``osd`` on a
+start reserves the pass for that job. The engine reports ``idle``, ``ending`` (its decision
 is fixed and it is unloading), a pulse per completed iteration, the iteration
 count and the patch.
 

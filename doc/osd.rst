@@ -11,6 +11,10 @@ its posterior register, gathers the rows of the elimination from one more
 pass of the window's beats, eliminates one candidate column a cycle, and
 writes the decision of every mechanism beside the BP decision bits.
 
+In this release ``fbp_osd`` is built and tested alone. The engine does not
+yet instantiate it, the scheduler drives ``osd`` low on every start, and the
+result header's pass bits are always 0.
+
 Steps and cycles
 ----------------
 
