@@ -137,6 +137,8 @@ class Result:
     decision: np.ndarray
     # with trace: iteration number, hard decisions (batch, W, 288) and converged flags of every iteration
     steps: list = None
+    # posteriors of the reported iteration in the engine's layout, (batch, W * 289)
+    posterior: np.ndarray = None
 
 
 def folded_syndrome(layout, syndrome, enable, history):
@@ -210,6 +212,7 @@ def decode(profiles, layout, syndrome, enable, history, msg_width=6, guaranteed=
     iterations = np.zeros(batch, np.int64)
     converged = np.zeros(batch, bool)
     decision = np.zeros((batch, window * SLOT_STRIDE), np.uint8)
+    final = np.zeros((batch, window * SLOT_STRIDE), dtype)
     done = np.zeros(batch, bool)
     reported = 0
     steps = [] if trace else None
@@ -252,6 +255,7 @@ def decode(profiles, layout, syndrome, enable, history, msg_width=6, guaranteed=
                 ok = ~unsatisfied[i] & ~moved & ~stuck
                 take = ~done
                 decision[take] = (posterior[take] < 0).astype(np.uint8)
+                final[take] = posterior[take]
                 iterations[take] = reported + i + 1
                 newly = take & ok
                 if trace:
@@ -322,4 +326,4 @@ def decode(profiles, layout, syndrome, enable, history, msg_width=6, guaranteed=
         if done.all():
             break
 
-    return Result(iterations, converged, mask_decision(decision), steps)
+    return Result(iterations, converged, mask_decision(decision), steps, final)

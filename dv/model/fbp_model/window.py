@@ -2,7 +2,8 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from .bp import HISTORY_ROUNDS, MECHS_PER_ROUND, SlotTag, decode, window_layout
+from . import osd as ordered
+from .bp import HISTORY_ROUNDS, MECHS_PER_ROUND, SlotTag, decode, folded_syndrome, window_layout
 from .detectors import DETS_PER_ROUND
 
 DEADLINE_CYCLES = 2400
@@ -21,6 +22,8 @@ class Job:
     syndrome: np.ndarray
     enable: np.ndarray
     history: np.ndarray
+    # the start reserves the ordered-statistics pass
+    osd: bool = False
 
 
 @dataclass
@@ -30,6 +33,12 @@ class JobResult:
     converged: bool
     decision: np.ndarray
     revoked: bool = False
+    # report of the ordered-statistics pass when it ran
+    osd: object = None
+
+    @property
+    def osd_found(self):
+        return self.osd is not None and self.osd.found
 
 
 @dataclass
@@ -70,6 +79,12 @@ class Decoder:
     fixed: bool = True
     priors: dict = None
     cache: dict = field(default_factory=dict)
+    # M and R of the pass, None for no limit
+    osd_candidates: int = ordered.OSD_CANDIDATES
+    osd_rows: int = ordered.OSD_ROWS
+    # called with the job, its system and the pass's report for every pass run
+    osd_probe: object = None
+    checks: dict = field(default_factory=dict)
 
     def layout(self, tags):
         key = tuple((t.profile, t.phase, t.since_start, t.since_swap) for t in tags)
@@ -89,8 +104,28 @@ class Decoder:
                                      for t in layout.tags])
         result = decode(self.profiles, layout, syndrome, enable, history, self.msg_width, self.guaranteed, self.total,
                         self.fixed, priors)
-        return [JobResult(job, int(result.iterations[b]), bool(result.converged[b]), result.decision[b, :job.commit])
-                for b, job in enumerate(jobs)]
+        results = [JobResult(job, int(result.iterations[b]), bool(result.converged[b]), result.decision[b, :job.commit])
+                   for b, job in enumerate(jobs)]
+        passes = [b for b, r in enumerate(results) if r.job.osd and not r.converged]
+        if passes:
+            folded = folded_syndrome(layout, syndrome, enable, history)
+            enabled = enable[:, layout.check_slot, layout.check_det]
+            for b in passes:
+                self.finish(layout, results[b], result.posterior[b], folded[b], enabled[b])
+        return results
+
+    def finish(self, layout, result, posterior, folded, enabled):
+        """Ordered-statistics pass of an unconverged job, taking its decision when the pass finds one."""
+        if id(layout) not in self.checks:
+            self.checks[id(layout)] = ordered.window_checks(layout)
+        system = ordered.window_system(self.profiles, layout, posterior, folded, enabled, self.checks[id(layout)])
+        report = ordered.solve(system, self.osd_candidates, self.osd_rows)
+        if self.osd_probe:
+            self.osd_probe(result.job, system, report)
+        result.osd = report
+        if report.found:
+            result.converged = True
+            result.decision = report.decision.reshape(len(layout.tags), MECHS_PER_ROUND)[:result.job.commit]
 
     def choices(self, jobs, maximum):
         """Every (iterations, converged, committed decision) each job may report with up to maximum iterations.
@@ -115,13 +150,14 @@ class Decoder:
         return choices
 
 
-def make_job(patch, rounds, start, commit, final, history, epoch=0):
+def make_job(patch, rounds, start, commit, final, history, epoch=0, osd=False):
     window = len(rounds)
     tags = [SlotTag(r.profile, r.phase, r.since_start, r.since_swap) for r in rounds]
     syndrome = np.stack([r.detectors for r in rounds])
     enable = np.stack([r.enables for r in rounds])
     deadline = (rounds[-1].stamp + DEADLINE_CYCLES) % (1 << 16)
-    return Job(patch, epoch, start % (1 << 16), window, commit, final, deadline, tags, syndrome, enable, history.copy())
+    return Job(patch, epoch, start % (1 << 16), window, commit, final, deadline, tags, syndrome, enable, history.copy(),
+               osd)
 
 
 def observables(profiles, tags, decision):
@@ -233,8 +269,11 @@ def guaranteed_path(levels, patch=0):
     return records
 
 
-def run_experiments(decoder, experiments, window, commit):
-    """run_experiment for experiments of equal length and tags, decoded window by window as one batch."""
+def run_experiments(decoder, experiments, window, commit, osd=False, results=None):
+    """run_experiment for experiments of equal length and tags, decoded window by window as one batch.
+
+    osd reserves the pass for every job, and results, when given, collects every job's result.
+    """
     count = len(experiments)
     length = len(experiments[0])
     histories = [np.zeros((HISTORY_ROUNDS, MECHS_PER_ROUND), np.uint8) for _ in range(count)]
@@ -245,9 +284,13 @@ def run_experiments(decoder, experiments, window, commit):
         final = remaining <= window
         size = remaining if final else window
         number = remaining if final else commit
-        jobs = [make_job(0, rounds[position:position + size], rounds[position].round, number, final, histories[k])
+        jobs = [make_job(0, rounds[position:position + size], rounds[position].round, number, final, histories[k],
+                         osd=osd)
                 for k, rounds in enumerate(experiments)]
-        for k, result in enumerate(decoder.run(jobs)):
+        decoded = decoder.run(jobs)
+        if results is not None:
+            results += decoded
+        for k, result in enumerate(decoded):
             records[k].append(Record(0, experiments[k][position].round % (1 << 16), number,
                                      observables(decoder.profiles, jobs[k].tags, result.decision),
                                      not result.converged, result.iterations, final))
