@@ -42,6 +42,8 @@ class Pass:
     columns: int
     decision_rank: np.ndarray
     decision: np.ndarray
+    # columns after which every row not yet pivoted has syndrome 0, for a pass that found a solution
+    span: int = None
 
     @property
     def found(self):
@@ -58,7 +60,7 @@ class Pass:
     @property
     def last_pivot(self):
         """Rank of the last pivot that the syndrome needed, -1 for an all-zero syndrome."""
-        return self.columns - 1 if self.found else None
+        return self.span - 1 if self.found else None
 
 
 def ranking(posterior, candidate, limit):
@@ -68,11 +70,13 @@ def ranking(posterior, candidate, limit):
     return order if limit is None else order[:limit]
 
 
-def solve(system, candidates=OSD_CANDIDATES, rows=OSD_ROWS, pick=None):
+def solve(system, candidates=OSD_CANDIDATES, rows=OSD_ROWS, pick=None, early=True):
     """The fixed-point pass on one system.
 
     candidates and rows are M and R, None for no limit. pick, when given, chooses the pivot of a
-    column from the list of row numbers eligible for it; the pass takes the first.
+    column from the list of row numbers eligible for it, where the pass takes the first. With early
+    clear the elimination runs through every kept column instead of stopping once the rows not yet
+    pivoted have syndrome 0.
     """
     size = len(system.candidate)
     order = ranking(system.posterior, system.candidate, candidates)
@@ -117,9 +121,12 @@ def solve(system, candidates=OSD_CANDIDATES, rows=OSD_ROWS, pick=None):
     pivoted = [False] * len(work)
     open_ones = sum(row_syndromes)
     pivots = []
+    stop = None
     for k in range(kept):
-        if open_ones == 0:
-            break
+        if open_ones == 0 and stop is None:
+            stop = k
+            if early:
+                break
         bit = 1 << k
         eligible = [r for r in range(len(work)) if not pivoted[r] and work[r] & bit]
         if not eligible:
@@ -138,10 +145,10 @@ def solve(system, candidates=OSD_CANDIDATES, rows=OSD_ROWS, pick=None):
                     open_ones += 1 if work[r] & top else -1
     result.pivots = pivots
     result.columns = len(pivots)
-
     if open_ones:
         result.outcome = OSD_UNSPANNED
         return result
+    result.span = len(pivots) if stop is None else stop
     for k, r in enumerate(pivots):
         if r >= 0 and work[r] & top:
             decision_rank[k] = 1
