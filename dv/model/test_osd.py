@@ -238,6 +238,44 @@ class PivotChoiceTest(unittest.TestCase):
                 self.assertTrue(any(np.array_equal(result.decision, x) for x in solutions))
 
 
+class ReferenceTest(unittest.TestCase):
+    def test_unlimited_pass_matches_the_reference(self):
+        rng = np.random.default_rng(14)
+        found = 0
+        for trial in range(200):
+            s = random_system(rng, int(rng.integers(4, 60)), int(rng.integers(2, 50)), solvable=trial % 3 != 0)
+            s.posterior = s.posterior + rng.random(len(s.posterior)) * (trial % 2)
+            fixed = osd.solve(s, candidates=None, rows=None)
+            floating = osd.reference(s)
+            self.assertEqual(floating.found, fixed.found, f"trial {trial}")
+            if fixed.found:
+                found += 1
+                self.assertEqual(floating.decision.tolist(), fixed.decision.tolist(), f"trial {trial}")
+                self.assertEqual(floating.needed, fixed.last_pivot + 1, f"trial {trial}")
+                self.assertTrue(osd.reproduces(s, floating.decision))
+        self.assertGreater(found, 50)
+
+    def test_float_decoder_runs_the_reference(self):
+        _, model, profiles, _ = shared()
+        rng = np.random.default_rng(22)
+        decoder = window.Decoder(profiles, 6, 3, fixed=False)
+        ran = 0
+        for trial in range(8):
+            tags = bulk_tags(profiles, 1, 8, trial % 6)
+            syndrome = syndrome_of(model, tags, random_errors(model, tags[:6], 0.05, rng))
+            job = window.Job(0, 0, 0, 8, 8, True, 0, tags, syndrome, enables(profiles, tags),
+                             np.zeros((6, MECHS), np.uint8), True)
+            result = decoder.run([job])[0]
+            if result.osd is None:
+                continue
+            ran += 1
+            self.assertIsInstance(result.osd, osd.Reference)
+            self.assertEqual(result.converged, result.osd.found)
+            if result.osd.found:
+                self.assertTrue(np.array_equal(result.decision.reshape(-1), result.osd.decision))
+        self.assertGreater(ran, 0)
+
+
 def lane_checks(profiles, tags, syndrome, enable, history):
     """(active window indices, folded syndrome, enable) of every window check, read from the lanes."""
     counts = [profiles[t.profile].phases[t.phase].mechanisms for t in tags]

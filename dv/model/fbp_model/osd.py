@@ -2,6 +2,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
+from . import gf2
 from .compiler import SLOT_STRIDE
 
 MECHS_PER_ROUND = 288
@@ -154,6 +155,52 @@ def solve(system, candidates=OSD_CANDIDATES, rows=OSD_ROWS, pick=None, early=Tru
             decision_rank[k] = 1
     decision[order] = decision_rank
     return result
+
+
+@dataclass
+class Reference:
+    # decision by window index, None without a solution
+    decision: np.ndarray
+    # enabled checks that reach a candidate
+    rows: int
+    # candidates the syndrome needs, the highest rank used plus one
+    needed: int
+
+    @property
+    def found(self):
+        return self.decision is not None
+
+
+def reference(system):
+    """Unlimited OSD-0 on a floating-point system: every candidate and no row limit.
+
+    The columns are ordered by posterior and the matrix is reduced densely with the syndrome
+    appended, so this shares no code with solve.
+    """
+    index = np.flatnonzero(system.candidate)
+    order = index[np.lexsort((index, np.asarray(system.posterior, np.float64)[index]))]
+    column = np.full(len(system.candidate), -1, np.int64)
+    column[order] = np.arange(len(order))
+    enabled = [c for c in range(len(system.checks)) if system.enable[c]]
+    matrix = np.zeros((len(enabled), len(order) + 1), np.uint8)
+    for r, c in enumerate(enabled):
+        for e in system.checks[c]:
+            if column[e] >= 0:
+                matrix[r, column[e]] ^= 1
+        matrix[r, -1] = system.syndrome[c] & 1
+    rows = int(np.count_nonzero(matrix[:, :-1].any(axis=1)))
+    reduced, pivots = gf2.row_reduce(matrix)
+
+    # a pivot in the syndrome column leaves it outside the span
+    if pivots and pivots[-1] == len(order):
+        return Reference(None, rows, None)
+    x = np.zeros(len(order), np.uint8)
+    for r, p in enumerate(pivots):
+        x[p] = reduced[r, -1]
+    used = np.flatnonzero(x)
+    decision = np.zeros(len(system.candidate), np.uint8)
+    decision[order] = x
+    return Reference(decision, rows, int(used[-1]) + 1 if used.size else 0)
 
 
 def window_checks(layout):

@@ -33,7 +33,7 @@ class JobResult:
     converged: bool
     decision: np.ndarray
     revoked: bool = False
-    # report of the ordered-statistics pass when it ran
+    # report of the ordered-statistics pass when it ran: osd.Pass in fixed point, osd.Reference in floating point
     osd: object = None
 
     @property
@@ -79,7 +79,7 @@ class Decoder:
     fixed: bool = True
     priors: dict = None
     cache: dict = field(default_factory=dict)
-    # M and R of the pass, None for no limit
+    # M and R of the fixed-point pass, None for no limit; floating point runs the unlimited OSD-0
     osd_candidates: int = ordered.OSD_CANDIDATES
     osd_rows: int = ordered.OSD_ROWS
     # called with the job, its system and the pass's report for every pass run
@@ -119,7 +119,10 @@ class Decoder:
         if id(layout) not in self.checks:
             self.checks[id(layout)] = ordered.window_checks(layout)
         system = ordered.window_system(self.profiles, layout, posterior, folded, enabled, self.checks[id(layout)])
-        report = ordered.solve(system, self.osd_candidates, self.osd_rows)
+        if self.fixed:
+            report = ordered.solve(system, self.osd_candidates, self.osd_rows)
+        else:
+            report = ordered.reference(system)
         if self.osd_probe:
             self.osd_probe(result.job, system, report)
         result.osd = report
