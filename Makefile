@@ -129,7 +129,7 @@ UNITS_DONE := $(BUILD)/test/units.done
 PARALLEL := $(MAKE) --no-print-directory -k -O -j$(JOBS)
 
 .PHONY: help check-tools ci lint elab test test-model formal formal-extra mutants mutants-all \
-  mutants-draw mutants-prune synth synth-report pnr pnr-check equiv coverage clean tool-versions test-engine-vectors accuracy \
+  mutants-draw mutants-prune synth synth-report pnr pnr-check equiv coverage clean tool-versions test-engine-vectors accuracy accuracy-osd \
   test-parallel test-parallel-top test-parallel-vectors test-parallel-model test-units-done \
   engine-prepare-all engine-link engine-runs
 
@@ -153,6 +153,7 @@ help:
 	@echo "make equiv       equivalence of the routed netlist and the RTL (EQ_NETLIST=... for another)"
 	@echo "make coverage    line and branch coverage of rtl/ and the cover points, from unit and top-level runs"
 	@echo "make accuracy    fixed-point against floating-point failure rate of the model"
+	@echo "make accuracy-osd  the ordered-statistics pass against floating-point OSD-0, outside CI"
 	@echo "JOBS=$(JOBS) builds and runs at once"
 
 check-tools:
@@ -357,6 +358,18 @@ accuracy:
 	@for code in honeycomb color; do \
 	  $(PYTHON) dv/model/gen_vectors.py accuracy --code $$code --experiments 3000 --q 0.01 </dev/null || exit 1; \
 	done
+
+# the ordered-statistics pass on the windows of make accuracy, the two codes side by side, outside CI
+accuracy-osd:
+	@mkdir -p $(BUILD)/accuracy; start=$$(date +%s); status=0; pids=; \
+	for code in honeycomb color; do \
+	  $(PYTHON) dv/model/osd_accuracy.py --code $$code --experiments 3000 --q 0.01 </dev/null \
+	    >$(BUILD)/accuracy/osd_$$code.txt 2>&1 & pids="$$pids $$!"; \
+	done; \
+	for pid in $$pids; do wait $$pid || status=1; done; \
+	cat $(BUILD)/accuracy/osd_honeycomb.txt $(BUILD)/accuracy/osd_color.txt; \
+	echo "accuracy-osd took $$(( $$(date +%s) - start )) s"; \
+	exit $$status
 
 # The engine testbench against the reference model's job and result packets, one build per message
 # width, compiled at -O1 like the top level. Within make test the unit test's build serves for width 6.

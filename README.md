@@ -206,6 +206,8 @@ slice, and were not repeated on this one.
 | converged results reproduce their window's folded syndrome, recomputed from the profile | every converged result | checked on every converged result of the engine tests on this tree and of every top-level run, none failing | `make test-engine`, `make test-top` |
 | logical failures, fixed point against floating point, honeycomb, q = 0.01, 3,000 experiments | within 10% relative | 515 against 517 (-0.4%) | `make accuracy` |
 | the same for the color code | within 10% relative | 935 against 932 (+0.3%) | `make accuracy` |
+| logical failures with the ordered-statistics pass, honeycomb, q = 0.01, 3,000 experiments, against floating-point min-sum followed by unlimited OSD-0 | lower than without the pass, and within 10% relative of the reference | 580 with the pass against 515 without (unmet) and 600 for the reference (-3.3%); 9,844 windows unconverged, 9,608 solved, 65 `OSD_UNREACHED`, 0 `OSD_ROWS_OVER`, 171 `OSD_UNSPANNED`; M = 128 cuts off 2.4% of the windows that the unlimited pass solves, M = 176 0.7% (Reference model, Running) | `make accuracy-osd` |
+| the same for the color code | the same | 1,509 with the pass against 935 without (unmet) and 1,509 for the reference (0.0%); 14,001 windows unconverged, all solved, none cut off by M or R | `make accuracy-osd` |
 | commit deadline at full load, sampled syndromes (eight patches, four engines, 9x12 profile) | 2,400 cycles | 56 records, mean 1,018, maximum 1,462 cycles, none late | `make test-top` (`four_engines_full_load`) |
 | commit deadline at worst-case density, eight patches never converging at the largest weight, aligned, 9x12 profile | 2,400 cycles | 56 records (8 with extras, which the admission refuses while other jobs wait), mean 1,159, maximum 1,981 cycles, none late | `make test-top` (`worst_case_aligned`) |
 | the same, windows 300 cycles apart | 2,400 cycles | 56 records, 48 with extras, mean 1,023, maximum 1,467 cycles, none late | `make test-top` (`worst_case_staggered`) |
