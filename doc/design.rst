@@ -120,7 +120,7 @@ Result packet
    * - flits
      - contents
    * - 0
-     - ``fbp_result_header_t``: patch, epoch, window start, committed rounds n, final, iterations, converged, revoked, ``osd_found`` (the decision is the ordered-statistics pass's), ``osd_none`` (the pass ran and found no solution), engine, deadline, profile and phase of each slot
+     - ``fbp_result_header_t``: patch, epoch, window start, committed rounds n, final, iterations, converged, revoked, ``osd_found`` (the decision is the ordered-statistics pass's), ``osd_none`` (the pass ran to its end and found no solution, whatever the outcome), engine, deadline, profile and phase of each slot
    * - 1 to ``ceil(288 n / 128)``
      - decisions, bit ``288 s + m`` for committed slot ``s``
 

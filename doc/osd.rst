@@ -153,6 +153,15 @@ posterior with the rank and keeps the kept flag beside it. The posteriors are
 not needed after the ranking, because the BP decision bits are kept apart and
 a revoked or failed pass reports them.
 
+The gathering always runs to the window's last beat, and ``rows_o`` counts
+every row it gives. The elimination runs only when the gathering ends without
+``OSD_UNREACHED`` or ``OSD_ROWS_OVER``, and the decision is written only for
+``OSD_FOUND``. Any other outcome raises ``done_o`` without a decision write.
+A check that reaches kept candidates only through edges whose bits cancel
+gives an all-zero row, and with syndrome 1 it leaves that row unpivoted
+(``OSD_UNSPANNED``). An enabled check with syndrome 1 and no active edge is
+``OSD_UNREACHED``.
+
 The decision bits written by ``decision_write_o`` are a store of their own in
 each bank entry. The unload takes its source from them instead of the BP
 decision bits when the control sets the job's pass flag on ``done_o`` with
