@@ -11,3 +11,6 @@ lint_off -rule SYNCASYNCNET -file "*rtl/*.sv" -match "*'rst_ni'*"
 lint_off -rule SYNCASYNCNET -file "*dv/*.sv" -match "*rst_n*"
 // the same for the top's synchronised reset, which Verilator names by one of its aliases
 lint_off -rule SYNCASYNCNET -file "*rtl/fbp_top.sv" -match "*'s_axis_syn_tready'*"
+
+// the start's ordered-statistics bit comes ahead of the pass, and no engine reads it yet
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fbp_conv_ctrl.sv" -match "*'sched_i'*"
