@@ -85,6 +85,22 @@ Proofs
      - as ``window_once_prove``, patch 1 idle and engine 0 alone
      - cover, depth 44
      - every case of the table below
+   * - ``osd_eliminate``
+     - ``fbp_osd_eliminate``, ``CANDIDATES`` 4, ``ROWS`` 6
+     - bounded model check, depth 10
+     - a found solution reproduces every loaded row and equals the reference
+       elimination's, no solution only outside the span of the columns,
+       done within ``M + 4`` cycles of the start and only during a pass (see
+       Ordered-statistics elimination)
+   * - ``osd_eliminate_control``
+     - as ``osd_eliminate``
+     - bounded model check, depth 30
+     - done within ``M + 4`` cycles of the start and only during a pass
+   * - ``osd_eliminate_cover``
+     - as ``osd_eliminate``
+     - cover, depth 16
+     - a rank-deficient system solved, no solution, an abort mid-pass, a
+       pass after which every unpivoted row has syndrome 0
 
 Proofs with reduced sizes read a copy of the package that
 ``dv/formal/proof_pkg.py`` writes into the proof's own folder when the proof
@@ -572,6 +588,82 @@ to depth 48 did not reach the third job, in 875 s. A copy of it with every
 case enabled (``COVERS`` of 511) and depth 48, run outside make on the
 streaming unit, reached the header of the third job at step 40 and not the
 third transfer, in 864 s.
+
+Ordered-statistics elimination
+------------------------------
+
+``fbp_osd_eliminate_proof`` places the elimination of the ordered-statistics
+pass at 4 candidates and 6 rows, the smallest sizes with rank-deficient and
+inconsistent systems and more rows than columns, and checks it with
+``fbp_osd_eliminate_check``. The checker keeps each row as last written and
+the row count of the start. At the start it also runs its own elimination of
+the counted rows, which takes the lowest unpivoted row as the pivot and runs
+every column. By the algorithm chapter (Ordered-statistics pass) the solution
+depends on neither choice, so the unit's must equal it. The span property
+holds a free constant vector x, and a pass that ends without a solution must
+then find no x that satisfies every counted row. In simulation the same
+property compares the outcome with the reference.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - rule
+   * - ``solution_syndrome_p``
+     - at a done with ``found_o``, the parity of every counted row's
+       candidate bits AND the solution equals the row's syndrome bit
+   * - ``solution_reference_p``
+     - at a done with ``found_o``, the solution equals the reference's, which
+       is 0 in every column without a pivot
+   * - ``spanned_found_p``
+     - a done reports ``found_o`` when x satisfies every counted row
+   * - ``done_limit_p``
+     - done at most ``OSD_CANDIDATES + OSD_ELIMINATION_LATENCY`` cycles (8)
+       after the start, unless aborted first
+   * - ``done_pass_p``
+     - done only between a start and its done or abort
+
+.. list-table::
+   :header-rows: 1
+
+   * - assumption
+     - reason
+   * - a valid write slot s carries a row below R whose index is s modulo
+       ``OSD_WRITE_SLOTS``
+     - the array is banked by slot, and the gathering places each row in its
+       bank's slot
+   * - no write from a start to its done or abort
+     - the gathering has ended before the elimination starts
+   * - a start only between passes, with every row below ``rows_i`` written
+       since the previous start, and ``rows_i`` at most R and held through the
+       pass
+     - the gathering writes every row it counts and starts the elimination
+       only without ``OSD_ROWS_OVER``
+   * - no abort in a start cycle
+     - the unit's chapter gives no order to a revoke and a start in one
+       cycle
+   * - ``array_enable_i`` high in every cycle
+     - the proof's clock gate model passes the clock, because the proofs run
+       on one clock
+
+Rows of earlier writes and passes stay in the array, and rows above
+``rows_i`` can be written, so stale rows are part of every check. The gate
+model removes the gated edge, so the array is never seen frozen between
+passes.
+
+``osd_eliminate`` passes to depth 10 in 12 s of CPU, and
+``osd_eliminate_control`` to depth 30 in 2 s (``make formal-one``, on a
+loaded machine). Depth 10 holds the reset, the writes, the start and seven
+cycles of the pass, which reaches every pass that stops early but not one of
+the full 8 cycles. The cover run reaches a pass without a solution, which
+runs every column, first at step 10. The data properties of a full-length
+pass are therefore unchecked, and ``spanned_found_p`` is checked only on
+passes that report a solution. Step 10 took more than 290 s of CPU with
+``bmc3`` and more than 120 s with smtbmc and yices, and none of the three
+data properties alone finished it within 60 s. The property-directed run
+(``abc pdr``), on an earlier model that kept the gate's latch on both clock
+phases, was undecided after 400 s.
+``osd_eliminate_cover`` reaches all four cases by step 10 in 3 s of CPU.
 
 Results
 -------

@@ -1,11 +1,6 @@
-[tasks]
-data
-control
-
 [options]
 mode bmc
-data: depth 10
-control: depth 30
+depth 10
 
 [engines]
 abc bmc3
@@ -13,7 +8,6 @@ abc bmc3
 [script]
 read_slang -D FORMAL -D SYNTHESIS fbp_pkg.sv fbp_clock_gate_abstract.sv fbp_osd_eliminate.sv fbp_osd_eliminate_check.sv fbp_osd_eliminate_proof.sv --top fbp_osd_eliminate_proof
 prep -top fbp_osd_eliminate_proof
-control: chformal -assert -remove c:u_check.spanned_found_p c:u_check.solution_syndrome_p c:u_check.solution_reference_p
 
 [files]
 rtl/fbp_pkg.sv
