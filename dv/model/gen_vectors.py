@@ -232,8 +232,8 @@ def top(args):
                 phases.append(phase)
                 selection.append((first + k, slot, phase, boundary))
                 phase = (phase + 1) % len(profiles[slot].phases)
-            outcomes = noise.sample_rounds(model, [p % period for p in phases], rng).outcomes
-            formed = detectors.form_rounds(profiles, selection, {first + k: outcomes[k] for k in range(count)}, first)
+            measured = noise.sample_rounds(model, [p % period for p in phases], rng).outcomes
+            formed = detectors.form_rounds(profiles, selection, {first + k: measured[k] for k in range(count)}, first)
             levels = window.outcome_tree(decoder, formed, plan["window"], plan["commit"], maximum, patch=patch)
             records += window.guaranteed_path(levels, patch)
             for job, level in enumerate(levels):
@@ -244,7 +244,7 @@ def top(args):
                 # checks beyond the phase's count, beat 4 bits 32 to 63 and tuser bits 23:22 must be ignored
                 bits = (rng.random(320) < 0.5).astype(np.uint8)
                 checks = schedule.check_count(phases[k] % period)
-                bits[:checks] = outcomes[k][:checks]
+                bits[:checks] = measured[k][:checks]
                 packets.append((patch, (first + k) & 0xFFFF, k == 0, k == count - 1, bits, int(rng.integers(4))))
         streams[patch] = packets
 
