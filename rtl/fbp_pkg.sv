@@ -520,6 +520,18 @@ package fbp_pkg;
         OSD_DECISION_LATENCY;
   endfunction
 
+  // credit of the pass, ceil(T_OSD(W) / L_max(W))
+  function automatic int unsigned osd_credit(int unsigned window);
+    return (osd_time(window) + iteration_slots(window) - 1) / iteration_slots(window);
+  endfunction
+
+  // charge(W, x, o) of a job with G guaranteed iterations, x extras and the pass when o is 1
+  function automatic int unsigned charge(int unsigned window, int unsigned guaranteed,
+                                         int unsigned extra, int unsigned osd = 0);
+    return CHARGE_LOAD + guaranteed * iteration_slots(window) + extra_time(extra, window) +
+        osd * osd_time(window) + PIPE_DEPTH + CHARGE_UNLOAD;
+  endfunction
+
   // per-patch fault report to the registers
   typedef struct packed {
     logic       valid;
