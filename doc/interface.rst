@@ -883,9 +883,9 @@ write.
      - RW
      - 0
    * - ``+0x3C``
-     - reserved
-     -
-     -
+     - ``P_OSD``
+     - RW
+     - 0
 
 .. list-table::
    :header-rows: 1
@@ -1075,6 +1075,16 @@ write.
      -
      - 0
      - extra-iteration credit added per job
+   * - ``P_OSD``
+     - 0
+     - ``enable``
+     - 0
+     - the scheduler may reserve the ordered-statistics pass for the patch's jobs
+   * - ``P_OSD``
+     - 13:8
+     - ``extras``
+     - 0
+     - most extra iterations reserved before the pass when the pass is reserved
 
 The counters are 32 bits and stop at 0xFFFF_FFFF. The per-patch counters and
 ``MAX_LATENCY`` are cleared by reset and at the end of the patch's flush, and
@@ -1099,6 +1109,21 @@ A write to ``ITER`` with ``guaranteed`` 0 or above ``maximum``, or with
 maximum above 32 is refused, not clamped. The top-level tests ``iter_fields``
 and ``iter_limit`` check this rule (``make test-top``, see Top-level
 testbench, Tests).
+
+``P_OSD`` takes every value. With ``enable`` set, a job of the patch is placed
+with the ordered-statistics pass when the scheduler's rules allow it (see the
+scheduling chapter, Ordered-statistics pass), and then with at most
+``extras`` extra iterations before it, fewer when the headroom of ``ITER`` or
+the patch's credit is smaller. The pass takes credit from ``P_WEIGHT`` like
+the extras, so a patch needs a weight of at least the pass's credit (7 at
+``W = 8``) before the pass can be reserved. With ``enable`` clear, which is the
+reset value, the patch's jobs are placed exactly as without the pass. The
+register only sets what a placement may reserve. A job that is already placed
+or stored keeps its reservation and its ``osd`` bit, whatever is written, and a
+write never revokes a reserved pass. The engine does not yet run the pass, so a
+reserved pass holds its engine's time without changing the record. Counters of
+the passes run and of the passes that found no solution are not built, because
+the engine reports no pass events.
 
 ``W`` and ``C`` may be changed only while the patch is ``DISABLED`` or
 ``ARMED``. A write that changes them in another state, or that breaks the
@@ -1136,11 +1161,13 @@ described under Faults and flush.
      - the second replaces the first if it has not yet taken effect. If the first takes effect in the cycle of the second write, the second stays pending
    * - a ``P_CTRL`` write that changes ``W`` or ``C`` and the arrival of the patch's start round in the same cycle
      - the write succeeds and the new values apply to the experiment that the round starts
-   * - a write to ``ITER``, or to a patch's ``P_WEIGHT`` or ``P_PERIOD``, and the jobs it applies to
+   * - a write to ``ITER``, or to a patch's ``P_WEIGHT``, ``P_PERIOD`` or ``P_OSD``, and the jobs it applies to
      - a job whose window's last round arrives after the write uses the new value. An earlier job may use either value, which is free
+   * - a ``P_OSD`` write and a job of the patch that is already placed or stored on an engine
+     - the job keeps its reservation, its extras and the ``osd`` bit of its start. A reserved pass is ended only by a revocation, as after a fault or flush of the patch
    * - a ``P_CTRL`` write to a patch while it is ``FLUSHING``
      - a write that changes ``W`` or ``C`` gets ``PSLVERR`` and changes nothing. Otherwise ``enable`` takes the written value, a clear ``enable`` starts no second flush and ``flush`` is ignored. The value of ``enable`` when the flush ends decides between ``ARMED`` and ``DISABLED``
-   * - a ``P_PROFILE``, ``P_PERIOD`` or ``P_WEIGHT`` write to a patch while it is ``FLUSHING``
+   * - a ``P_PROFILE``, ``P_PERIOD``, ``P_WEIGHT`` or ``P_OSD`` write to a patch while it is ``FLUSHING``
      - the write is checked and takes effect as in any other state, and the flush keeps it. An accepted ``P_PROFILE`` selection stays pending and takes effect at the patch's first start round after the flush
    * - any access to a patch in the first cycle after its flush ends
      - ``P_CTRL.flush`` reads 0, ``P_STATUS`` reads ``ARMED`` or ``DISABLED`` with ``expected`` and ``fault_cause`` 0, and every counter and ``MAX_LATENCY`` of the patch reads 0. ``P_ACTIVE`` keeps its ``slot`` and ``pending`` bits and reads ``phase`` and ``boundary`` 0. A write of ``W`` and ``C`` within their limits succeeds, and a write of ``flush`` starts a new flush

@@ -24,6 +24,8 @@ module fbp_csr
     output window_t [CFG.patches-1:0] patch_commit_o,
     output logic    [CFG.patches-1:0][15:0] patch_period_o,
     output iter_t   [CFG.patches-1:0] patch_weight_o,
+    output logic    [CFG.patches-1:0] patch_osd_enable_o,
+    output iter_t   [CFG.patches-1:0] patch_osd_extras_o,
     output logic    [CFG.patches-1:0] patch_halt_o,
     output logic    [CFG.patches-1:0] flush_o,
 
@@ -108,7 +110,8 @@ module fbp_csr
     P_LATE        = 6'h2C,
     P_MAX_LATENCY = 6'h30,
     P_FAULTS      = 6'h34,
-    P_WEIGHT      = 6'h38
+    P_WEIGHT      = 6'h38,
+    P_OSD         = 6'h3C
   } patch_reg_e;
 
   typedef enum int unsigned {
@@ -189,6 +192,8 @@ module fbp_csr
   window_t [CFG.patches-1:0] commit_q;
   logic [CFG.patches-1:0][15:0] period_q;
   iter_t [CFG.patches-1:0] weight_q;
+  logic [CFG.patches-1:0] osd_enable_q;
+  iter_t [CFG.patches-1:0] osd_extras_q;
   selection_t [CFG.patches-1:0] profile_q;
   logic [CFG.patches-1:0] faulted_q;
   fbp_fault_e [CFG.patches-1:0] fault_cause_q;
@@ -264,7 +269,7 @@ module fbp_csr
             end
           end
           P_PROFILE: write_error = write_error || !sel_write_done_i || !sel_write_ok_i;
-          P_PERIOD, P_WEIGHT: ;
+          P_PERIOD, P_WEIGHT, P_OSD: ;
           default: write_error = 1'b1;
         endcase
       end
@@ -283,7 +288,7 @@ module fbp_csr
         default: read_error = 1'b1;
       endcase
     end else if (patch_space) begin
-      read_error = (patch_offset > P_WEIGHT) || (patch_offset[1:0] != 2'b00);
+      read_error = patch_offset[1:0] != 2'b00;
     end else begin
       read_error = 1'b1;
     end
@@ -395,6 +400,7 @@ module fbp_csr
           P_MAX_LATENCY: read_data = counter_q[patch_index][COUNT_LATENCY];
           P_FAULTS: read_data = counter_q[patch_index][COUNT_FAULTS];
           P_WEIGHT: read_data = 32'(weight_q[patch_index]);
+          P_OSD: read_data = {18'd0, osd_extras_q[patch_index], 7'd0, osd_enable_q[patch_index]};
           default: read_data = '0;
         endcase
       end
@@ -530,6 +536,8 @@ module fbp_csr
       commit_q         <= '{default: COMMIT_RESET};
       period_q         <= '{default: 16'd600};
       weight_q         <= '0;
+      osd_enable_q     <= '0;
+      osd_extras_q     <= '0;
       profile_q        <= '0;
       faulted_q        <= '0;
       fault_cause_q    <= '{default: FAULT_NONE};
@@ -553,7 +561,11 @@ module fbp_csr
             end
             P_PERIOD: period_q[patch] <= wdata[15:0];
             P_WEIGHT: weight_q[patch] <= wdata[5:0];
-            default:  ;
+            P_OSD: begin
+              osd_enable_q[patch] <= wdata[0];
+              osd_extras_q[patch] <= wdata[13:8];
+            end
+            default: ;
           endcase
         end
 
@@ -652,6 +664,8 @@ module fbp_csr
   assign patch_commit_o  = commit_q;
   assign patch_period_o  = period_q;
   assign patch_weight_o  = weight_q;
+  assign patch_osd_enable_o = osd_enable_q;
+  assign patch_osd_extras_o = osd_extras_q;
   assign patch_halt_o    = faulted_q | flushing_q;
 
 `ifndef SYNTHESIS

@@ -37,6 +37,7 @@
 #define FBP_P_MAX_LATENCY     0x30u
 #define FBP_P_FAULTS          0x34u
 #define FBP_P_WEIGHT          0x38u
+#define FBP_P_OSD             0x3Cu
 
 /* CONFIG fields */
 #define FBP_CONFIG_PATCHES(v)       ((v) & 0xFu)
@@ -93,6 +94,11 @@
 #define FBP_P_PERIOD_CYCLES(n)      ((uint32_t)(n) & 0xFFFFu)
 #define FBP_P_MAX_LATENCY_CYCLES(v) ((v) & 0xFFFFu)
 #define FBP_P_WEIGHT_CREDIT(n)      ((uint32_t)(n) & 0x3Fu)
+
+/* P_OSD fields */
+#define FBP_P_OSD_ENABLE            (1u << 0)
+#define FBP_P_OSD_EXTRAS(n)         (((uint32_t)(n) & 0x3Fu) << 8)
+#define FBP_P_OSD_EXTRAS_OF(v)      (((v) >> 8) & 0x3Fu)
 
 /* P_STATUS fields */
 #define FBP_P_STATUS_STATE(v)       ((v) & 0x7u)

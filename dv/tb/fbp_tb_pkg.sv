@@ -31,6 +31,7 @@ package fbp_tb_pkg;
   localparam logic [15:0] P_MAX_LATENCY = 16'h30;
   localparam logic [15:0] P_FAULTS = 16'h34;
   localparam logic [15:0] P_WEIGHT = 16'h38;
+  localparam logic [15:0] P_OSD = 16'h3C;
 
   localparam logic [31:0] ID_VALUE = 32'h4642_5044;
   localparam int unsigned PERIOD_DEFAULT = 600;

@@ -412,6 +412,7 @@ module tb_top;
       reg_check(patch_reg(p, P_MAX_LATENCY), 32'h0, "MAX_LATENCY");
       reg_check(patch_reg(p, P_FAULTS), 32'h0, "FAULTS");
       reg_check(patch_reg(p, P_WEIGHT), 32'h0, "P_WEIGHT");
+      reg_check(patch_reg(p, P_OSD), 32'h0, "P_OSD");
     end
   endtask
 

@@ -26,7 +26,7 @@ task automatic test_registers();
   reg_read(REG_TIME, data);
 
   // unmapped addresses
-  unmapped = '{16'h013C, 16'h017C, 16'h0400, 16'h0800, 16'h1000, 16'hFFFC};
+  unmapped = '{16'h0028, 16'h00FC, 16'h013E, 16'h0400, 16'h0800, 16'h1000, 16'hFFFC};
   unmapped.push_back(patch_reg(Patches, P_CTRL));
   foreach (unmapped[k]) begin
     apb(0, unmapped[k], 32'h0, 4'h0, data, error);
@@ -62,11 +62,14 @@ task automatic test_registers();
   for (int p = 0; p < int'(Patches); p++) begin
     reg_write(patch_reg(p, P_PERIOD), 32'(1000 + 17 * p));
     reg_write(patch_reg(p, P_WEIGHT), 32'(3 * p + 1));
+    reg_write(patch_reg(p, P_OSD), 32'hFFFF_FFFE ^ 32'(p << 8) ^ 32'(p & 1));
   end
   for (int p = 0; p < int'(Patches); p++) begin
     reg_check(patch_reg(p, P_PERIOD), 32'(1000 + 17 * p), "P_PERIOD", 32'hFFFF);
     reg_check(patch_reg(p, P_WEIGHT), 32'(3 * p + 1), "P_WEIGHT", 32'h3F);
+    reg_check(patch_reg(p, P_OSD), (32'h0000_3F00 ^ 32'(p << 8)) | 32'(p & 1), "P_OSD");
   end
+  for (int p = 0; p < int'(Patches); p++) reg_write(patch_reg(p, P_OSD), 32'h0);
 
   // window and commit depth
   reg_write_error(patch_reg(2, P_CTRL), p_ctrl_value(0, 5, 3, 0), 0, "W 5 C 3");
@@ -438,6 +441,7 @@ task automatic check_defaults_after_reset(int drops_patch);
     if (offset != P_DROPS)
       reg_check(patch_reg(p, 16'(offset)), 32'h0, $sformatf("counter %02h", offset));
     reg_check(patch_reg(p, P_WEIGHT), 32'h0, "P_WEIGHT");
+    reg_check(patch_reg(p, P_OSD), 32'h0, "P_OSD");
   end
 endtask
 
