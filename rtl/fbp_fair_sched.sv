@@ -18,6 +18,8 @@ module fbp_fair_sched
     input iter_t                                  guaranteed_i,
     input iter_t                                  maximum_i,
     input iter_t          [CFG.patches-1:0]       weight_i,
+    input logic           [CFG.patches-1:0]       osd_enable_i,
+    input iter_t          [CFG.patches-1:0]       osd_extras_i,
     input window_t        [CFG.patches-1:0]       commit_i,
     input logic           [CFG.patches-1:0][15:0] period_i,
     input logic           [CFG.patches-1:0]       flush_i,
@@ -73,6 +75,8 @@ module fbp_fair_sched
   logic cut;
   logic [ENGINES-1:0] cut_mask;
   iter_t grant_extra;
+  logic grant_osd;
+  logic [CREDIT_W-1:0] grant_spent;
   stamp_t grant_reserved;
   stamp_t grant_job_end;
   stamp_t revoke_reserved_q;
@@ -150,6 +154,8 @@ module fbp_fair_sched
   window_t staged_window;
   logic [JOB_LEN_W-1:0] staged_flits;
   iter_t staged_extra;
+  logic staged_osd;
+  logic [CREDIT_W-1:0] staged_spent;
   iter_t staged_guaranteed;
   iter_t staged_maximum;
   logic [PATCHES-1:0] staged_chosen;
@@ -176,6 +182,8 @@ module fbp_fair_sched
       .guaranteed_i       (guaranteed_i),
       .maximum_i          (maximum_i),
       .weight_i           (weight_i),
+      .osd_enable_i       (osd_enable_i),
+      .osd_extras_i       (osd_extras_i),
       .commit_i           (commit_i),
       .period_i           (period_i),
       .prediction_i       (prediction),
@@ -199,6 +207,8 @@ module fbp_fair_sched
       .staged_window_o    (staged_window),
       .staged_flits_o     (staged_flits),
       .staged_extra_o     (staged_extra),
+      .staged_osd_o       (staged_osd),
+      .staged_spent_o     (staged_spent),
       .staged_guaranteed_o(staged_guaranteed),
       .staged_maximum_o   (staged_maximum),
       .staged_chosen_o    (staged_chosen),
@@ -237,6 +247,8 @@ module fbp_fair_sched
       .grant_patch_i          (staged_patch),
       .grant_flits_i          (staged_flits),
       .grant_extra_i          (grant_extra),
+      .grant_osd_i            (grant_osd),
+      .grant_spent_i          (grant_spent),
       .grant_chosen_i         (staged_chosen),
       .grant_final_i          (staged_final),
       .grant_reserved_i       (grant_reserved),
@@ -289,6 +301,8 @@ module fbp_fair_sched
 
   assign others_waiting = |(entered & ~staged_chosen);
   assign grant_extra = others_waiting ? '0 : staged_extra;
+  assign grant_osd = !others_waiting && staged_osd;
+  assign grant_spent = others_waiting ? '0 : staged_spent;
   assign grant_reserved = others_waiting ? base_reserved : full_reserved;
   assign grant_job_end = others_waiting ? base_job_end : full_job_end;
 
@@ -346,6 +360,7 @@ module fbp_fair_sched
         engine_o[engine].tag        <= tag_q[engine] ^ engine_start;
         engine_o[engine].guaranteed <= staged_guaranteed;
         engine_o[engine].extra      <= grant_extra;
+        engine_o[engine].osd        <= grant_osd;
         engine_o[engine].revoke     <= cut && cut_mask[engine];
       end
     end
@@ -400,7 +415,8 @@ module fbp_fair_sched
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       grant |-> (grant_job_end == grant_reserved + stamp_t'(WIND_DOWN)) &&
       (grant_reserved - staged_guaranteed_end == stamp_t'(CHARGE_UNLOAD) +
-       stamp_t'(extra_time(32'(grant_extra), 32'(staged_window)))));
+       stamp_t'(extra_time(32'(grant_extra), 32'(staged_window))) +
+       (grant_osd ? stamp_t'(osd_time(32'(staged_window))) : '0)));
 
   revoke_ends_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -476,11 +492,11 @@ module fbp_fair_sched
 
   no_extras_while_others_wait_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      grant && others_waiting |-> grant_extra == '0);
+      grant && others_waiting |-> (grant_extra == '0) && !grant_osd);
 
   extras_within_deadline_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      grant && grant_extra != '0 |->
+      grant && ((grant_extra != '0) || grant_osd) |->
       distance_t'(staged_deadline - grant_reserved) >= distance_t'(WIND_DOWN + MARGIN));
 
   extra_within_headroom_a :

@@ -16,6 +16,8 @@ module fbp_fair_sched_choice
     input iter_t                                        guaranteed_i,
     input iter_t                                        maximum_i,
     input iter_t            [PATCHES-1:0]               weight_i,
+    input logic             [PATCHES-1:0]               osd_enable_i,
+    input iter_t            [PATCHES-1:0]               osd_extras_i,
     input window_t          [PATCHES-1:0]               commit_i,
     input logic             [PATCHES-1:0][        15:0] period_i,
     input stamp_t           [PATCHES-1:0]               prediction_i,
@@ -41,6 +43,8 @@ module fbp_fair_sched_choice
     output window_t                     staged_window_o,
     output logic    [    JOB_LEN_W-1:0] staged_flits_o,
     output iter_t                       staged_extra_o,
+    output logic                        staged_osd_o,
+    output logic    [     CREDIT_W-1:0] staged_spent_o,
     output iter_t                       staged_guaranteed_o,
     output iter_t                       staged_maximum_o,
     output logic    [      PATCHES-1:0] staged_chosen_o,
@@ -80,6 +84,29 @@ module fbp_fair_sched_choice
 
   function automatic logic [SLOTS_W-1:0] slots_of(window_t window);
     return SLOTS_W'(iteration_slots(32'(window)));
+  endfunction
+
+  // T_OSD(W) and the pass's credit, as constants selected by the window length
+  function automatic charge_t osd_time_of(window_t window);
+    charge_t time_value;
+    time_value = '0;
+    for (int unsigned length = 1; length <= MAX_WINDOW; length++) begin
+      if (32'(window) == length) begin
+        time_value = charge_t'(osd_time(length));
+      end
+    end
+    return time_value;
+  endfunction
+
+  function automatic logic [CREDIT_W-1:0] osd_credit_of(window_t window);
+    logic [CREDIT_W-1:0] credit_value;
+    credit_value = '0;
+    for (int unsigned length = 1; length <= MAX_WINDOW; length++) begin
+      if (32'(window) == length) begin
+        credit_value = CREDIT_W'(osd_credit(length));
+      end
+    end
+    return credit_value;
   endfunction
 
   // G * L_max(W) for every window length, from the register setting
@@ -148,6 +175,8 @@ module fbp_fair_sched_choice
     iter_t                maximum;
     logic [ENGINES-1:0]   revoke_mask;
     logic                 revoke_need;
+    logic                 osd_enable;
+    iter_t                osd_extras;
   } job_t;
 
   job_t   c_job_q;
@@ -173,6 +202,8 @@ module fbp_fair_sched_choice
       c_job_q.maximum         <= maximum_q;
       c_job_q.revoke_mask     <= revoke_mask_i;
       c_job_q.revoke_need     <= revoke_need_i;
+      c_job_q.osd_enable      <= (32'(chosen_patch_i) < PATCHES) ? osd_enable_i[chosen_patch_i] : 1'b0;
+      c_job_q.osd_extras      <= (32'(chosen_patch_i) < PATCHES) ? osd_extras_i[chosen_patch_i] : '0;
 
       // an overdue job's deadline may read as ahead again, so it gets no spare time at all
       if (chosen_overdue_i) begin
@@ -229,10 +260,28 @@ module fbp_fair_sched_choice
 
   // stage 5: fits under rule 4, credit and headroom masks
   logic [MAX_EXTRA:1] allowed;
+  logic [MAX_EXTRA:0] osd_allowed;
   iter_t headroom;
+  charge_t osd_cycles;
+  logic [CREDIT_W:0] osd_credit_needed;
 
   assign headroom = (d_job_q.maximum > d_job_q.guaranteed) ?
       d_job_q.maximum - d_job_q.guaranteed : '0;
+  assign osd_cycles = osd_time_of(d_job_q.window);
+  assign osd_credit_needed = {1'b0, osd_credit_of(d_job_q.window)};
+
+  // the pass with x extras before it, where x = 0 decides whether the pass is reserved at all
+  always_comb begin
+    for (int unsigned count = 0; count <= MAX_EXTRA; count++) begin
+      room_t pass_room;
+      pass_room = room_t'(extra_time(count, 32'(d_job_q.window))) + room_t'(osd_cycles);
+      osd_allowed[count] = d_job_q.osd_enable && !d_rule2_q[ROOM_W-1] &&
+          (pass_room <= d_rule2_q) &&
+          (!d_limited_q || (!d_rule4_q[ROOM_W-1] && (pass_room <= d_rule4_q))) &&
+          ((CREDIT_W + 1)'(count) + osd_credit_needed <= {1'b0, d_available_q}) &&
+          (iter_t'(count) <= headroom) && (iter_t'(count) <= d_job_q.osd_extras);
+    end
+  end
 
   always_comb begin
     for (int unsigned count = 1; count <= MAX_EXTRA; count++) begin
@@ -246,30 +295,42 @@ module fbp_fair_sched_choice
 
   job_t e_job_q;
   logic [MAX_EXTRA:1] e_allowed_q;
+  logic [MAX_EXTRA:0] e_osd_allowed_q;
+  charge_t e_osd_cycles_q;
+  logic [CREDIT_W-1:0] e_osd_credit_q;
   logic [CREDIT_W-1:0] e_available_q;
   logic e_urgent_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      e_job_q       <= '0;
-      e_allowed_q   <= '0;
-      e_available_q <= '0;
-      e_urgent_q    <= 1'b0;
+      e_job_q         <= '0;
+      e_allowed_q     <= '0;
+      e_osd_allowed_q <= '0;
+      e_osd_cycles_q  <= '0;
+      e_osd_credit_q  <= '0;
+      e_available_q   <= '0;
+      e_urgent_q      <= 1'b0;
     end else begin
-      e_job_q       <= d_job_q;
-      e_allowed_q   <= allowed;
-      e_available_q <= d_available_q;
-      e_urgent_q    <= d_urgent_q;
+      e_job_q         <= d_job_q;
+      e_allowed_q     <= allowed;
+      e_osd_allowed_q <= osd_allowed;
+      e_osd_cycles_q  <= osd_cycles;
+      e_osd_credit_q  <= CREDIT_W'(osd_credit_needed);
+      e_available_q   <= d_available_q;
+      e_urgent_q      <= d_urgent_q;
     end
   end
 
   // stage 6: the largest allowed count, the allowed counts form a thermometer
+  logic osd;
   iter_t extra;
+
+  assign osd = e_osd_allowed_q[0];
 
   always_comb begin
     extra = '0;
     for (int unsigned count = 1; count <= MAX_EXTRA; count++) begin
-      if (e_allowed_q[count]) begin
+      if (osd ? e_osd_allowed_q[count] : e_allowed_q[count]) begin
         extra = iter_t'(count);
       end
     end
@@ -277,6 +338,8 @@ module fbp_fair_sched_choice
 
   job_t f_job_q;
   iter_t f_extra_q;
+  logic f_osd_q;
+  logic [CREDIT_W-1:0] f_spent_q;
   charge_t f_extra_time_q;
   logic [CREDIT_W-1:0] f_available_q;
   logic f_urgent_q;
@@ -285,13 +348,18 @@ module fbp_fair_sched_choice
     if (!rst_ni) begin
       f_job_q        <= '0;
       f_extra_q      <= '0;
+      f_osd_q        <= 1'b0;
+      f_spent_q      <= '0;
       f_extra_time_q <= '0;
       f_available_q  <= '0;
       f_urgent_q     <= 1'b0;
     end else begin
       f_job_q        <= e_job_q;
       f_extra_q      <= extra;
-      f_extra_time_q <= CHARGE_W'(extra_time(32'(extra), 32'(e_job_q.window)));
+      f_osd_q        <= osd;
+      f_spent_q      <= CREDIT_W'(extra) + (osd ? e_osd_credit_q : '0);
+      f_extra_time_q <= CHARGE_W'(extra_time(32'(extra), 32'(e_job_q.window))) +
+          (osd ? e_osd_cycles_q : '0);
       f_available_q  <= e_available_q;
       f_urgent_q     <= e_urgent_q;
     end
@@ -328,6 +396,8 @@ module fbp_fair_sched_choice
   window_t g_window_q;
   logic [JOB_LEN_W-1:0] g_flits_q;
   iter_t g_extra_q;
+  logic g_osd_q;
+  logic [CREDIT_W-1:0] g_spent_q;
   logic [PATCHES-1:0] g_chosen_q;
   logic g_match_q;
   logic g_final_q;
@@ -353,6 +423,8 @@ module fbp_fair_sched_choice
       g_window_q          <= '0;
       g_flits_q           <= '0;
       g_extra_q           <= '0;
+      g_osd_q             <= 1'b0;
+      g_spent_q           <= '0;
       g_chosen_q          <= '0;
       g_match_q           <= 1'b0;
       g_final_q           <= 1'b0;
@@ -376,6 +448,8 @@ module fbp_fair_sched_choice
       g_window_q <= f_job_q.window;
       g_flits_q <= f_job_q.flits;
       g_extra_q <= f_extra_q;
+      g_osd_q <= f_osd_q;
+      g_spent_q <= f_spent_q;
       g_chosen_q <= PATCHES'(1) << f_job_q.patch;
       g_match_q <= f_match;
       g_final_q <= f_job_q.final_job;
@@ -408,6 +482,8 @@ module fbp_fair_sched_choice
   assign staged_window_o     = g_window_q;
   assign staged_flits_o      = g_flits_q;
   assign staged_extra_o      = g_extra_q;
+  assign staged_osd_o        = g_osd_q;
+  assign staged_spent_o      = g_spent_q;
   assign staged_guaranteed_o = g_guaranteed_q;
   assign staged_maximum_o    = g_maximum_q;
   assign staged_chosen_o     = g_chosen_q;
@@ -432,6 +508,12 @@ module fbp_fair_sched_choice
   end
 
 `ifndef SYNTHESIS
+  // the pass is never reserved beyond the patch's credit or its count of extras
+  osd_within_credit_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      f_osd_q |-> (f_spent_q <= f_available_q) && f_job_q.osd_enable &&
+      (f_extra_q <= f_job_q.osd_extras));
+
   // the guaranteed time is read at the window length of a request, 2 to MAX_WINDOW
   window_in_table_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -29,6 +29,8 @@ module fbp_fair_sched_timetable
     input logic                       grant_final_i,
     input logic   [    JOB_LEN_W-1:0] grant_flits_i,
     input iter_t                      grant_extra_i,
+    input logic                       grant_osd_i,
+    input logic   [     CREDIT_W-1:0] grant_spent_i,
     input stamp_t                     grant_reserved_i,
     input stamp_t                     grant_job_end_i,
     input stamp_t                     grant_guaranteed_end_i,
@@ -280,7 +282,7 @@ module fbp_fair_sched_timetable
         end_arm_q[patch] <= end_seen;
 
         if (placed) begin
-          credit_q[patch] <= grant_available_i - CREDIT_W'(grant_extra_i);
+          credit_q[patch] <= grant_available_i - grant_spent_i;
           job_end_q[patch] <= grant_job_end_i;
           job_end_passed_q[patch] <= 1'b0;
           predicted_q[patch] <= grant_predict_i || (ending_q[patch] && !grant_final_i);
@@ -381,7 +383,8 @@ module fbp_fair_sched_timetable
           reserved_q[engine]       <= grant_reserved_i;
           ended_q[engine]          <= 1'b0;
           guaranteed_end_q[engine] <= grant_guaranteed_end_i;
-          has_extra_q[engine]      <= grant_extra_i != '0;
+          // a reserved pass is revoked like extras
+          has_extra_q[engine]      <= (grant_extra_i != '0) || grant_osd_i;
           engine_patch_q[engine]   <= grant_patch_i;
           idle_at_grant_q[engine]  <= idle_i[engine];
         end else begin

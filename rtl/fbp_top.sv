@@ -136,6 +136,8 @@ module fbp_top
   window_t [P-1:0] patch_commit;
   logic [P-1:0][15:0] patch_period;
   iter_t [P-1:0] patch_weight;
+  logic [P-1:0] patch_osd_enable;
+  iter_t [P-1:0] patch_osd_extras;
   logic [P-1:0] patch_halt;
   logic [P-1:0] flush;
   logic [P-1:0] packet_busy;
@@ -195,6 +197,8 @@ module fbp_top
       .patch_commit_o     (patch_commit),
       .patch_period_o     (patch_period),
       .patch_weight_o     (patch_weight),
+      .patch_osd_enable_o (patch_osd_enable),
+      .patch_osd_extras_o (patch_osd_extras),
       .patch_halt_o       (patch_halt),
       .flush_o            (flush),
       .packet_busy_i      (packet_busy),
@@ -410,6 +414,8 @@ module fbp_top
       .guaranteed_i(guaranteed),
       .maximum_i   (maximum),
       .weight_i    (patch_weight),
+      .osd_enable_i(patch_osd_enable),
+      .osd_extras_i(patch_osd_extras),
       .commit_i    (patch_commit),
       .period_i    (patch_period),
       .flush_i     (flush),

@@ -121,6 +121,8 @@ module fbp_fair_sched_proof
       .guaranteed_i(guaranteed),
       .maximum_i   (maximum),
       .weight_i    (weight_i),
+      .osd_enable_i('0),
+      .osd_extras_i('0),
       .commit_i    ('{default: window_t'(1)}),
       .period_i    ('0),
       .flush_i     ('0),
