@@ -195,6 +195,34 @@ class TimetableTest(unittest.TestCase):
         self.assertEqual(late[0].revoked, late_halt)
         self.assertEqual(late[1].placed, late_halt + CHAPTER_REVOKE - CHAPTER_OVERLAP)
 
+    def test_full_load_gets_the_pass(self):
+        # one job entering every 300 cycles at W = 8: rule 4 leaves 1,200 cycles an engine
+        self.assertLessEqual(timetable.charge(8, 12, 0, True) + CHAPTER_MARGIN, 1200)
+        self.assertEqual(timetable.osd_credit(8), -(-timetable.osd_cycles(8) // chapter_slots(8)))
+        jobs = [timetable.TimedJob(p, 300 * p + 2400 * k, 8, 4, False) for k in range(6) for p in range(8)]
+        tt = timetable.Timetable(4, weights={p: timetable.osd_credit(8) for p in range(8)},
+                                 periods={p: 600 for p in range(8)}, osd={p: 0 for p in range(8)})
+        tt.run(jobs)
+        self.assertTrue(all(job.osd and job.extra == 0 for job in jobs))
+        self.assertTrue(all(job.revoked is None for job in jobs))
+        # one credit short of the pass, each patch's first job gets extras alone
+        jobs = [timetable.TimedJob(j.patch, j.stamp, j.window, j.commit, j.final) for j in jobs]
+        tt = timetable.Timetable(4, weights={p: timetable.osd_credit(8) - 1 for p in range(8)},
+                                 periods={p: 600 for p in range(8)}, osd={p: 0 for p in range(8)})
+        tt.run(jobs)
+        self.assertFalse(any(job.osd for job in jobs[:8]))
+        self.assertTrue(all(job.extra > 0 for job in jobs[1:8]))
+
+    def test_aligned_wave_refuses_the_pass(self):
+        # jobs wait in the first wave, so only the last placement of the second wave may get it
+        jobs = [timetable.TimedJob(p, 1000, 8, 4, False) for p in range(8)]
+        timetable.Timetable(4, weights={p: 32 for p in range(8)}, osd={p: 2 for p in range(8)}).run(jobs)
+        self.assertFalse(any(job.osd for job in jobs[:7]))
+        self.assertTrue(jobs[7].osd)
+        spare = jobs[7].deadline - jobs[7].placed - chapter_charge(8, 12) - CHAPTER_WIND_DOWN - \
+            CHAPTER_MARGIN - timetable.osd_cycles(8)
+        self.assertEqual(jobs[7].extra, min(2, chapter_extras(spare, 8)))
+
     def test_engine_pace_counts_its_leg_switches(self):
         # 7 beats a slot at W = 8 is 56 cycles an iteration, and a switch takes 8 + 23 cycles
         legs = [(3, 8), (2, 4), (0, 0)]

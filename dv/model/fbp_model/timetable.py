@@ -21,6 +21,11 @@ LEG_SWITCH = 32
 SWITCH_BASE = 23
 # an end round leaves the ingress 5 cycles after its stamp and predicts 2 cycles later
 END_LIVE = 5 + 2
+# posterior banks, slot stride and the pass's limits R and M
+BANKS = 160
+SLOT_STRIDE = 289
+OSD_ROWS = 384
+OSD_CANDIDATES = 128
 
 
 def slot_cycles(window):
@@ -49,8 +54,24 @@ def extras_within(window, spare):
     return count
 
 
-def charge(window, guaranteed, extra):
-    return LOAD + guaranteed * slot_cycles(window) + extra_cycles(window, extra) + PIPE + UNLOAD
+def osd_cycles(window):
+    """T_OSD(W): count and rank passes over the bank rows, one gathering pass of the beats with
+    R / 8 cycles of row writes, M + 1 elimination steps and the decision write."""
+    rows = -(-window * SLOT_STRIDE // BANKS)
+    count_and_rank = (2 + 4) * rows + 16
+    gather = slot_cycles(window) + PIPE + 8 + OSD_ROWS // 8
+    eliminate = OSD_CANDIDATES + 4
+    decide = rows + 6
+    return count_and_rank + gather + eliminate + decide
+
+
+def osd_credit(window):
+    return -(-osd_cycles(window) // slot_cycles(window))
+
+
+def charge(window, guaranteed, extra, osd=False):
+    return LOAD + guaranteed * slot_cycles(window) + extra_cycles(window, extra) + \
+        (osd_cycles(window) if osd else 0) + PIPE + UNLOAD
 
 
 @dataclass
@@ -66,6 +87,7 @@ class TimedJob:
     placed: int = None
     engine: int = None
     extra: int = 0
+    osd: bool = False
     revoked: int = None
     iterations: int = None
     # cycle at which the record is offered, from the actual engine time
@@ -101,6 +123,8 @@ class Timetable:
     predict: bool = True
     # cycle from which a patch is halted (faulted or flushing), by patch
     halts: dict = field(default_factory=dict)
+    # patches with the ordered-statistics pass, each with the most extras before the pass
+    osd: dict = field(default_factory=dict)
 
     def run(self, jobs, horizon=None):
         queues = {}
@@ -109,6 +133,7 @@ class Timetable:
         reserve = [0] * self.engines
         guaranteed_end = [0] * self.engines
         extras = [0] * self.engines
+        passes = [False] * self.engines
         running = [None] * self.engines
         job_end = {p: 0 for p in queues}
         credit = {p: 0 for p in queues}
@@ -143,10 +168,12 @@ class Timetable:
             # a halted patch's job gives up its extras, but keeps its guaranteed iterations
             for e in range(self.engines):
                 job = running[e]
-                if job is None or not extras[e] or not halted(job.patch, t) or reserve[e] <= t + REVOKE:
+                if job is None or not (extras[e] or passes[e]) or not halted(job.patch, t) or \
+                        reserve[e] <= t + REVOKE:
                     continue
                 reserve[e] = max(t + REVOKE, guaranteed_end[e] + UNLOAD)
                 extras[e] = 0
+                passes[e] = False
                 job_end[job.patch] = reserve[e] + WIND_DOWN
                 job.revoked = t
                 self.finish(job)
@@ -188,7 +215,7 @@ class Timetable:
                        and head(p).entry + self.latency <= t]
             if not waiting:
                 if all(head(p) is None for p in queues) and \
-                        not any(running[e] and extras[e] and job_end[running[e].patch] > t
+                        not any(running[e] and (extras[e] or passes[e]) and job_end[running[e].patch] > t
                                 for e in range(self.engines)):
                     break
                 continue
@@ -200,12 +227,14 @@ class Timetable:
                 engine = eligible[0]
                 entered = sum(1 for p in queues if head(p) is not None and head(p).entry is not None
                               and head(p).entry < t)
-                extra = self.extra(job, t, engine, reserve, credit, live(t), entered > 1)
-                credit[job.patch] = min(CREDIT_CAP, credit[job.patch] + self.weights.get(job.patch, 0)) - extra
-                job.placed, job.engine, job.extra = t, engine, extra
-                reserve[engine] = t + charge(job.window, self.guaranteed, extra)
+                extra, osd = self.extra(job, t, engine, reserve, credit, live(t), entered > 1)
+                spent = extra + (osd_credit(job.window) if osd else 0)
+                credit[job.patch] = min(CREDIT_CAP, credit[job.patch] + self.weights.get(job.patch, 0)) - spent
+                job.placed, job.engine, job.extra, job.osd = t, engine, extra, osd
+                reserve[engine] = t + charge(job.window, self.guaranteed, extra, osd)
                 guaranteed_end[engine] = t + LOAD + self.guaranteed * slot_cycles(job.window) + PIPE
                 extras[engine] = extra
+                passes[engine] = osd
                 running[engine] = job
                 job_end[job.patch] = reserve[engine] + WIND_DOWN
                 rounds.pop(job.patch, None)
@@ -225,7 +254,7 @@ class Timetable:
                 settle = SETTLE
                 continue
             candidates = [e for e in range(self.engines)
-                          if extras[e] and guaranteed_end[e] <= t and reserve[e] > t + REVOKE]
+                          if (extras[e] or passes[e]) and guaranteed_end[e] <= t and reserve[e] > t + REVOKE]
             if not urgent(job, t) or not candidates:
                 continue
             # one decision revokes an engine for every urgent job beyond the engines ending soon
@@ -237,6 +266,7 @@ class Timetable:
             for victim in victims:
                 reserve[victim] = t + REVOKE
                 extras[victim] = 0
+                passes[victim] = False
                 cut = running[victim]
                 job_end[cut.patch] = t + REVOKE + WIND_DOWN
                 cut.revoked = t
@@ -245,19 +275,28 @@ class Timetable:
         return jobs
 
     def extra(self, job, t, engine, reserve, credit, predicted, others_waiting):
-        base = charge(job.window, self.guaranteed, 0)
-        limit = min(min(CREDIT_CAP, credit[job.patch] + self.weights.get(job.patch, 0)), self.maximum - self.guaranteed)
-        limit = min(limit, extras_within(job.window, job.deadline - t - base - WIND_DOWN - MARGIN))
+        """Extras and pass of a placement: the pass when it fits with no extras, then the most
+        extras that still fit beside it, or extras alone when the pass does not fit."""
         if others_waiting:
-            limit = 0
+            return 0, False
+        base = charge(job.window, self.guaranteed, 0)
+        credit_now = min(CREDIT_CAP, credit[job.patch] + self.weights.get(job.patch, 0))
+        spare = job.deadline - t - base - WIND_DOWN - MARGIN
         # the placed patch's own prediction keeps its rank but sets no limit
         ranked = sorted((time, p) for p, time in predicted.items() if time > t and self.predict)
         for rank, (time, patch) in enumerate(ranked, 1):
             covering = sum(1 for r in reserve if r <= time)
             if rank >= covering and patch != job.patch:
-                limit = min(limit, extras_within(job.window, time - t - base - MARGIN))
+                spare = min(spare, time - t - base - MARGIN)
                 break
-        return max(limit, 0)
+        headroom = self.maximum - self.guaranteed
+        pass_cycles = osd_cycles(job.window)
+        if job.patch in self.osd and spare >= pass_cycles and credit_now >= osd_credit(job.window):
+            limit = min(credit_now - osd_credit(job.window), headroom, self.osd[job.patch],
+                        extras_within(job.window, spare - pass_cycles))
+            return max(limit, 0), True
+        limit = min(credit_now, headroom, extras_within(job.window, spare))
+        return max(limit, 0), False
 
     def finish(self, job):
         """Iterations and record time from the engine's own pace."""
