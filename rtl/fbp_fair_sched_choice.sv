@@ -109,6 +109,18 @@ module fbp_fair_sched_choice
     return credit_value;
   endfunction
 
+  // a pass whose credit is above the cap is never reserved, whatever the truncated credit reads
+  function automatic logic osd_affordable(window_t window);
+    logic affordable;
+    affordable = 1'b0;
+    for (int unsigned length = 1; length <= MAX_WINDOW; length++) begin
+      if (32'(window) == length) begin
+        affordable = osd_credit(length) <= MAX_EXTRA;
+      end
+    end
+    return affordable;
+  endfunction
+
   // G * L_max(W) for every window length, from the register setting
   charge_t guaranteed_time_q[MAX_WINDOW+1];
   iter_t   guaranteed_q;
@@ -275,7 +287,8 @@ module fbp_fair_sched_choice
     for (int unsigned count = 0; count <= MAX_EXTRA; count++) begin
       room_t pass_room;
       pass_room = room_t'(extra_time(count, 32'(d_job_q.window))) + room_t'(osd_cycles);
-      osd_allowed[count] = d_job_q.osd_enable && !d_rule2_q[ROOM_W-1] &&
+      osd_allowed[count] = d_job_q.osd_enable && osd_affordable(d_job_q.window) &&
+          !d_rule2_q[ROOM_W-1] &&
           (pass_room <= d_rule2_q) &&
           (!d_limited_q || (!d_rule4_q[ROOM_W-1] && (pass_room <= d_rule4_q))) &&
           ((CREDIT_W + 1)'(count) + osd_credit_needed <= {1'b0, d_available_q}) &&
