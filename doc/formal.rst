@@ -40,9 +40,9 @@ Proofs
      - 2 patches, 2 engines, ``job_stages`` 2
      - bounded model check, depth 30, in three tasks (see Run time)
      - grant only to a waiting request, only to a free engine, one sideband
-       start per grant, extras within the headroom, no extras while another
-       request has entered the timetable, extras within the deadline by
-       rule 2 with its margin,
+       start per grant, extras within the headroom, no extras or pass while
+       another request has entered the timetable, extras and pass within the
+       deadline by rule 2 with its margin,
        grants at least ``GRANT_SPACING`` cycles apart, occupancy equal to the
        flits in the channel plus the drain events in the pipe
    * - ``sched_wait``
@@ -143,8 +143,8 @@ An engine is free when its reservation has opened (``LOAD_OVERLAP`` cycles
 before it ends), no job placed on it is pending, and it reports ``idle`` or
 ``ending``. The checker keeps the reservation in cycles since the placement
 and compares it with the charge of the scheduling chapter,
-``LOAD + G * L_max(W) + X(W, x) + D + UNLOAD``, with ``x`` taken from the
-sideband start and ``L_max(W) = max(7 W, D)``, and cuts it to ``REVOKE_CYCLES`` from the
+``LOAD + G * L_max(W) + X(W, x) + o * T_OSD(W) + D + UNLOAD``, with ``x`` and
+``o`` taken from the sideband start and ``L_max(W) = max(7 W, D)``, and cuts it to ``REVOKE_CYCLES`` from the
 revocation when the sideband revokes the engine's job. A job is pending from
 its grant until the engine reports ``stored``, or leaves idle when it was idle
 at the placement, and an engine that reports ``stored`` is not free. Each job
@@ -155,7 +155,7 @@ revocation and passed by a flush) and takes a request as entered once that end
 and its own entry time (deadline minus ``DEADLINE_CYCLES`` plus
 ``FORM_ALLOWANCE``) have passed, as the scheduling chapter gives them. A
 request waits from the cycle it is valid and not yet granted until its grant.
-A job placed with extras must end its charge, ``WIND_DOWN`` and the pipeline
+A job placed with extras or the pass must end its charge, ``WIND_DOWN`` and the pipeline
 margin ``M = 8`` by its deadline, which is rule 2 as the scheduling chapter
 states it.
 
@@ -174,8 +174,9 @@ properties alone are not inductive.
    * - ``ITER.guaranteed`` 1 to 2, ``ITER.maximum`` from ``guaranteed`` to 4,
        both taken in the reset cycle and held (``sched_wait``: guaranteed 1,
        maximum 1 to 2)
-     - keeps the charge below 256 cycles, software writes ``ITER`` only while
-       no job is placed
+     - keeps the charge below 1,024 cycles with the pass (the checker's
+       counts are 10 bits), software writes ``ITER`` only while no job is
+       placed
    * - a request holds its deadline and window while valid, stays valid until
        granted and drops within 3 cycles of the grant
      - the window manager's request handshake
@@ -204,8 +205,9 @@ properties alone are not inductive.
    * - ``P_PERIOD`` is zero for every patch, no end round arrives, and no
        patch is flushed
      - arrival prediction and flush are not covered by these proofs
-   * - weights and otherwise the engine status are free
-     -
+   * - weights, ``P_OSD`` and otherwise the engine status are free
+     - in ``sched_wait`` the deadline window leaves no room for an extra or
+       the pass, so only ``sched_safety`` places jobs with them
 
 The request gap and the deadline window are what bound the wait. With a gap
 of 3 cycles a patch can hold both engines by itself, and the earlier scheduler

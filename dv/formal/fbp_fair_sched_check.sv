@@ -40,6 +40,18 @@ module fbp_fair_sched_check
     return count_t'(iteration_slots(32'(window)));
   endfunction
 
+  // T_OSD(W) as a constant for each window length
+  function automatic count_t pass_length(window_t window);
+    count_t length;
+    length = '0;
+    for (int unsigned rounds = 1; rounds <= MAX_WINDOW; rounds++) begin
+      if (32'(window) == rounds) begin
+        length = count_t'(osd_time(rounds));
+      end
+    end
+    return length;
+  endfunction
+
   // grant decoded per patch and engine
   logic grant_ok;
   logic [P-1:0] grant_patch;
@@ -141,6 +153,7 @@ module fbp_fair_sched_check
   count_t elapsed_q[E];
   count_t charge_q[E];
   count_t length_q[E];
+  count_t pass_q[E];
   logic [E-1:0] started_q;
   logic [E-1:0] pending_q;
   logic [E-1:0] idle_at_grant_q;
@@ -154,6 +167,7 @@ module fbp_fair_sched_check
         elapsed_q[engine] <= '1;
         charge_q[engine]  <= '0;
         length_q[engine]  <= '0;
+        pass_q[engine]    <= '0;
       end
       started_q <= '0;
       pending_q <= '0;
@@ -166,6 +180,7 @@ module fbp_fair_sched_check
           length = iteration_length(request_i[grant_index].window);
           elapsed_q[engine] <= count_t'(1);
           length_q[engine]  <= length;
+          pass_q[engine]    <= pass_length(request_i[grant_index].window);
           charge_q[engine]  <= count_t'(FIXED_CHARGE) + count_t'(charged_guaranteed) * length;
         end else begin
           if (elapsed_q[engine] != '1) begin
@@ -173,7 +188,8 @@ module fbp_fair_sched_check
           end
           if (started_q[engine]) begin
             charge_q[engine] <= charge_q[engine] + count_t'(engine_o[engine].extra) * length_q[engine] +
-                count_t'(leg_switch_time(32'(engine_o[engine].extra)));
+                count_t'(leg_switch_time(32'(engine_o[engine].extra))) +
+                (engine_o[engine].osd ? pass_q[engine] : '0);
           end else if (engine_o[engine].revoke) begin
             charge_q[engine] <= elapsed_q[engine] + count_t'(REVOKE_CYCLES - 1);
           end
@@ -258,7 +274,8 @@ module fbp_fair_sched_check
         end else if (started_q[engine]) begin
           end_stamp_q[engine] <= end_stamp_q[engine] +
               stamp_t'(engine_o[engine].extra) * stamp_t'(length_q[engine]) +
-              stamp_t'(leg_switch_time(32'(engine_o[engine].extra)));
+              stamp_t'(leg_switch_time(32'(engine_o[engine].extra))) +
+              (engine_o[engine].osd ? stamp_t'(pass_q[engine]) : '0);
         end else if (engine_o[engine].revoke) begin
           end_stamp_q[engine] <= stamp_i - 1'b1 + stamp_t'(REVOKE_CYCLES);
         end
@@ -282,7 +299,8 @@ module fbp_fair_sched_check
             if (started_q[engine] && (32'(engine_patch_q[engine]) == patch)) begin
               job_end_q[patch] <= job_end_q[patch] +
                   stamp_t'(engine_o[engine].extra) * stamp_t'(length_q[engine]) +
-                  stamp_t'(leg_switch_time(32'(engine_o[engine].extra)));
+                  stamp_t'(leg_switch_time(32'(engine_o[engine].extra))) +
+                  (engine_o[engine].osd ? stamp_t'(pass_q[engine]) : '0);
             end
           end
           if (cut && !job_end_passed_q[patch]) begin
@@ -311,6 +329,7 @@ module fbp_fair_sched_check
   iter_t headroom;
   logic [E-1:0] start;
   iter_t start_extra;
+  logic start_osd;
   iter_t start_guaranteed;
 
   assign headroom = (grant_maximum_q > grant_guaranteed_q) ? grant_maximum_q - grant_guaranteed_q :
@@ -336,20 +355,24 @@ module fbp_fair_sched_check
 
   always_comb begin
     start_extra = '0;
+    start_osd = 1'b0;
     start_guaranteed = '0;
     for (int engine = 0; engine < E; engine++) begin
       start[engine] = engine_o[engine].start;
       if (grant_engine_q[engine]) begin
         start_extra = engine_o[engine].extra;
+        start_osd = engine_o[engine].osd;
         start_guaranteed = engine_o[engine].guaranteed;
       end
     end
   end
 
-  // rule 2: an extra grant's full charge, the wind-down and the margin end by the deadline
+  // rule 2: an extra grant's full charge with its pass, the wind-down and the margin end by the
+  // deadline
   stamp_t grant_stamp_q;
   stamp_t grant_deadline_q;
   count_t grant_length_q;
+  count_t grant_pass_q;
   logic   extra_fits;
 
   always_ff @(posedge clk_i) begin
@@ -357,14 +380,15 @@ module fbp_fair_sched_check
       grant_stamp_q    <= stamp_i;
       grant_deadline_q <= request_i[grant_index].deadline;
       grant_length_q   <= iteration_length(request_i[grant_index].window);
+      grant_pass_q     <= pass_length(request_i[grant_index].window);
     end
   end
 
-  assign extra_fits = (start_extra == '0) ||
+  assign extra_fits = ((start_extra == '0) && !start_osd) ||
       (int'(distance_t'(grant_deadline_q - grant_stamp_q)) >=
        int'(FIXED_CHARGE + WIND_DOWN + MARGIN) +
        (int'(grant_guaranteed_q) + int'(start_extra)) * int'(grant_length_q) +
-       int'(leg_switch_time(32'(start_extra))));
+       int'(leg_switch_time(32'(start_extra))) + (start_osd ? int'(grant_pass_q) : 0));
 
   // cycles that each candidate has waited for its grant
   logic [WAIT_W-1:0] wait_q[P];
@@ -411,7 +435,7 @@ module fbp_fair_sched_check
 
     extra_alone_p :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !grant_seen_q || !others_waiting_q || start_extra == '0);
+        !grant_seen_q || !others_waiting_q || ((start_extra == '0) && !start_osd));
 
     extra_deadline_p :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !grant_seen_q || extra_fits);
@@ -463,7 +487,7 @@ module fbp_fair_sched_check
 
   extra_alone_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      grant_ok && |(entered_q & ~grant_patch) |=> start_extra == '0);
+      grant_ok && |(entered_q & ~grant_patch) |=> (start_extra == '0) && !start_osd);
 
   extra_deadline_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_ok |=> extra_fits);

@@ -27,6 +27,8 @@ module fbp_fair_sched_proof
     input logic [ENGINES-1:0] stored_i,
     input logic [ENGINES-1:0] ending_i,
     input iter_t [PATCHES-1:0] weight_i,
+    input logic [PATCHES-1:0] osd_enable_i,
+    input iter_t [PATCHES-1:0] osd_extras_i,
     input iter_t guaranteed_i,
     input iter_t maximum_i
 );
@@ -121,8 +123,8 @@ module fbp_fair_sched_proof
       .guaranteed_i(guaranteed),
       .maximum_i   (maximum),
       .weight_i    (weight_i),
-      .osd_enable_i('0),
-      .osd_extras_i('0),
+      .osd_enable_i(osd_enable_i),
+      .osd_extras_i(osd_extras_i),
       .commit_i    ('{default: window_t'(1)}),
       .period_i    ('0),
       .flush_i     ('0),
@@ -134,7 +136,7 @@ module fbp_fair_sched_proof
 
   fbp_fair_sched_check #(
       .CFG         (CFG),
-      .COUNT_W     (8),
+      .COUNT_W     (10),
       .WAIT_BOUND  (WAIT_BOUND),
       .CHECK_SAFETY(CHECK_SAFETY),
       .CHECK_WAIT  (CHECK_WAIT)
@@ -271,7 +273,8 @@ module fbp_fair_sched_proof
     assign expected_since = u_check.started_q[engine] ?
         stamp_t'(1) - stamp_t'(u_check.charge_q[engine]) -
         stamp_t'(engine_control[engine].extra) * stamp_t'(u_check.length_q[engine]) -
-        stamp_t'(leg_switch_time(32'(engine_control[engine].extra))) :
+        stamp_t'(leg_switch_time(32'(engine_control[engine].extra))) -
+        (engine_control[engine].osd ? stamp_t'(u_check.pass_q[engine]) : '0) :
         stamp_t'(u_check.elapsed_q[engine]) - stamp_t'(u_check.charge_q[engine]);
 
     drain_pipe_l :
@@ -292,8 +295,9 @@ module fbp_fair_sched_proof
     charge_l :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         32'(u_check.charge_q[engine]) <= CHARGE_LOAD + PIPE_DEPTH + CHARGE_UNLOAD +
-        MAXIMUM_LIMIT * iteration_slots(WINDOW_LIMIT) + leg_switch_time(MAXIMUM_LIMIT) &&
-        32'(u_check.length_q[engine]) <= iteration_slots(WINDOW_LIMIT));
+        MAXIMUM_LIMIT * iteration_slots(WINDOW_LIMIT) + leg_switch_time(MAXIMUM_LIMIT) +
+        osd_time(WINDOW_LIMIT) && 32'(u_check.length_q[engine]) <= iteration_slots(WINDOW_LIMIT) &&
+        32'(u_check.pass_q[engine]) <= osd_time(WINDOW_LIMIT));
   end
 
 endmodule
