@@ -33,6 +33,8 @@ module tb_fair_sched;
   iter_t guaranteed;
   iter_t maximum;
   iter_t [P-1:0] weight;
+  logic [P-1:0] osd_enable;
+  iter_t [P-1:0] osd_extras;
   window_t [P-1:0] commit;
   logic [P-1:0][15:0] period;
   logic [P-1:0] flush;
@@ -63,6 +65,8 @@ module tb_fair_sched;
         .guaranteed_i(guaranteed),
         .maximum_i   (maximum),
         .weight_i    (weight),
+        .osd_enable_i(osd_enable),
+        .osd_extras_i(osd_extras),
         .commit_i    (commit),
         .period_i    (period),
         .flush_i     (flush),
@@ -97,6 +101,19 @@ module tb_fair_sched;
 
   function automatic int charge(int window, int extra);
     return FIXED + int'(guaranteed) * slots(window) + extra_cycles(window, extra);
+  endfunction
+
+  // the ordered-statistics pass adds T_OSD(W) to the charge and costs whole iterations of credit
+  function automatic int pass_cycles(int window, bit osd);
+    return osd ? int'(osd_time(window)) : 0;
+  endfunction
+
+  function automatic int pass_credit(int window);
+    return (int'(osd_time(window)) + slots(window) - 1) / slots(window);
+  endfunction
+
+  function automatic int charge_with(int window, int extra, bit osd);
+    return charge(window, extra) + pass_cycles(window, osd);
   endfunction
 
   // the most extras whose charged time fits in spare cycles
@@ -185,6 +202,7 @@ module tb_fair_sched;
   int reserved_end[E];
   int guaranteed_end[E];
   int extras_of[E];
+  bit osd_of[E];
   int job_end[P];
   bit job_end_valid[P];
   int prediction_round[P];
@@ -200,6 +218,10 @@ module tb_fair_sched;
 
   int grants;
   int extras_granted;
+  int passes_granted;
+  int passes_refused;
+  int passes_with_extras;
+  int passes_revoked;
   int revocations;
   int rule4_limited;
   int rule2_exact;
@@ -266,7 +288,7 @@ module tb_fair_sched;
   endtask
 
   // checks of a placement against the rules, then the timetable update
-  task automatic check_grant(int t, int p, int e, int x);
+  task automatic check_grant(int t, int p, int e, int x, bit o);
     int j;
     int w;
     int deadline;
@@ -275,6 +297,8 @@ module tb_fair_sched;
     int headroom;
     int cap;
     int regular_round;
+    int expected_extra;
+    bit expected_osd;
     bit regular;
     bit others;
     bit settled_view;
@@ -305,41 +329,63 @@ module tb_fair_sched;
     others = 1'b0;
     for (int q = 0; q < P; q++) if (q != p && waiting[q] && entry_of[q] <= t - 1) others = 1'b1;
     limit = rule4_limit(t, p);
-    if (x > credit[p]) $fatal(1, "patch %0d got %0d extras with credit %0d", p, x, credit[p]);
+    if (x + (o ? pass_credit(w) : 0) > credit[p])
+      $fatal(1, "patch %0d got %0d extras and pass %0d with credit %0d", p, x, o, credit[p]);
     if (x > headroom) $fatal(1, "patch %0d got %0d extras with headroom %0d", p, x, headroom);
-    if (x != 0 && t + charge(w, x) + WIND_DOWN + MARGIN > deadline) begin
-      $fatal(1, "patch %0d: %0d extras at %0d pass the deadline %0d", p, x, t, deadline);
+    if (o && !osd_enable[p]) $fatal(1, "patch %0d got the pass at %0d while it is off", p, t);
+    if (o && x > int'(osd_extras[p]))
+      $fatal(1, "patch %0d got %0d extras before the pass, %0d allowed", p, x, osd_extras[p]);
+    if ((x != 0 || o) && t + charge_with(w, x, o) + WIND_DOWN + MARGIN > deadline) begin
+      $fatal(1, "patch %0d: %0d extras and pass %0d at %0d pass the deadline %0d", p, x, o, t,
+             deadline);
     end
-    if (x != 0 && others) begin
+    if ((x != 0 || o) && others) begin
       for (int q = 0; q < P; q++) begin
         if (q != p && waiting[q] && entry_of[q] <= t - 1)
           $display("patch %0d waits from %0d", q, entry_of[q]);
       end
       $fatal(1, "patch %0d got extras at %0d while another job waits", p, t);
     end
-    if (settled_view && x != 0 && limit != NEVER && t + charge(w, x) + MARGIN > limit) begin
-      $fatal(1, "patch %0d: %0d extras at %0d reach past the prediction at %0d", p, x, t, limit);
+    if (settled_view && (x != 0 || o) && limit != NEVER &&
+        t + charge_with(w, x, o) + MARGIN > limit) begin
+      $fatal(1, "patch %0d: %0d extras and pass %0d at %0d reach past the prediction at %0d", p, x,
+             o, t, limit);
     end
 
-    // the largest count is taken when only rule 1 and rule 2 bind
+    // The largest count is taken when only rules 1 and 2 bind. The pass comes first when it fits
+    // with no extras, and then the extras share what is left with it.
     spare = deadline - t - charge(w, 0) - int'(WIND_DOWN) - MARGIN;
     cap   = (spare < 0) ? 0 : extras_within(spare, w);
     if (cap > credit[p]) cap = credit[p];
     if (cap > headroom) cap = headroom;
+    expected_osd = osd_enable[p] && spare >= pass_cycles(w, 1'b1) && credit[p] >= pass_credit(w);
+    expected_extra = cap;
+    if (expected_osd) begin
+      expected_extra = extras_within(spare - pass_cycles(w, 1'b1), w);
+      if (expected_extra > credit[p] - pass_credit(w)) expected_extra = credit[p] - pass_credit(w);
+      if (expected_extra > headroom) expected_extra = headroom;
+      if (expected_extra > int'(osd_extras[p])) expected_extra = int'(osd_extras[p]);
+    end
     if (settled_view && !others && limit == NEVER) begin
-      if (x != cap) $fatal(1, "patch %0d at %0d: %0d extras, rules 1 and 2 give %0d", p, t, x, cap);
+      if (x != expected_extra || o != expected_osd)
+        $fatal(1, "patch %0d at %0d: %0d extras and pass %0d, rules 1 and 2 give %0d and %0d", p,
+               t, x, o, expected_extra, expected_osd);
       rule2_exact++;
       if (prediction_passed(t)) passed_exact++;
     end
     if (!others && limit != NEVER && x < cap) rule4_limited++;
 
-    credit[p] -= x;
+    credit[p] -= x + (o ? pass_credit(w) : 0);
     grants++;
     if (x != 0) extras_granted++;
-    reserved_end[e] = t + charge(w, x);
+    if (o) passes_granted++;
+    if (o && x != 0) passes_with_extras++;
+    if (osd_enable[p] && !o) passes_refused++;
+    reserved_end[e] = t + charge_with(w, x, o);
     guaranteed_end[e] = t + int'(CHARGE_LOAD) + int'(guaranteed) * slots(w) +
         int'(PIPE_DEPTH);
     extras_of[e] = x;
+    osd_of[e] = o;
     job_end[p] = reserved_end[e] + int'(WIND_DOWN);
     job_end_valid[p] = 1'b1;
 
@@ -374,7 +420,8 @@ module tb_fair_sched;
     for (int f = 0; f < E; f++) begin
       bit candidate;
       if (reserved_end[f] <= t + REVOKE) soon++;
-      candidate = extras_of[f] != 0 && guaranteed_end[f] <= t && reserved_end[f] > t + REVOKE;
+      candidate = (extras_of[f] != 0 || osd_of[f]) && guaranteed_end[f] <= t &&
+          reserved_end[f] > t + REVOKE;
       if (candidate) candidates++;
       if (mask[f] && !candidate)
         $fatal(1, "revoke of engine %0d at %0d, which is no candidate", f, t);
@@ -414,7 +461,9 @@ module tb_fair_sched;
         end
       end
       reserved_end[e] = t + REVOKE;
+      if (osd_of[e]) passes_revoked++;
       extras_of[e] = 0;
+      osd_of[e] = 1'b0;
     end
     revocations += count;
     if (count > 1) joint_revocations++;
@@ -473,7 +522,8 @@ module tb_fair_sched;
         int w;
         int reserved;
         w = placed_window[run][e];
-        reserved = placed_cycle[run][e] + charge(w, int'(control_seen[run][e].extra));
+        reserved = placed_cycle[run][e] +
+            charge_with(w, int'(control_seen[run][e].extra), control_seen[run][e].osd);
         // the engine of run 0 reports its stored job, the one of run 1 only when it was not idle
         // at the start, so that its pending flag also clears on leaving idle
         engine_busy_from[run][e] = cycle + range(2, 30);
@@ -525,6 +575,10 @@ module tb_fair_sched;
   // the extras of a grant appear on the sideband in the next cycle
   function automatic int pending_extra(int e);
     return int'(control[0][e].extra);
+  endfunction
+
+  function automatic bit pending_osd(int e);
+    return control[0][e].osd;
   endfunction
 
 
@@ -587,7 +641,7 @@ module tb_fair_sched;
         w = choice_window[k][e];
         g = int'(sideband[e].guaranteed);
         choice_reserved[k][e] = choice_placed[k][e] + FIXED + g * slots(w) +
-            extra_cycles(w, int'(sideband[e].extra));
+            extra_cycles(w, int'(sideband[e].extra)) + pass_cycles(w, sideband[e].osd);
         choice_guaranteed_end[k][e] = choice_placed[k][e] + int'(CHARGE_LOAD) + g * slots(w) +
             int'(PIPE_DEPTH);
       end
@@ -683,6 +737,8 @@ module tb_fair_sched;
       .guaranteed_i(guaranteed),
       .maximum_i   (guaranteed),
       .weight_i    (weight),
+      .osd_enable_i('0),
+      .osd_extras_i('0),
       .commit_i    (commit),
       .period_i    (period),
       .flush_i     ('0),
@@ -715,6 +771,8 @@ module tb_fair_sched;
       .guaranteed_i(guaranteed),
       .maximum_i   (maximum),
       .weight_i    (halt_weight),
+      .osd_enable_i('0),
+      .osd_extras_i('0),
       .commit_i    (commit),
       .period_i    (period),
       .flush_i     ('0),
@@ -964,7 +1022,8 @@ module tb_fair_sched;
     end
     #0.5;
     if (grant[0] != grant[1] || control[0] != control[1] || due[0] != due[1])
-      $fatal(1, "cycle %0d: the runs differ in a directed phase", cycle);
+      $fatal(1, "cycle %0d: the runs differ in a directed phase: grant %h and %h, sideband %h and %h, due %h and %h",
+             cycle, grant[0], grant[1], control[0], control[1], due[0], due[1]);
     check_tags();
   endtask
 
@@ -1541,6 +1600,155 @@ module tb_fair_sched;
     else old_setting++;
   endtask
 
+  // Patch 0 has the pass on and is placed at a known cycle t against a deadline (rule 2) or an
+  // uncovered prediction (rule 4) that leaves charge(8, 0) plus T_OSD(8) plus slack cycles. Under
+  // rule 2 the patch is then halted after its guaranteed part, which must revoke what it reserved.
+  localparam int PASS_WEIGHT = 16;
+  localparam int PASS_PERIOD = 1600;
+  localparam int PASS_LATENCY = 7;
+  // patches 1, 2, 5 and 3 take engines 0 to 3 in that order
+  localparam int PASS_ORDER[4] = '{1, 2, 5, 3};
+
+  task automatic pass_edge_phase(bit by_prediction, int slack, int allowed_extras,
+                                 output bit placed_osd, output int placed_extra);
+    int entry_cycle;
+    int expected_at;
+    int placed_at;
+    int engine;
+    int patch;
+    int guaranteed_done;
+    int halted_at;
+    int revoked_at;
+    int room;
+    string phase;
+
+    phase = by_prediction ? "pass under rule 4" : "pass under rule 2";
+    phase_reset();
+    guaranteed = iter_t'(12);
+    maximum = iter_t'(32);
+    weight = '0;
+    weight[0] = iter_t'(PASS_WEIGHT);
+    period = '0;
+    for (int p = 0; p < P; p++) commit[p] = window_t'(1);
+    osd_enable = '0;
+    osd_enable[0] = 1'b1;
+    osd_extras = '0;
+    osd_extras[0] = iter_t'(allowed_extras);
+    phase_idle = '0;
+    phase_take = '1;
+    room = charge(8, 0) + pass_cycles(8, 1'b1) + slack;
+
+    if (by_prediction) begin
+      // engines 0, 1 and 3 hold long reservations, and patch 5 on engine 2 predicts its next job
+      for (int p = 1; p <= 3; p++) weight[p] = iter_t'(32);
+      period[5] = 16'(PASS_PERIOD);
+      foreach (PASS_ORDER[k]) begin
+        int p;
+        p = PASS_ORDER[k];
+        phase_request[p] = phase_job(cycle);
+        if (p == 5) begin
+          phase_request[p].window = window_t'(2);
+          phase_request[p].flits = JOB_LEN_W'(job_flits(2));
+          phase_request[p].final_job = 1'b0;
+          entry_cycle = cycle;
+        end
+        phase_wait_grant(phase, cycle + FIRST_PLACEMENT, patch, engine);
+        if (patch != p || engine != k) $fatal(1, "%s: patch %0d on engine %0d", phase, patch, engine);
+      end
+      // the prediction lies PASS_PERIOD after the entry of patch 5's job
+      expected_at = entry_cycle + PASS_PERIOD - room - MARGIN;
+    end else begin
+      expected_at = cycle + 2 + PASS_LATENCY;
+    end
+
+    entry_cycle = expected_at - PASS_LATENCY;
+    if (entry_cycle <= cycle) $fatal(1, "%s: entry %0d already passed", phase, entry_cycle);
+    phase_request[0] = timed_job(by_prediction ? entry_cycle - FORM + int'(DEADLINE_CYCLES) :
+                                 expected_at + room + int'(WIND_DOWN) + MARGIN, 8, 1'b1);
+    placed_at = -1;
+    engine = 0;
+    while (placed_at < 0 || cycle <= placed_at + 1) begin
+      if (cycle == entry_cycle) phase_request[0].valid = 1'b1;
+      phase_drive();
+      if (grant[0].valid) begin
+        placed_at = cycle;
+        engine = int'(grant[0].engine);
+        if (grant[0].patch != '0) $fatal(1, "%s: patch %0d placed", phase, grant[0].patch);
+      end
+      if (placed_at >= 0 && cycle == placed_at + 1) begin
+        placed_osd = control[0][engine].osd;
+        placed_extra = int'(control[0][engine].extra);
+      end
+      if (placed_at < 0 && cycle > expected_at + FIRST_PLACEMENT)
+        $fatal(1, "cycle %0d: %s: no placement", cycle, phase);
+      grant_seen = grant;
+      phase_clock();
+    end
+    if (placed_at != expected_at)
+      $fatal(1, "%s: placed at %0d, the edge needs %0d", phase, placed_at, expected_at);
+    if (trace) $display("%s: slack %0d, pass %0d with %0d extras", phase, slack, placed_osd,
+                        placed_extra);
+
+    // a halt past the guaranteed part revokes the pass like extras
+    if (!by_prediction) begin
+      guaranteed_done = placed_at + int'(CHARGE_LOAD) + 12 * slots(8) + int'(PIPE_DEPTH);
+      halted_at = guaranteed_done + 10;
+      revoked_at = -1;
+      while (cycle < halted_at + 20) begin
+        if (cycle == halted_at) phase_halt[0] = 1'b1;
+        phase_drive();
+        for (int e = 0; e < E; e++) begin
+          if (control[0][e].revoke) begin
+            if (e != engine || revoked_at >= 0)
+              $fatal(1, "cycle %0d: %s: revoke of engine %0d", cycle, phase, e);
+            revoked_at = cycle;
+          end
+        end
+        grant_seen = grant;
+        phase_clock();
+      end
+      if ((placed_osd || placed_extra != 0) != (revoked_at >= 0) ||
+          (revoked_at >= 0 && (revoked_at < halted_at + 2 || revoked_at > halted_at + 10)))
+        $fatal(1, "%s: pass %0d and %0d extras, halt at %0d, revoke at %0d", phase, placed_osd,
+               placed_extra, halted_at, revoked_at);
+      phase_halt = '0;
+    end
+    osd_enable = '0;
+    osd_extras = '0;
+  endtask
+
+  // the pass at the edge of a rule: fits by one cycle, exactly, and misses by one
+  task automatic pass_edges();
+    int slacks[4];
+    bit osd;
+    int extra;
+    int expected_extra;
+    bit expected_osd;
+    int checked;
+    slacks = '{-1, 0, extra_cycles(8, 1) - 1, extra_cycles(8, 1)};
+    checked = 0;
+    for (int rule = 0; rule < 2; rule++) begin
+      foreach (slacks[k]) begin
+        pass_edge_phase(rule == 1, slacks[k], 3, osd, extra);
+        expected_osd = slacks[k] >= 0 && PASS_WEIGHT >= pass_credit(8);
+        if (expected_osd) begin
+          expected_extra = extras_within(slacks[k], 8);
+          if (expected_extra > 3) expected_extra = 3;
+        end else begin
+          expected_extra = extras_within(pass_cycles(8, 1'b1) + slacks[k], 8);
+        end
+        if (expected_extra > PASS_WEIGHT - (expected_osd ? pass_credit(8) : 0))
+          expected_extra = PASS_WEIGHT - (expected_osd ? pass_credit(8) : 0);
+        if (osd != expected_osd || extra != expected_extra)
+          $fatal(1, "pass at rule %0d with slack %0d: pass %0d and %0d extras, expected %0d and %0d",
+                 rule == 1 ? 4 : 2, slacks[k], osd, extra, expected_osd, expected_extra);
+        checked++;
+      end
+    end
+    $display("pass edges: %0d placements at rules 2 and 4, slack -1, 0, %0d and %0d, T_OSD(8) %0d",
+             checked, extra_cycles(8, 1) - 1, extra_cycles(8, 1), pass_cycles(8, 1'b1));
+  endtask
+
   // a job of the given window and deadline whose request is raised later
   function automatic fbp_job_request_t timed_job(int deadline, int window, bit final_job);
     fbp_job_request_t job;
@@ -2072,6 +2280,13 @@ module tb_fair_sched;
     end
     // one patch without prediction
     period[P-1] = '0;
+    // The pass on every other patch. The heavy patches may add many extras, so that their long
+    // reservations are still revoked, and the others a few. The counts leave the random stream
+    // alone.
+    for (int p = 0; p < P; p++) begin
+      osd_enable[p] = p % 2 == 1;
+      osd_extras[p] = iter_t'((p < P / 2) ? 32 : (seed + p) % 5);
+    end
     flush = '0;
     phase_halt = '0;
     make_jobs();
@@ -2098,6 +2313,7 @@ module tb_fair_sched;
       reserved_end[e] = 0;
       guaranteed_end[e] = 0;
       extras_of[e] = 0;
+      osd_of[e] = 1'b0;
       for (int run = 0; run < RUNS; run++) begin
         engine_idle_from[run][e] = 0;
         engine_ending_from[run][e] = 0;
@@ -2110,6 +2326,10 @@ module tb_fair_sched;
     end
     grants = 0;
     extras_granted = 0;
+    passes_granted = 0;
+    passes_refused = 0;
+    passes_with_extras = 0;
+    passes_revoked = 0;
     revocations = 0;
     joint_revocations = 0;
     end_ambiguous = 0;
@@ -2164,7 +2384,8 @@ module tb_fair_sched;
       // this cycle's flush and end round, which the scheduler only sees after the placement.
       if (grant_open) begin
         if (!control[0][grant_engine].start) $fatal(1, "no sideband start after a grant");
-        check_grant(grant_cycle, grant_patch, grant_engine, pending_extra(grant_engine));
+        check_grant(grant_cycle, grant_patch, grant_engine, pending_extra(grant_engine),
+                    pending_osd(grant_engine));
         grant_open = 1'b0;
       end
 
@@ -2279,6 +2500,8 @@ module tb_fair_sched;
         end
       end
     end
+    osd_enable = '0;
+    osd_extras = '0;
     idle_phase();
     reset_phase();
     long_wait_phase();
@@ -2314,6 +2537,7 @@ module tb_fair_sched;
                old_setting, new_setting);
     end
 
+    pass_edges();
     occupancy_phase();
     begin
       int tied_rounds;
@@ -2331,6 +2555,10 @@ module tb_fair_sched;
     if (flushes == 0) $fatal(1, "no flush");
     if (grants < 200) $fatal(1, "only %0d grants", grants);
     if (extras_granted == 0) $fatal(1, "no extra iteration was reserved");
+    $display("%0d passes reserved, %0d of them with extras, %0d refused, %0d revoked",
+             passes_granted, passes_with_extras, passes_refused, passes_revoked);
+    if (passes_granted == 0 || passes_with_extras == 0 || passes_refused == 0 || passes_revoked == 0)
+      $fatal(1, "the pass was not reserved, refused and revoked in the random run");
     if (rule2_exact == 0) $fatal(1, "no placement was checked exactly");
     if (rule4_limited == 0) $fatal(1, "rule 4 never limited the extras");
     if (revocations == 0) $fatal(1, "no revocation");
