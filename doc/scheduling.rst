@@ -12,21 +12,25 @@ Timetable
 ---------
 
 Each engine ``e`` has a reservation end ``R_e`` in the timetable. When a job is
-placed on engine ``e`` at cycle ``t``, ``R_e`` becomes ``t + charge(W, x)``,
-where ``x`` is the number of extra iterations reserved for it. The charge is
-the worst case for the window length, so it never depends on the window's
-profile or on how the job converges::
+placed on engine ``e`` at cycle ``t``, ``R_e`` becomes ``t + charge(W, x, o)``,
+where ``x`` is the number of extra iterations reserved for it and ``o`` is 1
+when the ordered-statistics pass is reserved. The charge is the worst case for
+the window length, so it never depends on the window's profile or on how the
+job converges::
 
-    L_max(W)     = max(7 W, D)
-    X(W, x)      = x * L_max(W) + min(x, 3) * LEG_SWITCH
-    charge(W, x) = LOAD + G * L_max(W) + X(W, x) + D + UNLOAD
+    L_max(W)        = max(7 W, D)
+    X(W, x)         = x * L_max(W) + min(x, 3) * LEG_SWITCH
+    charge(W, x, o) = LOAD + G * L_max(W) + X(W, x) + o * T_OSD(W) + D + UNLOAD
 
 with ``G`` the guaranteed iterations (``ITER.guaranteed``), 7 the largest
 number of beats of a round slice (``BEATS_PER_SLICE``), ``D = 17`` the
 pipeline depth (``PIPE_DEPTH``) and ``LEG_SWITCH = 32`` the longest leg switch
 (``LEG_SWITCH_CYCLES``). An image whose slices pack into fewer beats is
 charged the same. ``L_max(8)`` is 56 cycles and ``L_max(5)`` is 35.
-``X(W, x)`` is the time of the extras (see Extra iterations). The fixed terms
+``X(W, x)`` is the time of the extras (see Extra iterations) and ``T_OSD(W)``
+the time of the pass (``osd_time``, see Ordered-statistics pass). A job
+without the pass is charged ``charge(W, x, 0)``, written ``charge(W, x)``
+below. The fixed terms
 follow from the packet sizes:
 
 .. list-table::
@@ -52,9 +56,10 @@ follow from the packet sizes:
        and ``UNLOAD``
 
 The package writes ``L_max`` from ``BEATS_PER_SLICE`` and ``PIPE_DEPTH`` and
-these terms from the packet sizes, so they follow a change of either. The
-timetable also records when the guaranteed part of the job ends,
-``t + LOAD + G * L_max(W) + D``, and the number of extras reserved.
+these terms from the packet sizes, so they follow a change of either, and
+gives the whole charge as ``charge(W, G, x, o)``. The timetable also records
+when the guaranteed part of the job ends, ``t + LOAD + G * L_max(W) + D``, and
+whether extras or the pass were reserved.
 
 Each patch ``p`` has a job end ``E_p``, which is ``R_e + WIND_DOWN`` of the
 patch's last placed job. A flush and reset clear ``E_p``.
@@ -192,6 +197,91 @@ switch legs before each of its first three extras, and a switch costs at most
 largest ``x`` of rules 2 and 4 is the largest whose ``X(W, x)`` fits the
 spare time.
 
+Ordered-statistics pass
+-----------------------
+
+A patch with ``P_OSD.enable`` set can have the ordered-statistics pass
+reserved for its jobs. The pass is reserved at placement under the same four
+rules as the extras, with the pass's time in the charge:
+
+#. the patch's credit after the refill covers ``x`` plus the pass's credit
+   ``ceil(T_OSD(W) / L_max(W))``, and ``x`` is at most ``P_OSD.extras`` and at
+   most ``ITER.maximum - ITER.guaranteed``,
+#. ``t + charge(W, x, 1) + WIND_DOWN + M <= deadline``,
+#. no other job is waiting at ``t``,
+#. ``t + charge(W, x, 1) + M`` is no later than the first uncovered
+   prediction.
+
+The placement reserves the pass when the rules hold for it with ``x = 0``, and
+then takes the largest ``x`` for which they still hold. When the pass does not
+fit with ``x = 0``, the reservation is extras alone, exactly as for a patch
+with the pass off. The credit falls by ``x`` plus the pass's credit, so a
+patch needs a weight of at least the pass's credit for its jobs to get the
+pass at every placement. The engine is told ``o`` on its sideband (``osd``)
+with ``x`` and the start's tag. The engine does not run the pass yet, so a job
+with the pass leaves its engine idle for ``T_OSD(W)`` at the end of its
+reservation, and its record is the one it would have without the pass.
+
+A reserved pass is revoked as extras are. A job with the pass is a revocation
+candidate once its guaranteed part has ended in the timetable, and a fault or
+flush of its patch cuts its reservation as under Halted patches. The revoked
+``R_e`` is the same as for extras, so the pass adds no case to the revocation
+time.
+
+``T_OSD(W)`` covers the count and rank passes over the bank rows, one
+gathering pass of the window's beats, the row writes, at most ``M + 1``
+elimination steps and the decision write. Its values and the pass's credit
+for the window lengths are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``W``
+     - ``L_max(W)``
+     - ``T_OSD(W)``
+     - credit
+     - ``charge(W, 0)``
+     - ``charge(W, 0, 1)``
+   * - 2
+     - 17
+     - 272
+     - 16
+     - 293
+     - 565
+   * - 5
+     - 35
+     - 332
+     - 10
+     - 509
+     - 841
+   * - 8
+     - 56
+     - 388
+     - 7
+     - 761
+     - 1,149
+
+With windows spread evenly at full load, one job of ``W = 8`` enters every 300
+cycles. When job ``J`` is placed at ``t``, the engines placed 300, 600 and 900
+cycles before end their reservations by ``t + 849``, so the predictions up to
+``t + 900`` are covered and the fourth, about 1,200 cycles after ``t``, is the
+first that needs this engine. Rule 4 therefore admits the pass when
+``charge(8, 0, 1) + M`` is at most 1,200 cycles. That is
+``1,149 + 8 = 1,157`` cycles, which leaves 43 cycles, so the pass fits while
+``T_OSD(8)`` is at most 431 cycles against the bound of 400. A patch with
+``P_WEIGHT`` of 7 or more gets the pass on every job at that load, and no
+extras beside it. The model's timetable test ``test_full_load_gets_the_pass``
+(``make test-model``) runs that load on four engines and finds the pass
+reserved on all 48 jobs. In an aligned wave jobs wait, so rule 3 refuses the
+pass to every placement but the last of the second wave.
+
+The scheduler's unit test (``make test-fair_sched``) places a job of a patch
+with the pass at the edge of rules 2 and 4. With the room beyond
+``charge(8, 0)`` at ``T_OSD(8) - 1`` it must get five extras and no pass, at
+``T_OSD(8)`` the pass alone, and at ``T_OSD(8) + X(8, 1) - 1`` and
+``T_OSD(8) + X(8, 1)`` the pass with no extra and with one. A halt of the
+patch after the guaranteed part must then revoke what was reserved.
+
 Arrival prediction
 ------------------
 
@@ -250,8 +340,8 @@ A waiting job is urgent when its spare time,
 ``deadline - t - charge(W, 0) - WIND_DOWN - M``, is at most ``REVOKE + M``,
 with ``REVOKE = D + UNLOAD = 54`` cycles. An engine ends soon when its
 ``R_e`` ends by ``t + REVOKE`` and it is not held (see Held engines). An engine
-is a candidate when its job has reserved extras, the guaranteed part of that
-job has ended in the timetable, and ``R_e > t + REVOKE``.
+is a candidate when its job has reserved extras or the pass, the guaranteed
+part of that job has ended in the timetable, and ``R_e > t + REVOKE``.
 
 The waiting job chosen for dispatch makes a revocation decision at cycle ``t``
 when it is urgent, no engine is eligible and some engine is a candidate. Let
@@ -295,11 +385,11 @@ Halted patches
 A patch is halted (``patch_halt``) from the cycle in which it enters
 ``FAULTED`` or ``FLUSHING`` until its flush ends. A halted patch raises no
 request, and the result of its job on an engine is discarded, so the job's
-reserved extras are revoked through the same path as above. This holds for a
+reserved extras and pass are revoked through the same path as above. This holds for a
 flush as well as for a fault.
 
 An engine is a halted candidate when its job belongs to a halted patch, has
-reserved extras and ``R_e > t + REVOKE``. The candidate flags are registered
+reserved extras or the pass and ``R_e > t + REVOKE``. The candidate flags are registered
 one cycle after the halt rises. The revocation of a halted candidate takes
 precedence over a placement and over a revocation for a waiting job, so it is
 made in the first settled cycle after the flags are registered. That is 1 to 9
@@ -312,7 +402,7 @@ follows after the settling time.
 The guaranteed iterations still run to their end, so ``R_e`` is cut to
 ``max(t + REVOKE, g_e + UNLOAD)``, where ``g_e`` is the recorded end of the
 guaranteed part, and ``E_p`` follows as for any revocation. A job without
-reserved extras, or one whose reservation ends within ``REVOKE + 1`` cycles,
+reserved extras or pass, or one whose reservation ends within ``REVOKE + 1`` cycles,
 keeps its reservation, because the engine would end it at about the same
 time.
 
@@ -338,7 +428,7 @@ Isolation
 Every decision of the scheduler (entry, placement order, engine, reserved
 extras, prediction and revocation) is computed from these inputs only: round
 arrival stamps through the requests' deadlines, the register settings
-(``ITER``, ``P_WEIGHT``, ``P_CTRL.W`` and ``C``, ``P_PERIOD``, flush), the halt
+(``ITER``, ``P_WEIGHT``, ``P_OSD``, ``P_CTRL.W`` and ``C``, ``P_PERIOD``, flush), the halt
 of a faulted or flushing patch, the stamp counter, and the timetable. The timetable (``R_e``, the guaranteed ends, the
 reserved extras, ``E_p``, the predictions and the credits) changes only at
 placements and revocations, which are themselves such decisions. By induction
@@ -373,7 +463,7 @@ port held a record in the last 4,800 cycles or the patch is halted.
 A noisy patch, a patch that swaps its profile and a patch that converges early
 therefore change only their own records and the time their own results take
 through the result network. Revocation is the one case where one patch shortens
-another patch's job, and then only by reserved extras.
+another patch's job, and then only by reserved extras or a reserved pass.
 
 Pipeline
 --------
@@ -395,14 +485,15 @@ than one 17-bit addition or comparison.
        revocation candidates, ``U - S`` and the candidates to revoke
    * - 3
      - spare time of the chosen job under rule 2, the first uncovered
-       prediction
+       prediction, the patch's ``P_OSD``
    * - 4
      - spare time under rule 4, refilled credit
    * - 5
-     - fits of ``X(W, x)`` against both spare times, credit and headroom
-       masks
+     - fits of ``X(W, x)`` and of ``X(W, x) + T_OSD(W)`` against both spare
+       times, credit and headroom masks with and without the pass
    * - 6
-     - ``x`` from the thermometer of allowed counts
+     - ``o`` from the pass's fit at ``x = 0``, then ``x`` from the thermometer
+       of allowed counts that goes with ``o``
    * - 7
      - reservation ends, job ends and guaranteed end of a placement in the next
        cycle, the prediction of the chosen job, the comparison of its request
@@ -429,7 +520,9 @@ travel with it from stage 3, so its rule-2 and rule-4 spare times, its
 headroom, its charge and the ``G`` sent to the engine all use the same
 settings. A write to ``ITER`` therefore applies to the jobs placed six or more
 cycles after it, and a job placed earlier is charged and started with the
-settings before the write.
+settings before the write. ``P_OSD`` is read in stage 3 and
+travels with the job in the same way, so a write never changes a job that is
+already placed.
 
 After every placement and every revocation no decision is taken in the eight
 cycles that follow, so every stage works from the new timetable. Placements
