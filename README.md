@@ -327,7 +327,7 @@ Each item is one line and its reason. A failing test listed here is also in
 `dv/known_failures.txt`, so that it runs and is reported without failing CI;
 at this release that file lists no test run and no mutant row.
 
-- The ordered-statistics pass is specified (Decoding algorithm, Ordered-statistics pass, and the Ordered-statistics pass chapter), modelled (`make test-model`, `make accuracy-osd`) and built as the unit `fbp_osd`, but the engine does not instantiate it yet. The scheduler drives the start's `osd` bit low, the result header's pass bits are always 0, and the unit has no testbench in CI yet. `fbp_osd` is not among the lint and elaboration builds, so only its elimination's bounded checks run in CI (`make formal`, `osd_eliminate` to depth 10, which ends one cycle short of a full-length pass, so a pass without a solution is never checked).
+- The ordered-statistics pass is specified (Decoding algorithm, Ordered-statistics pass, and the Ordered-statistics pass chapter), modelled (`make test-model`, `make accuracy-osd`) and built as the unit `fbp_osd`, but the engine does not instantiate it yet. The scheduler reserves the pass and sets the start's `osd` bit only for a patch with `P_OSD.enable` set (clear at reset), the engine ignores the bit, the result header's pass bits are always 0, and the unit has no testbench in CI yet. `fbp_osd` is not among the lint and elaboration builds, so only its elimination's bounded checks run in CI (`make formal`, `osd_eliminate` to depth 10, which ends one cycle short of a full-length pass, so a pass without a solution is never checked).
 - At the accuracy operating point the pass raises the logical failures instead of lowering them: 580 against 515 (honeycomb) and 1,509 against 935 (color code) out of 3,000 experiments, while floating-point min-sum followed by an unlimited OSD-0 gives 600 and 1,509, so the pass is within 10% of that reference but misses its target of being lower than without it (`make accuracy-osd`). Equal posteriors go to the lowest window index, which places the flips in the committed rounds. M = 128 cuts off 2.4% of the honeycomb windows that the unlimited pass solves, against the 1% allowed, and M = 176 would not. M and R stay at 128 and 384 until the architecture is revised.
 - The elimination unit needs write slot s to carry only rows whose index is s modulo `OSD_WRITE_SLOTS`, a rule that the unit's chapter does not yet state and that its bounded checks assume.
 - Clock gating of the engines, the registered walker borders and the splits of `fbp_graph_walker` and `fbp_sched_store_check` are not in this tree, so the -58 ps estimate and the CI time above still stand.
