@@ -7,7 +7,8 @@ set_thread_count $threads
 foreach library $libraries {
   read_liberty $library
 }
-set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+# ICGx1 stays usable, because the clock gate wrapper instantiates it
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICGx2* ICGx3* ICGx4* ICGx5* ICGx6* ICGx8*}
 
 # sources of the file list, one path a line
 set files {}

@@ -14,7 +14,8 @@ if {[info exists ::env(SYNTH_MACROS)]} {
     read_liberty $lib_dir/$macro.lib
   }
 }
-set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+# ICGx1 stays usable, because the clock gate wrapper instantiates it
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICGx2* ICGx3* ICGx4* ICGx5* ICGx6* ICGx8*}
 
 set sources {}
 set list [open $files]

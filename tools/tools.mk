@@ -7,15 +7,17 @@ export GATESYN EQCHECK
 # programs that make ci needs beside the open tools
 CI_TOOLS += $(GATESYN)
 
-# elaboration under the chip rules
-ELAB_BLACKBOXES ?=
+# elaboration under the chip rules; the clock gate wrapper's library cell is declared by its
+# ports in elab_cells.v and kept as a black box
+ELAB_BLACKBOXES ?= ICGx1_ASAP7_75t_R
+ELAB_CELLS ?= tools/elab_cells.v
 # reads that can pass the end of an array pass one site at a time, each with its reason
 ELAB_ALLOW ?=
 ELAB_WAIVERS ?= tools/elab_waivers.txt
 # gatesyn shows 20 warnings of one code; a second run with the RAM wrappers as black boxes shows the rest
 ELAB_REVEAL ?= fbp_ram_1r1w fbp_ram_1rw
 # the RAM macros' simulation models stand in for their cells and are not judged
-ELAB_OURS ?= $(shell grep -v '^-' $(MACRO_MODELS))
+ELAB_OURS ?= $(shell grep -v '^-' $(MACRO_MODELS)) $(ELAB_CELLS)
 elab_run = tools/elab --top $(1) --files $(2) --out $(3) \
   $(addprefix --blackbox ,$(ELAB_BLACKBOXES)) $(addprefix --ours ,$(ELAB_OURS)) --allow '$(ELAB_ALLOW)' \
   --waivers $(ELAB_WAIVERS) $(addprefix --reveal ,$(ELAB_REVEAL))
