@@ -240,13 +240,25 @@ module fbp_bp_check_tree #(
   always_ff @(posedge clk_i) begin
     first_segment_q[0] <= first_segment;
     last_segment_q[0]  <= last_segment;
-    continued_q[0]     <= continued_i;
-    joined_q[0]        <= joined_i;
     for (int k = 1; k < MergeLag; k++) begin
       first_segment_q[k] <= first_segment_q[k-1];
       last_segment_q[k]  <= last_segment_q[k-1];
-      continued_q[k]     <= continued_q[k-1];
-      joined_q[k]        <= joined_q[k-1];
+    end
+  end
+
+  // The merge flags are reset because the datapath clock stays off from reset to the first
+  // job, so without a reset they would hold no defined value when it starts.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      continued_q <= '0;
+      joined_q    <= '0;
+    end else begin
+      continued_q[0] <= continued_i;
+      joined_q[0]    <= joined_i;
+      for (int k = 1; k < MergeLag; k++) begin
+        continued_q[k] <= continued_q[k-1];
+        joined_q[k]    <= joined_q[k-1];
+      end
     end
   end
 

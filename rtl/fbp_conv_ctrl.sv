@@ -39,6 +39,9 @@ module fbp_conv_ctrl #(
     output fbp_pkg::iter_t                          guaranteed_o,
     output logic                                    resume_o,
 
+    // datapath clock
+    output logic clock_enable_o,
+
     // posterior initialisation
     output logic                   blend_o,
     output logic [HistoryBits-1:0] history_o,
@@ -555,6 +558,34 @@ module fbp_conv_ctrl #(
       result_flit_o.data   <= (unload_flit_q == '0) ? FlitW'(result_header_q) : row_data;
     end
   end
+
+  // Datapath clock enable. It is a register, so the gated clock restarts in the cycle after a
+  // job's first flit is taken, ahead of the load. It stays on for ClockHold cycles after the
+  // last activity so that the initialisation and blend stages of the datapath drain.
+  localparam int unsigned ClockHold = 4;
+
+  logic datapath_busy;
+  logic [$clog2(ClockHold + 1)-1:0] clock_hold_q;
+  logic clock_enable_q;
+
+  assign datapath_busy = job_fire || job_state_q != JOB_EMPTY || unload_state_q == UNLOAD_BUSY
+      || stop || stop_q || load_q || load_out_q || init_busy_q || init_q || blend_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clock_hold_q   <= '0;
+      clock_enable_q <= 1'b0;
+    end else begin
+      if (datapath_busy) begin
+        clock_hold_q <= ($clog2(ClockHold + 1))'(ClockHold);
+      end else if (clock_hold_q != '0) begin
+        clock_hold_q <= clock_hold_q - 1'b1;
+      end
+      clock_enable_q <= datapath_busy || clock_hold_q != '0;
+    end
+  end
+
+  assign clock_enable_o = clock_enable_q;
 
   // sideband
   iter_t iteration_count;

@@ -95,6 +95,17 @@ module fbp_engine #(
   logic [DECISION_ROW_W-1:0] decision_row;
   logic [Lanes-1:0] decision;
 
+  // datapath clock, off while the engine holds no job and is not unloading
+  logic datapath_clock_enable;
+  logic datapath_clk;
+
+  fbp_clock_gate u_datapath_gate (
+      .clk_i        (clk_i),
+      .enable_i     (datapath_clock_enable),
+      .test_enable_i(1'b0),
+      .clk_o        (datapath_clk)
+  );
+
   fbp_graph_walker #(
       .CFG         (CFG),
       .table_flit_t(table_flit_t),
@@ -147,7 +158,7 @@ module fbp_engine #(
       .CFG       (CFG),
       .BANK_COUNT(Banks)
   ) u_bp (
-      .clk_i               (clk_i),
+      .clk_i               (datapath_clk),
       .rst_ni              (rst_ni),
       .slot_valid_i        (slot_valid),
       .beat_valid_i        (beat_valid),
@@ -218,6 +229,7 @@ module fbp_engine #(
       .stop_o           (stop),
       .guaranteed_o     (guaranteed),
       .resume_o         (resume),
+      .clock_enable_o   (datapath_clock_enable),
       .blend_o          (blend),
       .history_o        (history),
       .read_mark_i      (read_mark),
@@ -249,6 +261,43 @@ module fbp_engine #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) init && $past(
       init
   ) |-> init_mechs == slot_mechs[init_slot]);
+
+  // The gate must be off once the engine has reported idle for 15 cycles, which covers the
+  // hold after a revoke that lands in a leg restart. It must be on whenever the datapath takes
+  // an input, and two cycles ahead of a result flit, whose rows the datapath registers.
+  logic job_fire;
+  logic [3:0] idle_cycles;
+  logic result_held;
+
+  assign job_fire = job_valid_i && job_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_cycles <= '0;
+      result_held <= 1'b0;
+    end else begin
+      if (!sched_o.idle || job_fire) begin
+        idle_cycles <= '0;
+      end else if (idle_cycles != '1) begin
+        idle_cycles <= idle_cycles + 1'b1;
+      end
+      result_held <= result_valid_o && !result_ready_i;
+    end
+  end
+
+  datapath_clock_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      idle_cycles == '1 |-> !datapath_clock_enable);
+  datapath_clock_job_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_fire |=> datapath_clock_enable);
+  datapath_clock_input_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load || prior_read || init || start || stop || slot_valid || snapshot || blend
+      |-> datapath_clock_enable);
+  datapath_clock_unload_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid_o && !result_held |-> $past(
+      datapath_clock_enable, 2
+  ));
 `endif
 
 endmodule
