@@ -21,6 +21,11 @@ create_clock -name clk_port -period $clock_period
 set_clock_uncertainty 50 [get_clocks clk_port]
 set_clock_latency -source $tree_latency [get_clocks clk_port]
 
+# Each engine's datapath runs on a clock taken through an integrated clock gate. The gate's
+# enable is a register on the free-running clock, so the margins below apply to a full cycle
+# path into the gate. The setup margin covers the skew between the gate and the registers.
+set_clock_gating_check -setup 50 -hold 20
+
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -max $input_max -clock clk_port $data_inputs
 set_input_delay -min $input_min -clock clk_port $data_inputs
