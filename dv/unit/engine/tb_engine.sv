@@ -1888,6 +1888,88 @@ module tb_engine #(
              revokes_in_decode, stale_pulses);
   endtask
 
+  // Datapath clock. Its edges are counted here and compared with the engine's idle report: no
+  // edge once the engine has reported idle for 16 cycles, and an edge in the cycle after the one
+  // that takes a job's first flit.
+  localparam int GateOffCycles = 16;
+  longint unsigned gated_edges;
+
+  initial gated_edges = 0;
+
+  always @(posedge u_dut.datapath_clk) gated_edges++;
+
+  // Every job's first flit, in every test. The count is read at falling edges, between the
+  // rising edges of both clocks, so an edge is never half counted.
+  bit in_packet;
+  int first_flit_wait;
+  longint unsigned first_flit_edges;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      in_packet = 1'b0;
+      first_flit_wait = 0;
+    end else begin
+      if (first_flit_wait == 1 && gated_edges == first_flit_edges) begin
+        $fatal(1, "no datapath clock edge in the cycle after a first flit was taken (cycle %0d)",
+               cycle);
+      end
+      if (first_flit_wait != 0) first_flit_wait--;
+      if (job_valid && job_ready && !in_packet) begin
+        first_flit_wait  = 2;
+        first_flit_edges = gated_edges;
+      end
+      if (job_valid && job_ready) in_packet = !job_flit.last;
+    end
+  end
+
+  task automatic idle_stretch(int cycles, bit write_tables, bit reset_engine);
+    longint unsigned edges;
+    for (int k = 0; k < GateOffCycles; k++) begin
+      @(posedge clk);
+      #1;
+      if (!engine_to_sched.idle) $fatal(1, "engine not idle %0d cycles after its result", k);
+    end
+    edges = gated_edges;
+    if (reset_engine) begin
+      rst_n = 1'b0;
+      repeat (2) @(posedge clk);
+      #1;
+      rst_n = 1'b1;
+      sched_tag = 1'b0;
+      tables_reset = 1;
+      for (int p = 0; p < PROFILES; p++) load_profile(p);
+      tables_reset = 0;
+    end else if (write_tables) begin
+      load_all(chance(50) ? 100 : 60);
+    end
+    repeat (cycles) @(posedge clk);
+    #1;
+    if (gated_edges != edges) begin
+      $fatal(1, "%0d datapath clock edges in an idle stretch of %0d cycles (cycle %0d)",
+             gated_edges - edges, cycles, cycle);
+    end
+  endtask
+
+  task automatic test_clock_gate();
+    int saved_gap;
+    saved_gap = job_gap_percent;
+    wait_results();
+    for (int k = 0; k < 8; k++) begin
+      job_c job;
+      job_gap_percent = (k % 2 == 0) ? 0 : 20;
+      if (k % 2 == 0) idle_stretch(range(2000, 5000), k == 2, k == 4);
+      else idle_stretch(range(0, 20), 0, 0);
+      job = random_job(range(2, MAX_WINDOW), range(0, 50), range(0, 30));
+      run_job(job);
+      // the next job follows at once, while the clock is still held on
+      run_job(random_job(range(2, MAX_WINDOW), range(0, 20), range(0, 30)));
+      wait_results();
+    end
+    job_gap_percent = saved_gap;
+    $display("clock gate: 8 idle stretches without a datapath clock edge, %0d edges in all",
+             gated_edges);
+  endtask
+
   // main sequence
   int seed;
   string test_name;
@@ -1943,6 +2025,7 @@ module tb_engine #(
     if (test_name == "all" || test_name == "reset_mid_job") test_reset_mid_job();
     if (test_name == "all" || test_name == "split_checks") test_split_checks();
     if (test_name == "all" || test_name == "occupancy") test_occupancy();
+    if (test_name == "all" || test_name == "clock_gate") test_clock_gate();
     if ($value$plusargs("vectors=%s", vector_dir)) test_vectors(vector_dir);
 
     if (results_checked == 0) $fatal(1, "no result was checked");
