@@ -442,6 +442,67 @@ The datapath registers the row that the control addresses, so the control
 addresses the row of the next flit: one row on in a cycle in which the output
 register takes a flit, and the same row otherwise.
 
+Clock gating
+------------
+
+The datapath (``fbp_bp_engine`` with its banks, crossbars, check tree and
+message memory) runs on ``datapath_clk``, which ``fbp_engine`` takes from
+``clk_i`` through ``fbp_clock_gate`` with the test enable tied low. The
+walker, the control, the job and result channel ends and the sideband
+registers stay on ``clk_i``, so table writes, starts, grants and revokes are
+taken whether the gate is on or off.
+
+The enable is the control register ``clock_enable_q``, seen in
+``fbp_engine`` as ``datapath_clock_enable``. It is set in the cycle after
+any of the following is true, and it stays set for four more cycles after
+the last of them:
+
+- a job flit is taken, or a job is loading, stored or decoding
+- the job ends (``stop`` or ``stop_q``) or its result is unloaded
+- a load, a prior read, an initialisation request or a blend is in flight
+
+The gate's latch takes the enable in the low phase, so the first gated edge
+of a job comes one cycle after the edge that takes its first flit. The
+datapath's first input of a job is the initialisation request, which comes
+at least three cycles later. The four cycles of hold let the initialisation
+and blend stages of the datapath write the banks after the control's
+request has ended, which matters when a revoke ends the job during a leg
+restart. The gate stays on through the unload, because the datapath
+registers each decision row. A result flit that waits at a held result port
+does not keep it on.
+
+The reset is asynchronous and reaches the gated registers with their clock
+off. The pipeline's valid flags have a reset and are cleared by the squash
+at the end of every job, so the stopped pipeline holds no beat, and its data
+registers keep their values until the next job. The check tree's merge flags
+(``continued_q``, ``joined_q``) have a reset too, because the clock stays off
+from reset to the first job and ``merge_follows_a`` reads them.
+
+The engine checks the gate in every simulation:
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - rule
+   * - ``datapath_clock_idle_a``
+     - the enable is low once ``sched_o.idle`` has been high for 15 cycles with no flit taken
+   * - ``datapath_clock_job_a``
+     - the enable is high in the cycle after a job flit is taken
+   * - ``datapath_clock_input_a``
+     - the enable is high while a load, prior read, initialisation, start, stop, issued slot,
+       snapshot or blend reaches the datapath
+   * - ``datapath_clock_unload_a``
+     - the enable was high two cycles before each new result flit
+
+The SDC sets a clock gating check of 50 ps setup and 20 ps hold on the
+gates' enables. The ``clock_gate`` case of the engine's unit test holds the
+engine idle for 2,000 to 5,000 cycles, once with a profile load and once
+with a reset in the stretch, and fails on any gated edge after the engine
+has reported idle for 16 cycles. A job follows each stretch at once, and
+every test of the unit requires a gated edge at the end of the cycle after
+the one that takes a job's first flit.
+
 Cycle counts
 ------------
 

@@ -330,7 +330,7 @@ at this release that file lists no test run and no mutant row.
 - The ordered-statistics pass is specified (Decoding algorithm, Ordered-statistics pass, and the Ordered-statistics pass chapter), modelled (`make test-model`, `make accuracy-osd`) and built as the unit `fbp_osd`, but the engine does not instantiate it yet. The scheduler drives the start's `osd` bit low, the result header's pass bits are always 0, and the unit has no testbench in CI yet. `fbp_osd` is not among the lint and elaboration builds, so only its elimination's bounded checks run in CI (`make formal`, `osd_eliminate` to depth 10, which ends one cycle short of a full-length pass, so a pass without a solution is never checked).
 - At the accuracy operating point the pass raises the logical failures instead of lowering them: 580 against 515 (honeycomb) and 1,509 against 935 (color code) out of 3,000 experiments, while floating-point min-sum followed by an unlimited OSD-0 gives 600 and 1,509, so the pass is within 10% of that reference but misses its target of being lower than without it (`make accuracy-osd`). Equal posteriors go to the lowest window index, which places the flips in the committed rounds. M = 128 cuts off 2.4% of the honeycomb windows that the unlimited pass solves, against the 1% allowed, and M = 176 would not. M and R stay at 128 and 384 until the architecture is revised.
 - The elimination unit needs write slot s to carry only rows whose index is s modulo `OSD_WRITE_SLOTS`, a rule that the unit's chapter does not yet state and that its bounded checks assume.
-- Clock gating of the engines, the registered walker borders and the splits of `fbp_graph_walker` and `fbp_sched_store_check` are not in this tree, so the -58 ps estimate and the CI time above still stand.
+- The engines' datapaths run on gated clocks, but the walker's issue side does not yet, and no synthesis has run on the gated engines. The registered walker borders and the splits of `fbp_graph_walker` and `fbp_sched_store_check` are not in this tree, so the -58 ps estimate and the CI time above still stand.
 - The full-size `fbp_top` misses the synthesis estimate by 58 ps, after the third attempt at its timing (`make synth SYNTH_TOP=fbp_top SYNTH_THREADS=4`). This release registered the two paths of the last run: the register block's latency event (-39 ps) is no longer late, and the control's tags went from -42.5 to -14.6 ps. Every late path crosses a border that the top-level run keeps as a module, that of the walker: from the table network's last channel stage (`head_flit_q`) to `table_flit_i`, -58 and -17.6 ps, from the control's `tags_out_q` to `tags_i`, -14.6 ps, and from the walker's own output registers to `slot_valid_o` and `lane_history_o`, -14.7 ps. The top-level side of each is one register and one inverter, so the late part is the share of the cycle that the estimate gives the border. The walker's own section of the same report starts its `table_flit_i` paths at 227 ps and meets them by 71 ps or more, but the synthesis tool gives no slack for a whole path across a kept border, and no flattened run checked it. Registering the walker's table input and its tags at its ports would remove these paths; it was not done in this release, because it moves the fence acknowledgement a cycle and needs the engine's tests, its layout and another full-size run.
 - The squash reaches the datapath a cycle after a job ends, so the update of that cycle still lands, which can be the first part of a split check of the next iteration. No reported decision, count or flag changes, because the decisions are taken when the job ends and the next job initialises every posterior, but the posteriors of an ended job are then not those of one iteration.
 - When two edges of a split check tie at `min1`, the new messages do not depend on which holds the index, so no test can tell an error in the split index order.
