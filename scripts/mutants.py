@@ -10,7 +10,7 @@ import tempfile
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
-FIELDS = ["id", "file", "line", "old", "new", "test", "status"]
+FIELDS = ["id", "file", "line", "old", "new", "test", "seed", "status"]
 MAX_WAIVED = 2
 EQUIV_DIR = "dv/mutants/equiv"
 
@@ -212,7 +212,7 @@ def draw(args):
             continue
         test = catching_test(path)
         rows.append({"id": f"M{next_id + added:02d}", "file": path, "line": number, "old": old,
-                     "new": new, "test": test, "status": "open" if test else "no-test"})
+                     "new": new, "test": test, "seed": "", "status": "open" if test else "no-test"})
         added += 1
     write_table(table_path, rows)
     print(f"mutants: drew {added} rows with seed {args.seed}, kind {args.kind} "
@@ -253,20 +253,39 @@ def copy_tree(destination):
         shell=True, check=True)
 
 
-def run_test(tree, test, log, timeout, cache):
+def run_test(tree, test, seeds, log, timeout, cache, stop_at_fail=True):
     environment = dict(os.environ, TEST_BUILD="build/test", UNIT_VFLAGS="-Wno-fatal",
-                       STOP_AT_FIRST_FAIL="1", CCACHE_DIR=str(cache),
-                       CCACHE_BASEDIR=str(Path(tree).resolve()))
+                       UNIT_SEEDS=" ".join(seeds), STOP_AT_FIRST_FAIL="1" if stop_at_fail else "0",
+                       CCACHE_DIR=str(cache), CCACHE_BASEDIR=str(Path(tree).resolve()))
     try:
         result = subprocess.run(["scripts/unit_test.sh", test], cwd=tree, env=environment,
                                 stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                                 stdin=subprocess.DEVNULL, timeout=timeout)
         log.write_text(result.stdout)
-        return result.returncode
+        code = result.returncode
     except subprocess.TimeoutExpired as expired:
         output = expired.stdout or ""
         log.write_text(output if isinstance(output, str) else output.decode(errors="replace"))
-        return 3
+        code = 3
+    return code, seed_results(Path(tree) / "build/test" / test / "result.txt")
+
+
+def seed_results(path):
+    # pass or fail of each seed that ran, from the test's own result file
+    found = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            fields = line.split()
+            if len(fields) >= 3 and fields[1].isdigit():
+                found[fields[1]] = fields[2]
+    return found
+
+
+def test_seeds(test):
+    path = Path("dv/unit") / test / "seeds"
+    if not path.exists():
+        return ["1", "2", "3"]
+    return re.sub(r"#.*", "", path.read_text()).split()
 
 
 def build_size(test_build, test):
@@ -358,48 +377,66 @@ def run(args):
         else:
             located[row["id"]] = number
 
-    # each test once on an unchanged copy
-    def baseline_of(test):
+    # A row with a killing seed runs that seed alone. A row without one runs every seed of its
+    # test up to the first that fails, and that seed goes into the table.
+    def row_seeds(row):
+        return [row["seed"]] if row["seed"] else test_seeds(row["test"])
+
+    # each test once on an unchanged copy, at every seed that one of its rows runs
+    def baseline_of(test, seeds):
         tree = build / f"baseline_{test}"
         copy_tree(tree)
-        code = run_test(tree, test, build / f"baseline_{test}.log", timeout, cache)
+        code, found = run_test(tree, test, seeds, build / f"baseline_{test}.log", timeout, cache,
+                               stop_at_fail=False)
         shutil.rmtree(tree, ignore_errors=True)
-        return code == 0
+        return {seed: code in (0, 1) and found.get(seed) == "pass" for seed in seeds}
 
     def run_row(row):
         number = located[row["id"]]
         if row["status"].startswith("equivalent"):
-            return prove(row, number, build, timeout, args.keep)
+            return prove(row, number, build, timeout, args.keep), ""
         tree = build / row["id"]
         mutant_copy(row, number, tree)
-        code = run_test(tree, row["test"], build / f"{row['id']}.log", timeout, cache)
+        seeds = row_seeds(row)
+        code, found = run_test(tree, row["test"], seeds, build / f"{row['id']}.log", timeout, cache)
         if not args.keep:
             shutil.rmtree(tree, ignore_errors=True)
-        return {0: "survived", 1: "killed", 2: "build-error", 3: "timeout"}.get(code, "killed")
+        killer = next((seed for seed in seeds if found.get(seed) == "fail"), "")
+        status = {0: "survived", 1: "killed", 2: "build-error", 3: "timeout"}.get(code, "killed")
+        return status, killer if status == "killed" else ""
 
     for row in selected:
         if row["id"] in located:
             follow(row, located[row["id"]])
 
     # Baselines and rows start together, the largest test builds first, and a row counts only once
-    # the baseline of its test has passed.
-    tests = sorted({row["test"] for row in selected
-                    if row["id"] in located and not row["status"].startswith("equivalent")})
+    # the baseline of its test has passed at the seeds it ran.
+    wanted = {}
+    for row in selected:
+        if row["id"] in located and not row["status"].startswith("equivalent"):
+            wanted.setdefault(row["test"], set()).update(row_seeds(row))
+    tests = sorted(wanted)
     pending = [row for row in selected if row["id"] in located]
     pending.sort(key=lambda row: -build_size(build.parent / "test", row["test"]))
     tests.sort(key=lambda test: -build_size(build.parent / "test", test))
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        baselines = {test: pool.submit(baseline_of, test) for test in tests}
+        baselines = {test: pool.submit(baseline_of, test, sorted(wanted[test], key=int))
+                     for test in tests}
         results = {row["id"]: pool.submit(run_row, row) for row in pending}
         baseline = {test: future.result() for test, future in baselines.items()}
         for row in pending:
-            result = results[row["id"]].result()
-            if not row["status"].startswith("equivalent") and not baseline[row["test"]]:
-                result = "baseline-fail"
+            result, killer = results[row["id"]].result()
+            if not row["status"].startswith("equivalent"):
+                if not all(baseline[row["test"]].get(seed) for seed in row_seeds(row)):
+                    result = "baseline-fail"
+                elif killer:
+                    row["seed"] = killer
             outcome[row["id"]] = result
     for test, good in sorted(baseline.items()):
-        if not good:
-            print(f"  test {test} fails without a mutant (see {build / f'baseline_{test}.log'})")
+        failing = [seed for seed, passed in good.items() if not passed]
+        if failing:
+            print(f"  test {test} fails without a mutant at seed {', '.join(failing)} "
+                  f"(see {build / f'baseline_{test}.log'})")
 
     # survivors listed as known issues, one "mutant:<id> <reason>" line each
     known = {}
@@ -418,7 +455,8 @@ def run(args):
             row["status"] = status
         counts[status] = counts.get(status, 0) + 1
         shown = row["status"] if status in ("waived", "equivalent") else status
-        print(f"  {row['id']}  {shown:13} {row['file']}:{row['line']}  {row['test']}")
+        seed = f" seed {row['seed']}" if row["seed"] and status != "equivalent" else ""
+        print(f"  {row['id']}  {shown:13} {row['file']}:{row['line']}  {row['test']}{seed}")
         if status == "survived" and row["id"] in known:
             print(f"        known survivor ({known[row['id']]})")
         elif row["id"] in known:

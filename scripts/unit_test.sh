@@ -47,6 +47,16 @@ seeds=1\ 2\ 3
 if [ -f "$test_dir/seeds" ]; then
   seeds=$(sed 's/#.*//' "$test_dir/seeds" | tr -s '[:space:]' ' ')
 fi
+# UNIT_SEEDS runs some of the listed seeds, as the mutant step does at a row's killing seed
+if [ -n "${UNIT_SEEDS:-}" ]; then
+  for seed in $UNIT_SEEDS; do
+    if [[ " $seeds " != *" $seed "* ]]; then
+      record "$seed" fail "(seed $seed is not listed for $name)"
+      exit 2
+    fi
+  done
+  seeds=$UNIT_SEEDS
+fi
 [ $mode = run ] && seeds=$2
 for seed in $seeds; do
   if ! [[ $seed =~ ^[1-9][0-9]*$ ]]; then
