@@ -120,7 +120,7 @@ CI_BESIDE_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 CI_AFTER_UNITS ?= mutants
 CI_ARGS_test := COVERAGE=1
 CI_ARGS_coverage := COVERAGE_REUSE=1
-CI_ARGS_mutants := COVERAGE=1
+CI_ARGS_mutants := COVERAGE=1 $(if $(filter test,$(CI_STEPS)),MUTANT_BASELINE=$(BUILD)/test)
 
 # unit runs, one make target per build and per seed
 unit_seeds = $(or $(strip $(shell sed 's/\#.*//' dv/unit/$(1)/seeds 2>/dev/null)),1 2 3)
@@ -456,11 +456,13 @@ formal-one.%:
 
 # rows run side by side where the script takes a job count
 MUTANT_JOBS := $(if $(shell grep -s -e '"--jobs"' scripts/mutants.py),--jobs $(JOBS))
+# seed results of the unit tests on this tree, which stand for the baseline runs
+MUTANT_BASELINE ?=
 
 mutants:
 	@start=$$(date +%s); status=0; \
 	$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --joined $(MUTANT_JOINED) --build $(BUILD)/mutants \
-	  --known $(KNOWN_FAILURES) $(MUTANT_JOBS) || status=$$?; \
+	  --known $(KNOWN_FAILURES) $(MUTANT_JOBS) $(if $(MUTANT_BASELINE),--baseline $(MUTANT_BASELINE)) || status=$$?; \
 	echo "mutants: $$(( $$(date +%s) - start )) s"; \
 	exit $$status
 

@@ -382,8 +382,18 @@ def run(args):
     def row_seeds(row):
         return [row["seed"]] if row["seed"] else test_seeds(row["test"])
 
-    # each test once on an unchanged copy, at every seed that one of its rows runs
+    # Each test once on an unchanged copy, at every seed that one of its rows runs. Within CI the
+    # test step has already built and run the same tree with the same options, so its seed results
+    # (--baseline) stand for that copy, and a seed it did not run is run here.
+    baseline_logs = {}
+
     def baseline_of(test, seeds):
+        earlier = {seed: seed_results(Path(args.baseline) / test / f"seed{seed}.result").get(seed)
+                   for seed in seeds} if args.baseline else {}
+        if earlier and all(earlier.values()):
+            baseline_logs[test] = Path(args.baseline) / test
+            return {seed: status == "pass" for seed, status in earlier.items()}
+        baseline_logs[test] = build / f"baseline_{test}.log"
         tree = build / f"baseline_{test}"
         copy_tree(tree)
         code, found = run_test(tree, test, seeds, build / f"baseline_{test}.log", timeout, cache,
@@ -436,7 +446,7 @@ def run(args):
         failing = [seed for seed, passed in good.items() if not passed]
         if failing:
             print(f"  test {test} fails without a mutant at seed {', '.join(failing)} "
-                  f"(see {build / f'baseline_{test}.log'})")
+                  f"(see {baseline_logs[test]})")
 
     # survivors listed as known issues, one "mutant:<id> <reason>" line each
     known = {}
@@ -510,6 +520,7 @@ def main():
     running.add_argument("--keep", action="store_true")
     running.add_argument("--jobs", type=int, default=1)
     running.add_argument("--known")
+    running.add_argument("--baseline")
     pruning = commands.add_parser("prune")
     pruning.add_argument("--table", required=True)
     args = parser.parse_args()
