@@ -107,11 +107,14 @@ build() {
     cache_flags=(-MAKEFLAGS OBJCACHE=ccache)
   fi
 
+  # Verilator joins its C++ files into one a compile job unless told not to, and a mutant copy
+  # then misses the compiler cache in every joined file. Apart, only the files of the changed
+  # module compile again (17 of 89 for a bank row of the engine test).
   local build_log=$out/build.log start
   start=$(date +%s)
   if ! "$verilator" --binary --timing --assert -Wall \
     --x-assign unique --x-initial unique --timescale 1ns/1ps \
-    -j "${UNIT_BUILD_JOBS:-2}" --build-jobs "${UNIT_BUILD_JOBS:-2}" \
+    -j "${UNIT_BUILD_JOBS:-2}" --build-jobs "${UNIT_BUILD_JOBS:-2}" --output-groups 0 \
     "${coverage_flags[@]}" "${cache_flags[@]}" "${opt_flags[@]}" "${extra_flags[@]}" \
     -Irtl -I"$test_dir" \
     --top-module "$top" -Mdir "$out/obj" \
