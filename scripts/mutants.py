@@ -377,10 +377,12 @@ def run(args):
         else:
             located[row["id"]] = number
 
-    # A row with a killing seed runs that seed alone. A row without one runs every seed of its
-    # test up to the first that fails, and that seed goes into the table.
+    # A row with a killing seed runs that seed alone. A row without one, or with a seed that its
+    # test no longer lists, runs every seed of the test up to the first that fails, and that seed
+    # goes into the table.
     def row_seeds(row):
-        return [row["seed"]] if row["seed"] else test_seeds(row["test"])
+        listed = test_seeds(row["test"])
+        return [row["seed"]] if row["seed"] in listed else listed
 
     # Each test once on an unchanged copy, at every seed that one of its rows runs. Within CI the
     # test step has already built and run the same tree with the same options, so its seed results

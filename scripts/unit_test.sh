@@ -107,9 +107,9 @@ build() {
     cache_flags=(-MAKEFLAGS OBJCACHE=ccache)
   fi
 
-  # Verilator joins its C++ files into one a compile job unless told not to, and a mutant copy
-  # then misses the compiler cache in every joined file. Apart, only the files of the changed
-  # module compile again (17 of 89 for a bank row of the engine test).
+  # Verilator joins the C++ files into one file a compile job unless told not to, and a mutant
+  # copy then misses the compiler cache in every joined file. Kept apart, only the files of the
+  # changed module compile again (17 of 89 for a bank row of the engine test).
   local build_log=$out/build.log start
   start=$(date +%s)
   if ! "$verilator" --binary --timing --assert -Wall \
