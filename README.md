@@ -123,6 +123,11 @@ compiled once and its tests run in parallel. The Top-level testbench guide in
 
 ### Time of a CI run
 
+A complete run of `.ci/run` on a clean clone must use at most 14,000 CPU
+seconds, so that it ends within 120 minutes on a machine of two cores. CPU
+time, not wall time, is the measure, because a run on eight cores is already
+limited by it.
+
 Every summary line of `make ci` gives the wall time of a step, the user and
 system CPU seconds of the step and its children, and the cores it kept busy on
 average. The line before the tally sums the CPU time over the steps and gives
@@ -147,8 +152,46 @@ time of the vector generation, and the model tests whether a vector lies in
 the span of GF(2) rows by elimination on rows packed into integers. Neither
 change alters a generated vector.
 
-The pieces that dominate were measured on the shared development machine
-beside other builds, without the compiler cache unless a row says otherwise:
+The last complete run before the changes below (`make ci` through `.ci/run`,
+`JOBS=8`, eight cores) took 54 minutes and 25,156 CPU s:
+
+| step | CPU time |
+|---|---|
+| test, with coverage counters | 19,159 s |
+| mutants | 4,552 s |
+| formal | 1,021 s |
+| lint | 384 s |
+| elab | 36 s |
+
+The mutant step now runs each row at the seed recorded in its table (Mutants
+guide, Running), which is seed 1 for every row of this tree. Within `make ci`
+it takes the baseline of each test and seed from the test step's own runs of
+that seed (`MUTANT_BASELINE`), so it builds and runs no unchanged copy. The
+unit builds keep Verilator's C++ files apart (`--output-groups 0`). By default
+Verilator joins them into one file for each compile job, and a mutant copy
+then missed the compiler cache in nearly every file. Now only the files of its
+changed module compile again. Both changes keep every row, test, seed and
+check of the step.
+
+These pieces were measured on the shared development machine while other
+builds ran on it, with coverage counters as in CI:
+
+| piece | before | after | make target |
+|---|---|---|---|
+| engine test build, compiler cache off | 261 CPU s, 38 s of it verilation (2 joined files) | about 248 CPU s, 41 s of it verilation (89 files apart), measured in two parts | the build step of `make test-engine COVERAGE=1` with `CCACHE_DISABLE=1` |
+| the same build after the bank row M44, with the unchanged build in the cache | not measured alone | 24 CPU s of C++ (17 of 89 files compiled again) | the same, on a copy with the row applied |
+| engine test, seed 1 | 60.4 CPU s (joined) | 61.4 CPU s (apart) | seed 1 of `make test-engine COVERAGE=1` |
+| mutant step, 34 rows | 4,552 CPU s (last complete CI run, `JOBS=8`) | 2,528 CPU s, 659 s wall, 34 of 34 passing, run after the unit builds and seed 1 of the eight tests with rows had filled an empty compiler cache | `make mutants COVERAGE=1 MUTANT_BASELINE=build/test JOBS=2` |
+| mutant step with every baseline run in the step, seeds not yet recorded, an empty compiler cache and the first rows still built with joined files | | 3,110 CPU s, 2,740 s wall, 34 of 34 passing | `make mutants COVERAGE=1 JOBS=2` |
+
+The build of the `top_reset` test, whose three seeds run for about a second
+in all, was also compiled at `-O0` in place of `-O1`. It took 121 CPU s
+against 147 CPU s, and its seeds 3.3 CPU s against 0.9 CPU s (build step of
+`make test-top_reset COVERAGE=1`, cache off). That saving is small beside the
+top-level builds, and it was not applied.
+
+Earlier measurements of single pieces, on earlier trees and without the
+compiler cache unless a row says otherwise, are kept for their proportions:
 
 | piece | CPU time | wall time | make target |
 |---|---|---|---|
@@ -162,30 +205,25 @@ beside other builds, without the compiler cache unless a row says otherwise:
 | vectors of the default build, before and after the two Python changes | 759 s, then 450 s | 837 s, then 337 s | `make test-top-vectors` |
 | model tests | 19 s | 36 s | `make test-model` |
 
-A complete run with these changes, on a clean clone with an empty `HOME` and
-nothing else running, passed every step in 65 min 32 s (`make ci` through
-`.ci/run`, `JOBS=8`), over the 60 minutes this release allows. It used 29,656
-CPU s, 7.5 of the 8 cores on average, with the machine 94% busy, so the run is
-limited by its CPU time and not by the order of its work. The test step took
-61 min 28 s and 20,167 CPU s, the mutants 34 min 30 s and 8,002 CPU s beside
-it, the proofs 7 min 36 s and 1,035 CPU s, lint 4 min 37 s and 411 CPU s, and
-elaboration and coverage under a minute. The default top-level build with
-coverage counters took 1,275 s and the one-engine build 808 s. Only less work
-a run brings it nearer 30 minutes: about 80% of a top-level run goes to the
-engines' RTL (known issues), and the mutant step repeats a unit test's build
-and seeds for each row. The estimate made before that run, by part, was:
+No complete run was made on this tree. The estimate below takes the steps of
+the last complete run and puts the mutant step's new figure in place of its
+old one:
 
-| part | CPU time, estimated before the run |
+| step | CPU time, estimated |
 |---|---|
-| lint of the five builds | 400 s |
-| elaboration | under 100 s |
-| proofs | 1,400 s at most |
-| top-level vectors, four folders | 600 s |
-| top-level builds, five | 4,000 to 5,000 s |
-| top-level runs, 78 | 7,000 to 10,000 s |
-| unit builds and seeds | 4,000 to 5,000 s |
-| engine vectors, three builds, generation and 88 runs | 3,000 to 5,000 s |
-| mutants | 3,000 to 6,000 s |
+| test, with coverage counters | 19,159 s |
+| mutants | 2,528 s |
+| formal | 1,021 s |
+| lint | 384 s |
+| elab and coverage | 40 s |
+| in all | 23,132 s |
+
+The run therefore stays above 14,000 CPU s until the test step drops by about
+9,100 s, to about 10,000 s. The top-level builds and runs are the largest part
+of that step, and about 80% of a top-level run goes to the engines' RTL (known
+issues), so clock gating of the engines' datapath is the change expected to
+close most of the gap. Its effect on a complete run was not measured on this
+tree.
 
 ## Measured results
 
