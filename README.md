@@ -184,6 +184,10 @@ builds ran on it, with coverage counters as in CI:
 | mutant step, 34 rows | 4,552 CPU s (last complete CI run, `JOBS=8`) | 2,528 CPU s, 659 s wall, 34 of 34 passing, run after the unit builds and seed 1 of the eight tests with rows had filled an empty compiler cache | `make mutants COVERAGE=1 MUTANT_BASELINE=build/test JOBS=2` |
 | mutant step with every baseline run in the step, seeds not yet recorded, an empty compiler cache and the first rows still built with joined files | | 3,110 CPU s, 2,740 s wall, 34 of 34 passing | `make mutants COVERAGE=1 JOBS=2` |
 
+Of the mutant step's 2,528 CPU s, the six proofs of equivalence took about
+560 s by their own reports (312 s for M18 and 228 s for M21), and the 26
+killed rows the rest, most of it the seven rows of the engine test.
+
 The build of the `top_reset` test, whose three seeds run for about a second
 in all, was also compiled at `-O0` in place of `-O1`. It took 121 CPU s
 against 147 CPU s, and its seeds 3.3 CPU s against 0.9 CPU s (build step of
