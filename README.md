@@ -181,6 +181,7 @@ builds ran on it, with coverage counters as in CI:
 | engine test build, compiler cache off | 261 CPU s, 38 s of it verilation (2 joined files) | about 248 CPU s, 41 s of it verilation (89 files apart), measured in two parts | the build step of `make test-engine COVERAGE=1` with `CCACHE_DISABLE=1` |
 | the same build after the bank row M44, with the unchanged build in the cache | not measured alone | 24 CPU s of C++ (17 of 89 files compiled again) | the same, on a copy with the row applied |
 | engine test, seed 1 | 60.4 CPU s (joined) | 61.4 CPU s (apart) | seed 1 of `make test-engine COVERAGE=1` |
+| builds of the eight unit tests with mutant rows, files apart, and seed 1 of each, from an empty compiler cache | | 940 CPU s, 405 s wall | `make unit-run.<name>.1 COVERAGE=1` for each test |
 | mutant step, 34 rows | 4,552 CPU s (last complete CI run, `JOBS=8`) | 2,528 CPU s, 659 s wall, 34 of 34 passing, run after the unit builds and seed 1 of the eight tests with rows had filled an empty compiler cache | `make mutants COVERAGE=1 MUTANT_BASELINE=build/test JOBS=2` |
 | mutant step with every baseline run in the step, seeds not yet recorded, an empty compiler cache and the first rows still built with joined files | | 3,110 CPU s, 2,740 s wall, 34 of 34 passing | `make mutants COVERAGE=1 JOBS=2` |
 
