@@ -47,6 +47,16 @@ seeds=1\ 2\ 3
 if [ -f "$test_dir/seeds" ]; then
   seeds=$(sed 's/#.*//' "$test_dir/seeds" | tr -s '[:space:]' ' ')
 fi
+# UNIT_SEEDS runs some of the listed seeds, as the mutant step does at a row's killing seed
+if [ -n "${UNIT_SEEDS:-}" ]; then
+  for seed in $UNIT_SEEDS; do
+    if [[ " $seeds " != *" $seed "* ]]; then
+      record "$seed" fail "(seed $seed is not listed for $name)"
+      exit 2
+    fi
+  done
+  seeds=$UNIT_SEEDS
+fi
 [ $mode = run ] && seeds=$2
 for seed in $seeds; do
   if ! [[ $seed =~ ^[1-9][0-9]*$ ]]; then
@@ -97,11 +107,14 @@ build() {
     cache_flags=(-MAKEFLAGS OBJCACHE=ccache)
   fi
 
+  # Verilator joins the C++ files into one file a compile job unless told not to, and a mutant
+  # copy then misses the compiler cache in every joined file. Kept apart, only the files of the
+  # changed module compile again (17 of 89 for a bank row of the engine test).
   local build_log=$out/build.log start
   start=$(date +%s)
   if ! "$verilator" --binary --timing --assert -Wall \
     --x-assign unique --x-initial unique --timescale 1ns/1ps \
-    -j "${UNIT_BUILD_JOBS:-2}" --build-jobs "${UNIT_BUILD_JOBS:-2}" \
+    -j "${UNIT_BUILD_JOBS:-2}" --build-jobs "${UNIT_BUILD_JOBS:-2}" --output-groups 0 \
     "${coverage_flags[@]}" "${cache_flags[@]}" "${opt_flags[@]}" "${extra_flags[@]}" \
     -Irtl -I"$test_dir" \
     --top-module "$top" -Mdir "$out/obj" \
