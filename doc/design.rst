@@ -262,12 +262,12 @@ register files' write mask is tied high.
      - 64 x 768
      - 1 an engine
      - 12 ``fakeregfile_64x64`` side by side
-   * - walker beat tables (``fbp_graph_walker``)
+   * - walker beat tables (``fbp_graph_walker_table``)
      - 1r1w
      - 256 x 44
      - 64 an engine
      - 2 ``fakeregfile_128x64`` deep
-   * - walker prior tables (``fbp_graph_walker``)
+   * - walker prior tables (``fbp_graph_walker_table``)
      - 1r1w
      - 32 x 60
      - 24 an engine

@@ -120,8 +120,11 @@ decode the shipped profiles.
 Table replica
 -------------
 
-The walker keeps the slot headers and the phase headers (mechanism and beat
-counts and the ``continued`` flags) in flops. Beats and priors are held in
+The replica is the walker's submodule ``fbp_graph_walker_table``, which
+holds the tables, their write path and the stage that forms the lane keys,
+and offers the walker a read port for beats and one for priors. The slot
+headers and the phase headers (mechanism and beat counts and the
+``continued`` flags) are kept in flops. Beats and priors are held in
 RAMs behind ``fbp_ram_1r1w``.
 Because the RAMs have no write mask, the beats are stored in 64 RAMs of two
 lanes each (256 words of 70 bits, addressed by profile, phase and beat) and

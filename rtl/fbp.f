@@ -32,6 +32,7 @@ rtl/fbp_fair_sched_order.sv
 rtl/fbp_fair_sched_choice.sv
 rtl/fbp_fair_sched_timetable.sv
 rtl/fbp_fair_sched.sv
+rtl/fbp_graph_walker_table.sv
 rtl/fbp_graph_walker.sv
 rtl/fbp_bp_bank.sv
 rtl/fbp_bp_check_tree.sv
