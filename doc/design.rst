@@ -302,7 +302,7 @@ register files' write mask is tied high.
      - 80 x 64
      - 1
      - 1 ``fakeregfile_128x64``
-   * - lane check table (``fbp_sched_store_check``)
+   * - lane check table (``fbp_sched_store_lanes``)
      - 1r1w
      - 12,288 x 42
      - 1

@@ -8,10 +8,11 @@ activated and holds the pending profile selection of every patch. For the
 checks it keeps its own copy of the slot headers, phase headers, beat lanes
 and detector terms of every slot.
 
-The module is split in two files. ``fbp_sched_store`` holds the AXI front end,
-the table flit output, the slot states, the write responses and the
-selections. ``fbp_sched_store_check`` holds the table copy and the scan that
-runs the checks.
+The module is split in three files. ``fbp_sched_store`` holds the AXI front
+end, the table flit output, the slot states, the write responses and the
+selections. ``fbp_sched_store_check`` holds the headers, the term copy and
+the scan that runs the checks. Its submodule ``fbp_sched_store_lanes`` holds
+the copy of the beat lanes and the three lane stages.
 
 Ports
 -----

@@ -24,6 +24,7 @@ rtl/fbp_det_former_history.sv
 rtl/fbp_det_former_terms.sv
 rtl/fbp_det_former_output.sv
 rtl/fbp_det_former.sv
+rtl/fbp_sched_store_lanes.sv
 rtl/fbp_sched_store_check.sv
 rtl/fbp_sched_store.sv
 rtl/fbp_window_sender.sv

@@ -7,6 +7,7 @@ rtl/fbp_ram_1r1w.sv
 rtl/fbp_ram_regfile.sv
 rtl/fbp_reset_check.sv
 rtl/fbp_eb_buffer.sv
+rtl/fbp_sched_store_lanes.sv
 rtl/fbp_sched_store_check.sv
 rtl/fbp_sched_store.sv
 dv/unit/sched_store/lint.vlt
