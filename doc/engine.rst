@@ -152,6 +152,18 @@ slot header, phase header, beat and prior kinds and ignores the others. A
 fence passes the same register stage as the beats and is acknowledged two
 cycles after it is accepted, after every earlier table write.
 
+Walker clocks
+~~~~~~~~~~~~~
+
+The walker has a second clock input, ``issue_clk_i``, for its issue side:
+the slot counter and restart legs, ``gamma_q``, the registered beat read,
+``issue_q``, the per-lookback registers, the slot's detector bits and every
+per-beat output register. The table replica, the copy of the tags and window
+length, the window layout and the prior reads run on ``clk_i``, so a table
+write, a job's load and its initialisation never need the issue clock. The
+beat RAMs read on ``clk_i`` with their enable and address taken from issue
+registers. ``fbp_engine`` connects ``issue_clk_i`` to ``clk_i``.
+
 Job reception and initialisation
 --------------------------------
 

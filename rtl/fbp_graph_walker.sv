@@ -15,6 +15,8 @@ module fbp_graph_walker #(
     localparam int unsigned WindowDets = MaxSlots * fbp_pkg::DETS_PER_ROUND
 ) (
     input logic clk_i,
+    // the beat issue runs on its own clock, which may stop while the walker is idle
+    input logic issue_clk_i,
     input logic rst_ni,
 
     // table replica
@@ -268,6 +270,10 @@ module fbp_graph_walker #(
 
   assign slot_mechs_o = slot_mechs[MaxSlots-1:0];
 
+  // Everything from the slot counter to the lane outputs is the issue side and runs on
+  // issue_clk_i. The tables, the job's layout and the prior reads stay on clk_i, so that
+  // table writes and a job's load and initialisation need no issue clock.
+
   // slot counter of the running iteration and the restart legs
   localparam int unsigned LegW = $clog2(RESTART_LEGS);
 
@@ -293,7 +299,7 @@ module fbp_graph_walker #(
       && legs[next_leg].iterations != '0;
 
   // the resume comes a cycle ahead from a register of the control and is registered again here
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge issue_clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       resume_q <= 1'b0;
     end else begin
@@ -301,7 +307,7 @@ module fbp_graph_walker #(
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge issue_clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       running_q   <= 1'b0;
       bubble_q    <= 1'b0;
@@ -352,7 +358,7 @@ module fbp_graph_walker #(
   // gamma leaves a register, and the banks need it only a slot switch later
   logic [GAMMA_W-1:0] gamma_q;
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge issue_clk_i) begin
     gamma_q <= legs[leg_q].gamma;
   end
 
@@ -396,7 +402,7 @@ module fbp_graph_walker #(
   assign read_restart = !stop_i && (start_i || resume_q || (!bubble_q && wrap));
   assign read_advance = !stop_i && !start_i && !resume_q && !bubble_q && running_q && !wrap;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge issue_clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_slot_q      <= '0;
       read_addr_q      <= '0;
@@ -413,7 +419,8 @@ module fbp_graph_walker #(
   end
 
   // A stop does not gate the RAM read, to keep it off the enable pins. The beat it reads
-  // leaves the walker invalid.
+  // leaves the walker invalid. The beat RAMs read on clk_i, so while the issue clock is
+  // stopped they go on reading with the enable it left, and nothing takes their output.
   logic issue_beat;
   logic issue_slot_valid;
 
@@ -446,7 +453,7 @@ module fbp_graph_walker #(
   assign issue_index = BEAT_W'(position_q - slot_start[read_slot_q]);
   assign issue_continued = BeatSlots'(slot_continued[read_slot_q]);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge issue_clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_q <= '0;
     end else begin
@@ -469,7 +476,7 @@ module fbp_graph_walker #(
   logic [Lookbacks-1:0] back_swap_q;
   logic [Lookbacks-1:0][15:0] back_mechs_q;
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge issue_clk_i) begin
     for (int k = 0; k < Lookbacks; k++) begin
       back_before_q[k] <= 32'(k) > 32'(read_slot_q);
       back_start_q[k]  <= LOOKBACK_W'(k) > tags_q[read_slot_q].since_start;
@@ -490,7 +497,7 @@ module fbp_graph_walker #(
   logic [DETS_PER_ROUND-1:0] slot_syndrome_q;
   logic [DETS_PER_ROUND-1:0] slot_enable_q;
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge issue_clk_i) begin
     slot_syndrome_q <= syndrome_i[DETS_PER_ROUND*read_slot_q+:DETS_PER_ROUND];
     slot_enable_q   <= enable_i[DETS_PER_ROUND*read_slot_q+:DETS_PER_ROUND];
   end
@@ -531,7 +538,7 @@ module fbp_graph_walker #(
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge issue_clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_valid_o <= 1'b0;
       beat_valid_o <= 1'b0;
@@ -543,7 +550,7 @@ module fbp_graph_walker #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge issue_clk_i) begin
     beat_row_o <= issue_q.row;
     beat_alpha_o <= slot_alpha[issue_q.slot];
     beat_iter_start_o <= issue_q.iter_start;
@@ -626,7 +633,7 @@ module fbp_graph_walker #(
   assign top_lane = beat_lanes[Lanes-1];
   assign bottom_lane = beat_lanes[0];
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge issue_clk_i) begin
     top_det_q <= top_lane.det;
   end
 
