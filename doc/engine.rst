@@ -133,9 +133,10 @@ by profile and phase). A lane is stored in 35 bits: its 22 bits without the
 reserved ones, its bank key (8 bits) and its quotient (5 bits). The RAM
 wrapper builds each beat RAM from four macros of 128 by 64 bits.
 
-A beat flit passes one register stage on the write path before it reaches
-the beat RAMs, and in the flit's cycle each of its two lanes gets its key and
-quotient. The mechanism is reduced by two compare-and-subtract steps,
+Every table flit is registered as it enters the replica (``table_valid_q``,
+``table_flit_q``), so no logic of the walker lies behind its table ports. A
+beat then passes a second register stage before it reaches the beat RAMs, and
+between the two each of its two lanes gets its key and quotient. The mechanism is reduced by two compare-and-subtract steps,
 ``289 back`` is split into a bank part and a row part that are constants for
 each lookback, and one borrow joins the two, so the write path has no divide
 and no long carry. The table takes beat words of up to 8 beats a phase
@@ -149,8 +150,10 @@ Table writes use the write ports only and the walker and the initialisation
 use the read ports only, so a table write never waits for the decoder and
 ``table_ready_o`` is high in every cycle after reset. The engine takes the
 slot header, phase header, beat and prior kinds and ignores the others. A
-fence passes the same register stage as the beats and is acknowledged two
-cycles after it is accepted, after every earlier table write.
+fence is acknowledged from a register two cycles after it is accepted. A beat
+accepted in the cycle before the fence is written at the end of the cycle
+before the acknowledgement, so a read in the acknowledgement's cycle already
+sees it, and flits of the other kinds are written a cycle sooner than beats.
 
 Walker clocks
 ~~~~~~~~~~~~~
@@ -185,8 +188,11 @@ mechanism, and a slot writes at most two entries of a bank, so
 initialisation needs no crossbar. The control issues the prior reads with
 the load, two cycles after the tags arrive, from a slot register of its own,
 apart from the count that ends the initialisation. The walker registers each
-read with its slot and RAM address and reads the prior RAMs from these
-registers. It passes the registered read on to the datapath as the
+read with its slot and takes its RAM address from the copy of the tags, so
+that ``tags_i`` drives nothing but that copy. The first read, of slot 0,
+comes with the load, before the copy holds the job's tags, and is addressed
+from slot 0 of the copy in the next cycle. Every later read is registered
+with its address. It passes the registered read on to the datapath as the
 initialisation request, with the slot's mechanism count from its phase
 table, a cycle before the priors arrive. The datapath registers the request,
 masks the priors with the mechanisms below the count as they arrive, and
@@ -638,14 +644,18 @@ cycle counts.
      - registered in
      - cycle
      - worst slack into the register (ps)
+   * - table flit and valid
+     - walker ``table_flit_q``, ``table_valid_q``, sent from the table network's last channel stage
+     - table writes land a cycle later, and the fence acknowledgement stays two cycles after the fence is accepted
+     - not measured on this tree
    * - load, tags and window length
      - walker ``load_q``, ``tags_q``, ``window_rounds_q``, sent from the control's ``load_out_q``, ``tags_out_q``, ``window_out_q``
      - the layout follows a cycle later, long before a job can start
      - 1,475, 1,474 (``slot_mechs_q`` behind them 645)
    * - prior read and its slot
      - walker ``prior_read_q``, ``prior_slot_q``, ``prior_addr_q``
-     - the control issues a job's reads with the load
-     - 1,147 (prior RAM read registers behind them 468)
+     - the control issues a job's reads with the load, and the first takes its address from the walker's ``tags_q`` a cycle later
+     - 1,147 (prior RAM read registers behind them 468), measured while ``prior_addr_q`` was taken from ``tags_i``
    * - mechanism count of the request
      - datapath ``init_count_q``
      - the priors are masked as they arrive, a cycle later
@@ -701,8 +711,14 @@ control's history bits into the datapath (-6.2 ps at ``history_i``) and the
 walker's lane classes into it (-6.1 ps at ``lane_active_i``). Before the
 banks grew, this estimate met with 15 ps (829,011 cells).
 
-In the full-size synthesis (``make synth SYNTH_TOP=fbp_top``) of the tree
-before this change, the latest engine border was -41.5 ps, from the control's
-``tags_q`` to the walker's ``tags_i``. The control now sends the tags, window
-length and load from registers of their own (Job reception and
-initialisation). The full-size synthesis has not been run on this change.
+In the last full-size synthesis (``make synth SYNTH_TOP=fbp_top``), every
+late path crossed a port of the walker: from the table network's
+``head_flit_q`` to ``table_flit_i`` (-58 ps), from the control's
+``tags_out_q`` to ``tags_i`` (-14.6 ps), and from the walker's output
+registers to ``slot_valid_o`` and ``lane_history_o`` (-14.7 ps). The walker
+now registers the table flit and its valid as they enter, and ``tags_i``
+drives only the walker's copy of the tags (Table replica, Job reception and
+initialisation), so neither port has logic behind it. ``slot_valid_o`` and
+``lane_history_o`` already leave registers, and the logic behind them lies
+in the datapath, which is unchanged. The full-size synthesis has not been run
+on this change.

@@ -105,7 +105,7 @@ module fbp_graph_walker #(
   logic [BeatAddrW-1:0] beat_read_addr;
   lane_store_t [Lanes-1:0] beat_lanes;
   logic prior_read_q;
-  logic [PriorAddrW-1:0] prior_addr_q;
+  logic [PriorAddrW-1:0] prior_addr;
   logic [PRIOR_WORDS-1:0][PriorWordW-1:0] prior_words;
 
   fbp_graph_walker_table #(
@@ -128,7 +128,7 @@ module fbp_graph_walker #(
       .beat_read_addr_i (beat_read_addr),
       .beat_lanes_o     (beat_lanes),
       .prior_read_i     (prior_read_q),
-      .prior_addr_i     (prior_addr_q),
+      .prior_addr_i     (prior_addr),
       .prior_words_o    (prior_words)
   );
 
@@ -136,6 +136,7 @@ module fbp_graph_walker #(
   // tables and slot search. They change only while the walker is idle.
   fbp_slot_tag_t [MaxSlots-1:0] tags_q;
   window_t window_rounds_q;
+  logic load_q;
 
   always_ff @(posedge clk_i) begin
     tags_q <= tags_i;
@@ -144,6 +145,7 @@ module fbp_graph_walker #(
 
   // prior reads, one window slot a cycle
   logic [SlotW-1:0] prior_slot_q;
+  logic [PriorAddrW-1:0] prior_addr_q;
   logic prior_in_window_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -154,26 +156,30 @@ module fbp_graph_walker #(
     end
   end
 
+  // The first read of a job, of slot 0, comes with the load, a cycle before the copy of the
+  // tags holds the job's. It takes slot 0 of the copy in the next cycle, so that the tags
+  // reach no logic ahead of their register. A phase past the profile's count reads a zero
+  // mechanism count from the phase table.
   always_ff @(posedge clk_i) begin
     prior_slot_q <= prior_slot_i;
-    prior_addr_q <= {tags_i[prior_slot_i].profile, tags_i[prior_slot_i].phase};
-    prior_in_window_q <= 32'(prior_slot_i) < 32'(window_rounds_i)
-        && 32'(tags_i[prior_slot_i].phase) < Phases;
+    prior_addr_q <= {tags_q[prior_slot_i].profile, tags_q[prior_slot_i].phase};
+    prior_in_window_q <= load_i || 32'(prior_slot_i) < 32'(window_rounds_q);
   end
+
+  assign prior_addr = load_q ? {tags_q[0].profile, tags_q[0].phase} : prior_addr_q;
 
   // The mechanism count comes from the phase table rather than the slot registers, which
   // the first prior read of a job overtakes.
   assign init_o = prior_read_q;
   assign init_slot_o = prior_slot_q;
   assign init_mechs_o = prior_in_window_q
-      ? phase_mechs_q[prior_addr_q[PHASE_W+:PROFILE_W]][prior_addr_q[PHASE_W-1:0]] : '0;
+      ? phase_mechs_q[prior_addr[PHASE_W+:PROFILE_W]][prior_addr[PHASE_W-1:0]] : '0;
   assign priors_o = prior_words;
 
   // window layout: counts a cycle after the load, slot bounds a cycle later, window and
   // iteration length in the cycle after that
   logic [Slots-1:0][BEAT_W:0] slot_beats_d;
   logic [Slots-1:0][BEAT_W:0] slot_beats_q;
-  logic load_q;
   logic layout_q;
   logic length_q;
   logic [Slots-1:0][15:0] slot_mechs_d;
@@ -669,6 +675,13 @@ module fbp_graph_walker #(
       running_q |-> read_slot_q == position_slots[SlotW-1:0]
       && read_in_window_q == (position_q < window_beats_q)
       && read_addr_q[BEAT_W-1:0] == BEAT_W'(position_q - slot_start[read_slot_q]));
+  // the first prior read of a job is that of slot 0 and comes with the load
+  load_first_read_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load_i |-> prior_read_i && prior_slot_i == '0);
+  prior_phase_zero_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      prior_read_q && 32'(prior_addr[PHASE_W-1:0]) >= Phases |-> init_mechs_o == '0);
   start_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !running_q && !bubble_q);
   layout_before_start_a :

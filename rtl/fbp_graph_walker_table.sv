@@ -31,7 +31,7 @@ module fbp_graph_walker_table
     output logic        fence_ack_o,
 
     // headers, read by the layout and the initialisation
-    output fbp_slot_header_t [PROFILES-1:0]                                       slot_header_o,
+    output fbp_slot_header_t [PROFILES-1:0]                                      slot_header_o,
     output logic             [PROFILES-1:0][PhaseSlots-1:0][               15:0] phase_mechs_o,
     output logic             [PROFILES-1:0][PhaseSlots-1:0][           BEAT_W:0] phase_beats_o,
     output logic             [PROFILES-1:0][PhaseSlots-1:0][BEATS_PER_SLICE-1:0] phase_continued_o,
@@ -111,27 +111,43 @@ module fbp_graph_walker_table
     return stored;
   endfunction
 
-  // table writes, the read ports of the replica never contend with them
-  fbp_table_kind_e table_kind;
-  logic table_fire;
-  logic phase_ok;
+  // Every table flit is registered as it enters, so that no logic of the replica hangs on
+  // the ports. Ready is high in every cycle after reset, so the register needs no stall.
   logic ready_q;
-  logic write_fence_q;
-  logic fence_q;
-
-  assign table_kind = table_flit_i.kind;
-  assign table_fire = table_valid_i && ready_q;
-  assign phase_ok   = 32'(table_flit_i.phase) < Phases;
+  logic table_valid_q;
+  table_flit_t table_flit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q       <= 1'b0;
-      write_fence_q <= 1'b0;
-      fence_q       <= 1'b0;
+      table_valid_q <= 1'b0;
     end else begin
       ready_q       <= 1'b1;
-      write_fence_q <= table_fire && table_kind == TABLE_FENCE;
-      fence_q       <= write_fence_q;
+      table_valid_q <= table_valid_i && ready_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    table_flit_q <= table_flit_i;
+  end
+
+  // table writes, the read ports of the replica never contend with them
+  fbp_table_kind_e table_kind;
+  logic table_fire;
+  logic phase_ok;
+  logic fence_q;
+
+  assign table_kind = table_flit_q.kind;
+  assign table_fire = table_valid_q;
+  assign phase_ok   = 32'(table_flit_q.phase) < Phases;
+
+  // The acknowledgement leaves its register two cycles after the fence is accepted, which
+  // is the first cycle in which a read sees a beat accepted in the cycle before the fence.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fence_q <= 1'b0;
+    end else begin
+      fence_q <= table_fire && table_kind == TABLE_FENCE;
     end
   end
 
@@ -145,7 +161,7 @@ module fbp_graph_walker_table
   logic [BEAT_W:0] header_beats;
   logic [BEATS_PER_SLICE-1:0] header_continued;
 
-  assign table_header = fbp_phase_header_t'(table_flit_i.data);
+  assign table_header = fbp_phase_header_t'(table_flit_q.data);
   assign header_beats = (table_header.beats > 8'(IMAGE_BEATS)) ? (BEAT_W + 1)'(IMAGE_BEATS)
                                                                : table_header.beats[BEAT_W:0];
 
@@ -175,12 +191,12 @@ module fbp_graph_walker_table
       end
     end else if (table_fire) begin
       if (table_kind == TABLE_SLOT_HEADER) begin
-        slot_header_q[table_flit_i.profile] <= fbp_slot_header_t'(table_flit_i.data);
+        slot_header_q[table_flit_q.profile] <= fbp_slot_header_t'(table_flit_q.data);
       end
       if (table_kind == TABLE_PHASE_HEADER && phase_ok) begin
-        phase_mechs_q[table_flit_i.profile][table_flit_i.phase] <= table_header.mechanisms;
-        phase_beats_q[table_flit_i.profile][table_flit_i.phase] <= header_beats;
-        phase_continued_q[table_flit_i.profile][table_flit_i.phase] <= header_continued;
+        phase_mechs_q[table_flit_q.profile][table_flit_q.phase] <= table_header.mechanisms;
+        phase_beats_q[table_flit_q.profile][table_flit_q.phase] <= header_beats;
+        phase_continued_q[table_flit_q.profile][table_flit_q.phase] <= header_continued;
       end
     end
   end
@@ -196,8 +212,7 @@ module fbp_graph_walker_table
     end
   end
 
-  // Beat writes pass a register stage that holds the lanes with their keys and quotients.
-  // The fence acknowledgement passes the same stage, so it still follows every earlier write.
+  // beat writes, lanes registered with their keys and quotients
   logic beat_write;
   logic write_q;
   logic [BeatAddrW-1:0] write_addr_q;
@@ -205,7 +220,7 @@ module fbp_graph_walker_table
   logic [2*LaneStoreW-1:0] write_data_q;
 
   assign beat_write = table_fire && table_kind == TABLE_BEATS && phase_ok
-      && table_flit_i.index < TABLE_INDEX_W'(IMAGE_BEATS * BeatWords);
+      && table_flit_q.index < TABLE_INDEX_W'(IMAGE_BEATS * BeatWords);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -218,12 +233,12 @@ module fbp_graph_walker_table
   always_ff @(posedge clk_i) begin
     if (beat_write) begin
       write_addr_q <= {
-        table_flit_i.profile, table_flit_i.phase, table_flit_i.index[ColumnW+:BEAT_W]
+        table_flit_q.profile, table_flit_q.phase, table_flit_q.index[ColumnW+:BEAT_W]
       };
-      write_column_q <= table_flit_i.index[ColumnW-1:0];
+      write_column_q <= table_flit_q.index[ColumnW-1:0];
       write_data_q <= {
-        pack_lane(table_flit_i.data[2*LANE_WORD_W-1:LANE_WORD_W]),
-        pack_lane(table_flit_i.data[LANE_WORD_W-1:0])
+        pack_lane(table_flit_q.data[2*LANE_WORD_W-1:LANE_WORD_W]),
+        pack_lane(table_flit_q.data[LANE_WORD_W-1:0])
       };
     end
   end
@@ -255,7 +270,7 @@ module fbp_graph_walker_table
   for (genvar c = 0; c < PRIOR_WORDS; c++) begin : g_prior_ram
     logic write;
     assign write = table_fire && table_kind == TABLE_PRIORS && phase_ok
-        && 32'(table_flit_i.index) == c;
+        && 32'(table_flit_q.index) == c;
 
     fbp_ram_1r1w #(
         .WIDTH(PriorWordW),
@@ -263,8 +278,8 @@ module fbp_graph_walker_table
     ) u_ram (
         .clk_i       (clk_i),
         .write_i     (write),
-        .write_addr_i({table_flit_i.profile, table_flit_i.phase}),
-        .write_data_i(table_flit_i.data[PriorWordW-1:0]),
+        .write_addr_i({table_flit_q.profile, table_flit_q.phase}),
+        .write_data_i(table_flit_q.data[PriorWordW-1:0]),
         .read_i      (prior_read_i),
         .read_addr_i (prior_addr_i),
         .read_data_o (prior_words_o[c])
@@ -289,7 +304,7 @@ module fbp_graph_walker_table
   beat_index_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       table_fire && table_kind == TABLE_BEATS
-      |-> table_flit_i.index < TABLE_INDEX_W'(IMAGE_BEATS * BeatWords));
+      |-> table_flit_q.index < TABLE_INDEX_W'(IMAGE_BEATS * BeatWords));
 `endif
 
 endmodule
