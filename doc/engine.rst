@@ -136,10 +136,10 @@ wrapper builds each beat RAM from four macros of 128 by 64 bits.
 Every table flit is registered as it enters the replica (``table_valid_q``,
 ``table_flit_q``), so no logic of the walker lies behind its table ports. A
 beat then passes a second register stage before it reaches the beat RAMs, and
-between the two each of its two lanes gets its key and quotient. The mechanism is reduced by two compare-and-subtract steps,
-``289 back`` is split into a bank part and a row part that are constants for
-each lookback, and one borrow joins the two, so the write path has no divide
-and no long carry. The table takes beat words of up to 8 beats a phase
+between the two each of its two lanes gets its key and quotient. The
+mechanism is reduced by two compare-and-subtract steps, ``289 back`` is split
+into a bank part and a row part that are constants for each lookback, and one
+borrow joins the two, so the write path has no divide and no long carry. The table takes beat words of up to 8 beats a phase
 (``IMAGE_BEATS``), because the store accepts an image before its activation
 check refuses a slice of more than 7 beats, and the walker asserts that no
 beat flit past beat 7 arrives (``beat_index_a``). It also asserts that no
