@@ -628,6 +628,13 @@ the figure of ``post_q``. The estimate buffers both nets and meets. The walker
 takes the continued flag of a beat from the slot counter and the flags latched
 with the load, never from ``read_addr_q``, to keep that flag off this net.
 
+The figures above are from the tree before the walker's table ports and tags
+were registered. On this tree the same run meets the clock with 3 ps to spare
+(985,310 cells, 138,540 of them registers). Its latest path runs from the
+walker's ``beat_slot_o`` to a bank's ``bank_entry_q`` (``R - 1``), 0.2 ps as
+written, and ``post_q`` is -182 ps as written. The first four rows of the
+next table were measured in this run, and the others in the run above.
+
 Registered borders
 ~~~~~~~~~~~~~~~~~~
 
@@ -647,19 +654,19 @@ cycle counts.
    * - table flit and valid
      - walker ``table_flit_q``, ``table_valid_q``, sent from the table network's last channel stage
      - table writes land a cycle later, and the fence acknowledgement stays two cycles after the fence is accepted
-     - not measured on this tree
+     - 1,157 from the port, with the SDC's input delay
    * - load, tags and window length
      - walker ``load_q``, ``tags_q``, ``window_rounds_q``, sent from the control's ``load_out_q``, ``tags_out_q``, ``window_out_q``
      - the layout follows a cycle later, long before a job can start
-     - 1,475, 1,474 (``slot_mechs_q`` behind them 645)
+     - 1,462, 1,495 (``slot_mechs_q`` behind them 625)
    * - prior read and its slot
      - walker ``prior_read_q``, ``prior_slot_q``, ``prior_addr_q``
      - the control issues a job's reads with the load, and the first takes its address from the walker's ``tags_q`` a cycle later
-     - 1,147 (prior RAM read registers behind them 468), measured while ``prior_addr_q`` was taken from ``tags_i``
+     - 1,152 (prior RAM read registers behind them 337, from ``load_q`` through the first read's address)
    * - mechanism count of the request
      - datapath ``init_count_q``
      - the priors are masked as they arrive, a cycle later
-     - 923 (``init_prior_q`` behind it 627)
+     - 777 from ``load_q`` (``init_prior_q`` behind it 556)
    * - detector bits of the beat's slot
      - walker ``slot_syndrome_q``, ``slot_enable_q``
      - taken with the beat read, beside ``issue_q``
