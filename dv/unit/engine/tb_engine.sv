@@ -77,6 +77,22 @@ module tb_engine #(
     end
   end
 
+  // fence acknowledgement, one pulse two cycles after each fence is accepted
+  logic [1:0] fence_taken_q;
+  int unsigned fences_acked;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fence_taken_q <= '0;
+    end else begin
+      fence_taken_q <= {fence_taken_q[0], table_valid && table_ready && table_flit.kind == TABLE_FENCE};
+      if (fence_ack !== fence_taken_q[1]) begin
+        $fatal(1, "fence_ack %b at cycle %0d, expected %b", fence_ack, cycle, fence_taken_q[1]);
+      end
+      if (fence_ack) fences_acked++;
+    end
+  end
+
   // job watchdog, counted from the job's last flit without the cycles in which the result port
   // holds an offered flit, so that a deliberate hold cannot fire it; the longest job allowed
   // (63 iterations of 56 beats, three leg switches, the drain and the unload ahead) takes about
@@ -1903,6 +1919,7 @@ module tb_engine #(
     jobs_sent = 0;
     jobs_ended = 0;
     results_checked = 0;
+    fences_acked = 0;
     bank_beats_checked = 0;
     bank_check_on = 0;
     iteration_pulses = 0;
@@ -1946,6 +1963,7 @@ module tb_engine #(
     if ($value$plusargs("vectors=%s", vector_dir)) test_vectors(vector_dir);
 
     if (results_checked == 0) $fatal(1, "no result was checked");
+    if (fences_acked == 0) $fatal(1, "no fence was acknowledged");
     if (test_name == "all" && syndrome_checks == 0) begin
       $fatal(1, "no check of a converged result was evaluated");
     end
