@@ -718,6 +718,16 @@ control's history bits into the datapath (-6.2 ps at ``history_i``) and the
 walker's lane classes into it (-6.1 ps at ``lane_active_i``). Before the
 banks grew, this estimate met with 15 ps (829,011 cells).
 
+On this tree, with the walker's table ports and tags registered, the same run
+meets with 20 ps to spare (985,859 cells, 138,605 of them registers), and its
+latest path is the same. The table flit and ``tags_i`` are no longer among the
+latest port paths, and ``table_valid_i`` reaches its register with 56 ps to
+spare. The walker's ``slot_valid_o`` (-15.1 ps) and ``lane_history_o``
+(-14.3 ps) and the datapath's ``decision_o`` (-12.3 ps) are still late. The
+mechanism count of the initialisation request now leaves the walker through
+the first read's address select and meets at the datapath's
+``init_request_mechs_i`` by 4 ps.
+
 In the last full-size synthesis (``make synth SYNTH_TOP=fbp_top``), every
 late path crossed a port of the walker: from the table network's
 ``head_flit_q`` to ``table_flit_i`` (-58 ps), from the control's
