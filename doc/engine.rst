@@ -120,8 +120,11 @@ decode the shipped profiles.
 Table replica
 -------------
 
-The walker keeps the slot headers and the phase headers (mechanism and beat
-counts and the ``continued`` flags) in flops. Beats and priors are held in
+The replica is the walker's submodule ``fbp_graph_walker_table``, which
+holds the tables, their write path and the stage that forms the lane keys,
+and offers the walker a read port for beats and one for priors. The slot
+headers and the phase headers (mechanism and beat counts and the
+``continued`` flags) are kept in flops. Beats and priors are held in
 RAMs behind ``fbp_ram_1r1w``.
 Because the RAMs have no write mask, the beats are stored in 64 RAMs of two
 lanes each (256 words of 70 bits, addressed by profile, phase and beat) and
@@ -130,12 +133,13 @@ by profile and phase). A lane is stored in 35 bits: its 22 bits without the
 reserved ones, its bank key (8 bits) and its quotient (5 bits). The RAM
 wrapper builds each beat RAM from four macros of 128 by 64 bits.
 
-A beat flit passes one register stage on the write path before it reaches
-the beat RAMs, and in the flit's cycle each of its two lanes gets its key and
-quotient. The mechanism is reduced by two compare-and-subtract steps,
-``289 back`` is split into a bank part and a row part that are constants for
-each lookback, and one borrow joins the two, so the write path has no divide
-and no long carry. The table takes beat words of up to 8 beats a phase
+Every table flit is registered as it enters the replica (``table_valid_q``,
+``table_flit_q``), so no logic of the walker lies behind its table ports. A
+beat then passes a second register stage before it reaches the beat RAMs, and
+between the two each of its two lanes gets its key and quotient. The
+mechanism is reduced by two compare-and-subtract steps, ``289 back`` is split
+into a bank part and a row part that are constants for each lookback, and one
+borrow joins the two, so the write path has no divide and no long carry. The table takes beat words of up to 8 beats a phase
 (``IMAGE_BEATS``), because the store accepts an image before its activation
 check refuses a slice of more than 7 beats, and the walker asserts that no
 beat flit past beat 7 arrives (``beat_index_a``). It also asserts that no
@@ -146,8 +150,22 @@ Table writes use the write ports only and the walker and the initialisation
 use the read ports only, so a table write never waits for the decoder and
 ``table_ready_o`` is high in every cycle after reset. The engine takes the
 slot header, phase header, beat and prior kinds and ignores the others. A
-fence passes the same register stage as the beats and is acknowledged two
-cycles after it is accepted, after every earlier table write.
+fence is acknowledged from a register two cycles after it is accepted. A beat
+accepted in the cycle before the fence is written at the end of the cycle
+before the acknowledgement, so a read in the acknowledgement's cycle already
+sees it, and flits of the other kinds are written a cycle sooner than beats.
+
+Walker clocks
+~~~~~~~~~~~~~
+
+The walker has a second clock input, ``issue_clk_i``, for its issue side:
+the slot counter and restart legs, ``gamma_q``, the registered beat read,
+``issue_q``, the per-lookback registers, the slot's detector bits and every
+per-beat output register. The table replica, the copy of the tags and window
+length, the window layout and the prior reads run on ``clk_i``, so a table
+write, a job's load and its initialisation never need the issue clock. The
+beat RAMs read on ``clk_i`` with their enable and address taken from issue
+registers. ``fbp_engine`` connects ``issue_clk_i`` to ``clk_i``.
 
 Job reception and initialisation
 --------------------------------
@@ -170,8 +188,11 @@ mechanism, and a slot writes at most two entries of a bank, so
 initialisation needs no crossbar. The control issues the prior reads with
 the load, two cycles after the tags arrive, from a slot register of its own,
 apart from the count that ends the initialisation. The walker registers each
-read with its slot and RAM address and reads the prior RAMs from these
-registers. It passes the registered read on to the datapath as the
+read with its slot and takes its RAM address from the copy of the tags, so
+that ``tags_i`` drives nothing but that copy. The first read, of slot 0,
+comes with the load, before the copy holds the job's tags, and is addressed
+from slot 0 of the copy in the next cycle. Every later read is registered
+with its address. It passes the registered read on to the datapath as the
 initialisation request, with the slot's mechanism count from its phase
 table, a cycle before the priors arrive. The datapath registers the request,
 masks the priors with the mechanisms below the count as they arrive, and
@@ -668,6 +689,13 @@ the figure of ``post_q``. The estimate buffers both nets and meets. The walker
 takes the continued flag of a beat from the slot counter and the flags latched
 with the load, never from ``read_addr_q``, to keep that flag off this net.
 
+The figures above are from the tree before the walker's table ports and tags
+were registered. On this tree the same run meets the clock with 3 ps to spare
+(985,310 cells, 138,540 of them registers). Its latest path runs from the
+walker's ``beat_slot_o`` to a bank's ``bank_entry_q`` (``R - 1``), 0.2 ps as
+written, and ``post_q`` is -182 ps as written. The first four rows of the
+next table were measured in this run, and the others in the run above.
+
 Registered borders
 ~~~~~~~~~~~~~~~~~~
 
@@ -684,18 +712,22 @@ cycle counts.
      - registered in
      - cycle
      - worst slack into the register (ps)
+   * - table flit and valid
+     - walker ``table_flit_q``, ``table_valid_q``, sent from the table network's last channel stage
+     - table writes land a cycle later, and the fence acknowledgement stays two cycles after the fence is accepted
+     - 1,157 from the port, with the SDC's input delay
    * - load, tags and window length
      - walker ``load_q``, ``tags_q``, ``window_rounds_q``, sent from the control's ``load_out_q``, ``tags_out_q``, ``window_out_q``
      - the layout follows a cycle later, long before a job can start
-     - 1,475, 1,474 (``slot_mechs_q`` behind them 645)
+     - 1,462, 1,495 (``slot_mechs_q`` behind them 625)
    * - prior read and its slot
      - walker ``prior_read_q``, ``prior_slot_q``, ``prior_addr_q``
-     - the control issues a job's reads with the load
-     - 1,147 (prior RAM read registers behind them 468)
+     - the control issues a job's reads with the load, and the first takes its address from the walker's ``tags_q`` a cycle later
+     - 1,152 (prior RAM read registers behind them 337, from ``load_q`` through the first read's address)
    * - mechanism count of the request
      - datapath ``init_count_q``
      - the priors are masked as they arrive, a cycle later
-     - 923 (``init_prior_q`` behind it 627)
+     - 777 from ``load_q`` (``init_prior_q`` behind it 556)
    * - detector bits of the beat's slot
      - walker ``slot_syndrome_q``, ``slot_enable_q``
      - taken with the beat read, beside ``issue_q``
@@ -747,8 +779,24 @@ control's history bits into the datapath (-6.2 ps at ``history_i``) and the
 walker's lane classes into it (-6.1 ps at ``lane_active_i``). Before the
 banks grew, this estimate met with 15 ps (829,011 cells).
 
-In the full-size synthesis (``make synth SYNTH_TOP=fbp_top``) of the tree
-before this change, the latest engine border was -41.5 ps, from the control's
-``tags_q`` to the walker's ``tags_i``. The control now sends the tags, window
-length and load from registers of their own (Job reception and
-initialisation). The full-size synthesis has not been run on this change.
+On this tree, with the walker's table ports and tags registered, the same run
+meets with 20 ps to spare (985,859 cells, 138,605 of them registers), and its
+latest path is the same. The table flit and ``tags_i`` are no longer among the
+latest port paths, and ``table_valid_i`` reaches its register with 56 ps to
+spare. The walker's ``slot_valid_o`` (-15.1 ps) and ``lane_history_o``
+(-14.3 ps) and the datapath's ``decision_o`` (-12.3 ps) are still late. The
+mechanism count of the initialisation request now leaves the walker through
+the first read's address select and meets at the datapath's
+``init_request_mechs_i`` by 4 ps.
+
+In the last full-size synthesis (``make synth SYNTH_TOP=fbp_top``), every
+late path crossed a port of the walker: from the table network's
+``head_flit_q`` to ``table_flit_i`` (-58 ps), from the control's
+``tags_out_q`` to ``tags_i`` (-14.6 ps), and from the walker's output
+registers to ``slot_valid_o`` and ``lane_history_o`` (-14.7 ps). The walker
+now registers the table flit and its valid as they enter, and ``tags_i``
+drives only the walker's copy of the tags (Table replica, Job reception and
+initialisation), so neither port has logic behind it. ``slot_valid_o`` and
+``lane_history_o`` already leave registers, and the logic behind them lies
+in the datapath, which is unchanged. The full-size synthesis has not been run
+on this change.

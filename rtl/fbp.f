@@ -24,6 +24,7 @@ rtl/fbp_det_former_history.sv
 rtl/fbp_det_former_terms.sv
 rtl/fbp_det_former_output.sv
 rtl/fbp_det_former.sv
+rtl/fbp_sched_store_lanes.sv
 rtl/fbp_sched_store_check.sv
 rtl/fbp_sched_store.sv
 rtl/fbp_window_sender.sv
@@ -32,6 +33,7 @@ rtl/fbp_fair_sched_order.sv
 rtl/fbp_fair_sched_choice.sv
 rtl/fbp_fair_sched_timetable.sv
 rtl/fbp_fair_sched.sv
+rtl/fbp_graph_walker_table.sv
 rtl/fbp_graph_walker.sv
 rtl/fbp_bp_bank.sv
 rtl/fbp_bp_check_tree.sv
