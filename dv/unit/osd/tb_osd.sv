@@ -196,7 +196,7 @@ module tb_osd;
   int revokes;
   int resets;
 
-  // checks before the tally of a pass
+  // failures
   function automatic void fail(string message);
     errors++;
     if (errors <= ErrorLimit) $display("ERROR %s: %s", case_name, message);
@@ -455,7 +455,7 @@ module tb_osd;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // during reset every write, start and pulse is low
+  // outputs in reset
   int reset_errors;
 
   always @(posedge clk) begin
@@ -571,7 +571,7 @@ module tb_osd;
     for (int b = 0; b < MaxBeats; b++) beat_gap[b] = chance(20) ? range(1, 3) : 0;
   endfunction
 
-  // only latency, delay and gaps of a case change its length, so a timed case has the longest
+  // slowest sources within the timing bound
   function automatic void timed_case();
     read_latency = int'(OSD_READ_LATENCY);
     walker_delay = 5;
@@ -703,7 +703,7 @@ module tb_osd;
     beat_continued[beat] = 1'b0;
   endfunction
 
-  // checks into beats in order, a split only from a full beat; returns the checks left out
+  // checks into beats in window order, returning the number left out
   function automatic int place_checks(int split_percent, int gap_percent);
     int beat;
     int lane;
@@ -721,6 +721,7 @@ module tb_osd;
         lane += 1;
         gapped = 1'b1;
       end
+      // a continued beat must be full, so a beat with a gap never splits a check
       if (lane + length > LANES) begin
         if (lane < LANES && !gapped && beat + 1 < limit && chance(split_percent)) begin
           for (int i = 0; i < length; i++) begin
@@ -752,6 +753,15 @@ module tb_osd;
     end
     beat_count = beat + 1;
     return 0;
+  endfunction
+
+  function automatic int reaching_check();
+    forever begin
+      int c;
+      c = range(0, check_count - 1);
+      for (int i = check_lane[c]; i < check_lane[c] + check_length[c]; i++)
+        if (lane_kind[i] == Active && rank_of[lane_target[i]] >= 0) return c;
+    end
   endfunction
 
   function automatic logic gapless();
@@ -795,10 +805,14 @@ module tb_osd;
     end
     cases++;
     latency = done_cycle - start_cycle;
-    if (verbose)
-      $display("%s: W=%0d start %0d done %0d (%0d cycles), %s, %0d rows, %0d kept, %0d beats",
+    if (verbose) begin
+      int ones;
+      ones = 0;
+      for (int g = 0; g < Mechs; g++) ones += int'(expected_decision[g]);
+      $display("%s: W=%0d start %0d done %0d (%0d cycles), %s, %0d rows, %0d kept, %0d beats, %0d ones",
                case_name, window, start_cycle, done_cycle, latency, expected_outcome.name(),
-               row_count, kept_count, beat_count);
+               row_count, kept_count, beat_count, ones);
+    end
     limit = int'(osd_time(window));
     if (timed && latency > worst_latency[window]) worst_latency[window] = latency;
     if (timed && latency > limit)
@@ -884,23 +898,23 @@ module tb_osd;
   endtask
 
   // case families
-  function automatic void random_system(int rounds, int syndrome_pattern);
+  function automatic void random_system(int rounds, int syndrome_pattern, int flip_percent);
     int checks;
     new_window(rounds, chance(20) ? 1 : 200, 288);
     fill_posteriors(range(0, 9) < 7 ? Uniform : range(Narrow, AllHigh));
     checks = range(rounds * 40, rounds * 160);
     for (int c = 0; c < checks; c++) random_check(chance(10) ? KeptCandidate : AnyCandidate, 92);
-    set_syndromes(syndrome_pattern, range(1, 30));
+    set_syndromes(syndrome_pattern, range(5, 40));
     void'(place_checks(30, 10));
-    if (syndrome_pattern == Consistent && chance(30)) begin
+    if (syndrome_pattern == Consistent && chance(flip_percent)) begin
       int flipped;
-      flipped = range(0, check_count - 1);
+      flipped = reaching_check();
       check_syndrome[flipped] = !check_syndrome[flipped];
       void'(place_checks(30, 10));
     end
   endfunction
 
-  // nine rows in every beat to the row limit, so the row writes hold the most beats
+  // nine rows a beat up to R, which holds the beats longest
   function automatic void worst_system(int rounds);
     int reaching;
     new_window(rounds, 280, 288);
@@ -932,7 +946,7 @@ module tb_osd;
     if (place_checks(0, 0) != 0) fail("worst case: checks left out of the window");
   endfunction
 
-  // a number of reaching rows, each one edge to a kept candidate, among checks that reach none
+  // reaching rows among checks that reach no kept candidate
   function automatic void counted_rows(int reaching, int syndrome_pattern);
     new_window(range(3, 8), 250, 288);
     fill_posteriors(Uniform);
@@ -955,7 +969,7 @@ module tb_osd;
   endfunction
 
   // revokes at cycles spread over the steps of a pass, the last one in the cycle of done_o
-  task automatic revoke_sweep(string name);
+  task automatic revoke_sweep(string name, logic every);
     int offsets[$];
     int steps[$];
     int reference_done;
@@ -980,6 +994,10 @@ module tb_osd;
     steps.push_back(done_cycle - 1);
     steps.push_back(done_cycle);
     steps.push_back(start_cycle + range(1, reference_done));
+    if (every) begin
+      steps.delete();
+      for (int offset = 1; offset <= reference_done; offset++) steps.push_back(start_cycle + offset);
+    end
     foreach (steps[i])
       if (steps[i] != Never && steps[i] - start_cycle > 0 && steps[i] - start_cycle <= reference_done)
         offsets.push_back(steps[i] - start_cycle);
@@ -1117,7 +1135,7 @@ module tb_osd;
       run($sformatf("posterior pattern %0d", pattern), 1'b1);
     end
 
-    // syndromes of zero, history terms only
+    // zero folded syndrome
     new_window(range(2, 8), 200, 288);
     fill_posteriors(Uniform);
     for (int c = 0; c < 600; c++) random_check(AnyCandidate, 90);
@@ -1188,35 +1206,42 @@ module tb_osd;
       run($sformatf("rank-deficient, variant %0d", variant), 1'b0);
     end
 
-    // revokes, resets and ignored starts
-    random_system(range(2, 8), Consistent);
+    // a revoke in every cycle of one pass, then at the step boundaries of others
+    random_system(2, Consistent, 0);
     timed_case();
-    revoke_sweep("revoke sweep");
-    for (int i = 0; i < 2; i++) begin
-      random_system(range(2, 8), Consistent);
+    revoke_sweep("revoke sweep", 1'b1);
+    for (int i = 0; i < 2 * scale; i++) begin
+      random_system(range(2, 8), i == 0 ? Consistent : RandomSyndrome, 0);
+      timed_case();
+      revoke_sweep($sformatf("revoke steps %0d", i), 1'b0);
+    end
+    for (int i = 0; i < 4 * scale; i++) begin
+      random_system(range(2, 8), Consistent, 30);
       reset_and_restart($sformatf("reset %0d", i), range(2, int'(osd_time(window))));
     end
 
     // random systems
-    for (int i = 0; i < 12 * scale; i++) begin
+    for (int i = 0; i < 60 * scale; i++) begin
       family = range(0, 9);
-      random_system(range(2, 8), family < 5 ? Consistent : (family < 9 ? RandomSyndrome : ZeroSyndrome));
+      random_system(range(2, 8), family < 7 ? Consistent : (family < 9 ? RandomSyndrome : ZeroSyndrome),
+                    30);
       run($sformatf("random %0d", i), gapless());
     end
 
-    // last, because the unit may stop the run on a start while busy
-    random_system(range(2, 8), Consistent);
-    timed_case();
-    ignored_starts("ignored starts");
-
-    @(negedge clk);
-    errors += monitor_errors + bank_errors + walk_errors + reset_errors;
     $display("seed %0d: %0d passes checked, %0d revoked, %0d resets", seed, cases, revokes, resets);
     $display("outcomes: %0d found, %0d unreached, %0d rows over, %0d unspanned", outcome_seen[0],
              outcome_seen[1], outcome_seen[2], outcome_seen[3]);
     for (int w = 2; w <= int'(MAX_WINDOW); w++)
       $display("W=%0d: longest timed pass %0d cycles, T_OSD(W) %0d", w, worst_latency[w],
                osd_time(w));
+
+    // last, because the unit may stop the run on a start while busy
+    random_system(range(2, 8), Consistent, 0);
+    timed_case();
+    ignored_starts("ignored starts");
+
+    @(negedge clk);
+    errors += monitor_errors + bank_errors + walk_errors + reset_errors;
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS tb_osd");
     $finish;
