@@ -174,3 +174,8 @@ each bank entry. The unload takes its source from them instead of the BP
 decision bits when the control sets the job's pass flag on ``done_o`` with
 ``OSD_FOUND``. A revoke that reaches the control in the cycle of ``done_o``
 wins: the job ends as revoked with the BP decision.
+
+A start can follow a revoke in the next cycle. The unit counts the bank rows
+it has read and not yet received, and drops as many returning rows after a
+revoke, so a row read for the revoked pass is never taken as a row of the new
+one.

@@ -198,7 +198,30 @@ module fbp_osd_rank #(
   logic [EntryW-1:0] sub_entry_q;
   logic accept;
 
-  assign accept = row_valid_i && (pass_q != PASS_IDLE) && !abort_i;
+  // Rows of reads that a revoke left in flight still arrive, and a start may follow the revoke at
+  // once, so they are counted out and dropped rather than taken as the new pass's first rows.
+  localparam int unsigned FlightW = 4;
+  logic [FlightW-1:0] flight_q;
+  logic [FlightW-1:0] flight_next;
+  logic [FlightW-1:0] stale_q;
+
+  assign flight_next = flight_q + FlightW'(row_read_o) - FlightW'(row_valid_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_q <= '0;
+      stale_q <= '0;
+    end else begin
+      flight_q <= flight_next;
+      if (abort_i) begin
+        stale_q <= flight_next;
+      end else if (row_valid_i && (stale_q != '0)) begin
+        stale_q <= stale_q - 1'b1;
+      end
+    end
+  end
+
+  assign accept = row_valid_i && (pass_q != PASS_IDLE) && !abort_i && (stale_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
