@@ -25,21 +25,28 @@ Steps and cycles
      - work
      - cycles at most
    * - ranking
-     - ``OSD_RANK_PASSES`` reads of the ``E(W)`` bank rows that hold the window, counting the values and then the ranks, and the rank write of each row
-     - ``3 E(W) + 8``
+     - a count pass that reads one of the ``E(W)`` bank rows every ``OSD_COUNT_SPLIT`` (2) cycles and counts the candidates below each value, then a rank pass that reads one row every ``OSD_RANK_SPLIT`` (4) cycles, ranks it and writes its ranks back
+     - ``6 E(W) + 16``
    * - gathering
-     - one pass of the window's beats through the walker and the read crossbar, in which a lane receives its mechanism's rank and kept flag instead of its posterior, with the beats held while the unit writes rows
-     - ``L(W) + 17``, plus the cycles that the rows of a beat hold it
+     - one pass of the window's beats through the walker and the read crossbar, in which a lane receives its mechanism's rank and kept flag instead of its posterior
+     - ``L(W) + 73``
    * - elimination
-     - one candidate column a cycle, at most ``M`` columns
+     - one candidate column a cycle, at most ``M`` columns and one step that finds the stop
      - ``M + 4``
    * - decision
-     - one read of each bank row's ranks and the write of its decision bits
-     - ``E(W) + 4``
+     - one read of each bank row's ranks a cycle and the write of its decision bits
+     - ``E(W) + 6``
 
 ``E(W)`` is ``bank_entries(W, 160)``, the bank rows that hold a window of W
-slots (15 at ``W = 8``), and ``L(W)`` is ``iteration_slots(W)``. The sum is
-``T_OSD(W)``, the package function ``osd_time``, which the scheduler charges:
+slots (15 at ``W = 8``), and ``L(W)`` is ``iteration_slots(W)``. The figures
+hold for a bank read latency of at most ``OSD_READ_LATENCY`` (2) cycles. The
+gathering's figure allows ``D`` (17) cycles from ``gather_start_o`` to the
+first beat, 8 cycles of the unit's own pipeline after the last beat, and at
+most ``R / OSD_WRITE_SLOTS`` (48) cycles in which the unit holds a beat while
+it writes that beat's rows. The ranking counts from the cycle of ``start_i``
+to that of ``gather_start_o``, and the whole pass ends in the cycle of
+``done_o``. The sum is ``T_OSD(W)``, the package function ``osd_time``, which
+the scheduler charges:
 
 .. list-table::
    :header-rows: 1
@@ -53,13 +60,13 @@ slots (15 at ``W = 8``), and ``L(W)`` is ``iteration_slots(W)``. The sum is
      - 7
      - 8
    * - ``T_OSD(W)``
-     - 194
-     - 206
-     - 221
-     - 236
-     - 247
-     - 262
-     - 277
+     - 272
+     - 290
+     - 311
+     - 332
+     - 346
+     - 367
+     - 388
 
 Ports
 -----

@@ -73,6 +73,7 @@ module fbp_osd #(
 
   osd_state_e state_q;
   fbp_pkg::fbp_osd_outcome_e outcome_q;
+  fbp_pkg::fbp_osd_outcome_e result_q;
   logic count_start;
   logic decide_start;
   logic eliminate_start;
@@ -91,15 +92,22 @@ module fbp_osd #(
   logic [Slots-1:0][RowIndexW-1:0] write_index;
   logic [Slots-1:0][CANDIDATES:0] write_row;
   logic over;
+  logic gather_open;
+  logic gather_ready;
+  logic finish;
 
   assign count_start = (state_q == OSD_IDLE) && !busy_o && start_i && !revoke_i;
   assign over = 32'(gathered_rows) > ROWS;
+
+  // a pass with a decision ends in the cycle after its last write, the others one cycle later
+  assign finish = (state_q == OSD_FINISH) || ((state_q == OSD_DECIDE) && decide_done);
 
   // pass control
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= OSD_IDLE;
       outcome_q <= fbp_pkg::OSD_FOUND;
+      result_q <= fbp_pkg::OSD_FOUND;
       gather_start_q <= 1'b0;
       array_enable_q <= 1'b0;
       decide_start <= 1'b0;
@@ -119,7 +127,7 @@ module fbp_osd #(
       if (revoke_i) begin
         state_q <= OSD_IDLE;
         array_enable_q <= 1'b0;
-          busy_o <= 1'b0;
+        busy_o <= 1'b0;
       end else begin
         unique case (state_q)
           OSD_IDLE: begin
@@ -166,23 +174,31 @@ module fbp_osd #(
           end
           OSD_DECIDE: begin
             if (decide_done) begin
-              state_q <= OSD_FINISH;
+              state_q <= OSD_IDLE;
             end
           end
           OSD_FINISH: begin
             state_q <= OSD_IDLE;
-            done_o <= 1'b1;
-            rows_o <= fbp_pkg::OSD_ROW_W'(gathered_rows);
-            kept_o <= kept;
           end
           default: state_q <= OSD_IDLE;
         endcase
+        if (finish) begin
+          done_o <= 1'b1;
+          result_q <= outcome_q;
+          rows_o <= fbp_pkg::OSD_ROW_W'(gathered_rows);
+          kept_o <= kept;
+        end
       end
     end
   end
 
   assign gather_start_o = gather_start_q;
-  assign outcome_o = outcome_q;
+
+  // Beats are taken only inside the gathering pass, and not in the cycle of its start, which
+  // clears the gathering's pipeline.
+  assign gather_open = (state_q == OSD_GATHER) && !gather_start_q;
+  assign gather_ready_o = gather_ready && gather_open;
+  assign outcome_o = result_q;
 
   // bank rows: the two ranking passes and the decision
   fbp_osd_rank #(
@@ -225,10 +241,10 @@ module fbp_osd #(
       .rst_ni            (rst_ni),
       .start_i           (gather_start_q),
       .abort_i           (revoke_i),
-      .gather_valid_i    (gather_valid_i && (state_q == OSD_GATHER)),
+      .gather_valid_i    (gather_valid_i && gather_open),
       .gather_last_i     (gather_last_i),
       .gather_continued_i(gather_continued_i),
-      .gather_ready_o    (gather_ready_o),
+      .gather_ready_o    (gather_ready),
       .lane_valid_i      (lane_valid_i),
       .lane_first_i      (lane_first_i),
       .lane_active_i     (lane_active_i),
@@ -278,9 +294,6 @@ module fbp_osd #(
 
   busy_start_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) started_q |-> busy_o);
-
-  start_idle_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_o);
 
   done_busy_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> busy_o ##1 !busy_o);

@@ -472,16 +472,15 @@ module fbp_osd_rank #(
     if (!rst_ni) begin
       decision_write_o <= 1'b0;
       decision_last_q <= 1'b0;
-      decide_done_o <= 1'b0;
     end else begin
       decision_write_o <= capture_q && (pass_q == PASS_DECIDE) && !abort_i;
       decision_last_q <= capture_q && (pass_q == PASS_DECIDE) && !abort_i &&
           (32'(capture_entry_q) + 1 == 32'(limit_q));
-      decide_done_o <= decision_last_q && !abort_i;
     end
   end
 
   assign decide_finish = decision_last_q;
+  assign decide_done_o = decision_last_q;
 
   always_ff @(posedge clk_i) begin
     if (capture_q) begin
