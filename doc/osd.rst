@@ -167,14 +167,45 @@ posterior with the rank and keeps the kept flag beside it. The posteriors are
 not needed after the ranking, because the BP decision bits are kept apart and
 a revoked or failed pass reports them.
 
+Rows and elimination
+--------------------
+
+The gathering forms a row at the first lane of every enabled check whose
+active edges reach a kept candidate, with the check's syndrome folded with the
+committed decisions of its history edges. The open check of a continued beat
+is carried into the joined beat and formed there, so a split check gives one
+row. Rows take their indices in the order of their first lanes, from 0 up.
+
+The unit writes at most ``OSD_WRITE_SLOTS`` (8) rows a cycle into the
+elimination array, one on each write slot. Write slot ``s`` carries only rows
+whose index is ``s mod OSD_WRITE_SLOTS``, so array row ``r`` is written only
+from slot ``r mod OSD_WRITE_SLOTS``. A row on another slot would be lost,
+because the array's write decode of each row looks at that one slot. The rows
+of a beat are written over ``ceil(b / 8)`` cycles for ``b`` rows, and the unit
+holds the next beat (``gather_ready_o`` low) until the last of them. Rows
+beyond ``R`` are counted but not written.
+
+The array holds ``R`` rows of ``M + 1`` bits in flops, the syndrome bit being
+the last, and its clock is gated off outside the gathering and the
+elimination. The elimination takes one column a cycle in rank order. The
+pivot of a column is the unpivoted row of lowest index with the column's bit
+set, and it is added to every other row with that bit set in the next cycle,
+while the pivot of the following column is chosen from both outcomes of that
+addition. The elimination stops at the first column at which every unpivoted
+row has syndrome 0, or after column ``M - 1``.
+
 The gathering always runs to the window's last beat, and ``rows_o`` counts
 every row it gives. The elimination runs only when the gathering ends without
 ``OSD_UNREACHED`` or ``OSD_ROWS_OVER``, and the decision is written only for
 ``OSD_FOUND``. Any other outcome raises ``done_o`` without a decision write.
 A check that reaches kept candidates only through edges whose bits cancel
 gives an all-zero row, and with syndrome 1 it leaves that row unpivoted
-(``OSD_UNSPANNED``). An enabled check with syndrome 1 and no active edge is
-``OSD_UNREACHED``.
+(``OSD_UNSPANNED``). An enabled check with folded syndrome 1 whose active
+edges reach no kept candidate is ``OSD_UNREACHED``, whether it has active
+edges to candidates that were not kept or none at all.
+
+Decision
+--------
 
 The decision bits written by ``decision_write_o`` are a store of their own in
 each bank entry. The unload takes its source from them instead of the BP
