@@ -566,7 +566,7 @@ module tb_osd;
     check_count = 0;
     pool_used = 0;
     read_latency = range(1, 2);
-    walker_delay = range(2, 8);
+    walker_delay = chance(20) ? range(int'(PIPE_DEPTH) - 2, int'(PIPE_DEPTH) + 3) : range(1, 8);
     noisy_lanes = chance(50);
     for (int b = 0; b < MaxBeats; b++) beat_gap[b] = chance(20) ? range(1, 3) : 0;
   endfunction
@@ -574,7 +574,7 @@ module tb_osd;
   // slowest sources within the timing bound
   function automatic void timed_case();
     read_latency = int'(OSD_READ_LATENCY);
-    walker_delay = 5;
+    walker_delay = int'(PIPE_DEPTH);
     for (int b = 0; b < MaxBeats; b++) beat_gap[b] = 0;
   endfunction
 
@@ -656,9 +656,10 @@ module tb_osd;
   endfunction
 
   // folded syndromes, then the raw syndrome at the first lane that folds into them
-  function automatic void set_syndromes(int pattern, int density);
+  function automatic void set_syndromes(int pattern, int density, logic last = 1'b0);
     for (int g = 0; g < Mechs; g++) solution[g] = 1'b0;
     for (int k = 0; k < kept_count; k++) solution[order[k]] = chance(density);
+    if (last) solution[order[kept_count-1]] = 1'b1;
     for (int c = 0; c < check_count; c++) begin
       logic folded;
       logic history;
@@ -764,9 +765,13 @@ module tb_osd;
     end
   endfunction
 
+  function automatic int ranking_limit();
+    return int'((OSD_COUNT_SPLIT + OSD_RANK_SPLIT) * bank_entries(window, BANKS) + OSD_RANK_LATENCY);
+  endfunction
+
   function automatic logic gapless();
     for (int b = 0; b < beat_count; b++) if (beat_gap[b] != 0) return 1'b0;
-    return walker_delay <= 5 && read_latency <= int'(OSD_READ_LATENCY);
+    return walker_delay <= int'(PIPE_DEPTH) && read_latency <= int'(OSD_READ_LATENCY);
   endfunction
 
   // passes
@@ -818,6 +823,9 @@ module tb_osd;
     if (timed && latency > limit)
       fail($sformatf("done_o %0d cycles after start_i at W = %0d, T_OSD(W) is %0d", latency, window,
                      limit));
+    if (gather_start_cycle - start_cycle > ranking_limit())
+      fail($sformatf("gather_start_o %0d cycles after start_i, the ranking may take %0d",
+                     gather_start_cycle - start_cycle, ranking_limit()));
 
     // outcome and counts
     outcome_seen[int'(expected_outcome)]++;
@@ -914,8 +922,8 @@ module tb_osd;
     end
   endfunction
 
-  // nine rows a beat up to R, which holds the beats longest
-  function automatic void worst_system(int rounds);
+  // a fixed number of rows in every beat up to R, which holds the beats longest at 8k + 1
+  function automatic void worst_system(int rounds, int per_beat);
     int reaching;
     new_window(rounds, 280, 288);
     timed_case();
@@ -925,11 +933,14 @@ module tb_osd;
     for (int beat = 0; beat < int'(BEATS_PER_SLICE) * rounds; beat++) begin
       int lane;
       lane = 0;
-      for (int c = 0; c < 9 && reaching < R; c++) begin
+      for (int c = 0; c < per_beat && reaching < R; c++) begin
         open_check(1'b1);
-        add_edges(2, KeptCandidate);
-        add_edges(1, AnyCandidate);
-        lane += 3;
+        add_edges(1, KeptCandidate);
+        if (3 * per_beat <= LANES) begin
+          add_edges(1, KeptCandidate);
+          add_edges(1, AnyCandidate);
+        end
+        lane += check_length[check_count-1];
         reaching++;
       end
       while (lane < LANES) begin
@@ -942,7 +953,7 @@ module tb_osd;
         lane += length;
       end
     end
-    set_syndromes(Consistent, 50);
+    set_syndromes(Consistent, 50, 1'b1);
     if (place_checks(0, 0) != 0) fail("worst case: checks left out of the window");
   endfunction
 
@@ -1017,8 +1028,8 @@ module tb_osd;
         if (dones != 0) fail($sformatf("done_o after a revoke at %0d", offsets[i]));
       end
 
-      // nothing may follow the revoke, and the reads in flight drain
-      repeat (int'(OSD_READ_LATENCY) + 2) @(negedge clk);
+      // every other restart comes in the cycle after the revoke, with its rows still in flight
+      if (i % 2 == 1) repeat (int'(OSD_READ_LATENCY) + 2) @(negedge clk);
     end
   endtask
 
@@ -1093,8 +1104,12 @@ module tb_osd;
 
     // the longest pass of every window length
     for (int w = 2; w <= int'(MAX_WINDOW); w++) begin
-      worst_system(w);
-      run($sformatf("worst W=%0d", w), 1'b1);
+      int per_beat;
+      worst_system(w, 9);
+      run($sformatf("worst W=%0d, 9 rows a beat", w), 1'b1);
+      per_beat = 8 * range(2, 15) + 1;
+      worst_system(w, per_beat);
+      run($sformatf("worst W=%0d, %0d rows a beat", w, per_beat), 1'b1);
     end
 
     // candidate counts at and around M
