@@ -348,6 +348,8 @@ module tb_osd;
   int last_beat_cycle;
   int dones;
   int rank_write_count[Entries];
+  int ranking_read_count[Entries];
+  int decision_read_count[Entries];
   int decision_write_count[Entries];
   int stray_writes;
   logic [BANKS-1:0][RankW-1:0] written_rank[Entries];
@@ -412,6 +414,10 @@ module tb_osd;
         if (gather_start_cycle == Never) gather_start_cycle = cycle;
       end
       if (gather_valid && gather_ready && gather_last) last_beat_cycle = cycle;
+      if (expect_busy && row_read && int'(row_entry) < Entries) begin
+        if (gather_start_cycle == Never) ranking_read_count[row_entry]++;
+        else decision_read_count[row_entry]++;
+      end
 
       if (expect_busy && done) begin
         dones++;
@@ -442,6 +448,8 @@ module tb_osd;
         stray_writes = 0;
         for (int e = 0; e < Entries; e++) begin
           rank_write_count[e] = 0;
+          ranking_read_count[e] = 0;
+          decision_read_count[e] = 0;
           decision_write_count[e] = 0;
         end
       end else if (expect_busy && revoke) begin
@@ -844,8 +852,20 @@ module tb_osd;
       fail($sformatf("rank write in cycle %0d, after the first beat in cycle %0d", last_rank_cycle,
                      beats_presented_at));
 
-    // ranks
+    // row reads, one in each ranking pass and one for a decision
     entries = int'(bank_entries(window, BANKS));
+    for (int e = 0; e < Entries; e++) begin
+      int ranking_reads;
+      int decision_reads;
+      ranking_reads = e < entries ? 2 : 0;
+      decision_reads = e < entries && expected_outcome == OSD_FOUND ? 1 : 0;
+      if (ranking_read_count[e] != ranking_reads || decision_read_count[e] != decision_reads)
+        fail($sformatf("entry %0d read %0d times in the ranking and %0d after it, expected %0d and %0d",
+                       e, ranking_read_count[e], decision_read_count[e], ranking_reads,
+                       decision_reads));
+    end
+
+    // ranks
     for (int e = 0; e < Entries; e++) begin
       int wrong;
       wrong = 0;
@@ -1097,7 +1117,9 @@ module tb_osd;
     slot_mechs = '0;
     new_window(2, 1, 1);
     fill_posteriors(Uniform);
-    rst_n = 1'b0;
+    // a falling edge at time 0.5 resets the flops before the first clock edge
+    rst_n = 1'b1;
+    #0.5 rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
