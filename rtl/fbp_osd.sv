@@ -309,6 +309,20 @@ module fbp_osd #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       decision_write_o |-> state_q == OSD_DECIDE);
 
+  // the gathering writes the array only in its own pass
+  array_pass_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_valid != '0 |-> state_q == OSD_GATHER && busy_o);
+
+  rows_bound_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> 32'(rows_o) <= ROWS + 1);
+
+  kept_bound_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> 32'(kept_o) <= CANDIDATES);
+
+  beat_outside_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !gather_open |-> !gather_ready_o);
+
   array_clock_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       array_enable_q |-> state_q inside {OSD_GATHER, OSD_ELIMINATE});

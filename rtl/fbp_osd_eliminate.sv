@@ -305,6 +305,27 @@ module fbp_osd_eliminate #(
       running && (pivot_q != '0) |-> pivot_bit_q == pivot_row[0] &&
       pivot_syndrome_q == pivot_row[M]);
 
+  // a row on another slot would be dropped by the write decode
+  logic writes_banked;
+
+  always_comb begin
+    writes_banked = 1'b1;
+    for (int unsigned s = 0; s < Slots; s++) begin
+      if (write_valid_i[s] && ((32'(write_index_i[s]) % Slots != s) ||
+                               (32'(write_index_i[s]) >= R))) begin
+        writes_banked = 1'b0;
+      end
+    end
+  end
+
+  write_slot_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) writes_banked);
+
+  // every pivoted column has its own pivot row
+  pivot_count_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == ELIM_EXTRACT |-> $countones(pivoted_q) == $countones(loaded_q & ~free_q));
+
   rows_bound_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> 32'(rows_i) <= R);
 

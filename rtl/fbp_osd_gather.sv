@@ -554,6 +554,41 @@ module fbp_osd_gather #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       g0_valid_q && g0_last_q |-> !g0_continued_q);
 
+  // a kept lane's rank addresses a column of the array
+  logic ranks_in_range;
+
+  always_comb begin
+    ranks_in_range = 1'b1;
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      if (g0_valid_lane_q[l] && g0_active_q[l] && g0_keep_q[l] &&
+          (32'(g0_rank_q[l]) >= CANDIDATES)) begin
+        ranks_in_range = 1'b0;
+      end
+    end
+  end
+
+  kept_rank_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) g0_valid_q |-> ranks_in_range);
+
+  // write slot w carries only rows with index w modulo Slots, and none at R or beyond
+  logic writes_banked;
+
+  always_comb begin
+    writes_banked = 1'b1;
+    for (int unsigned w = 0; w < Slots; w++) begin
+      if (write_valid_o[w] && ((32'(write_index_o[w]) % Slots != w) ||
+                               (32'(write_index_o[w]) >= ROWS))) begin
+        writes_banked = 1'b0;
+      end
+    end
+  end
+
+  write_slot_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) writes_banked);
+
+  rows_saturate_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(rows_q) <= ROWS + 1);
+
   ready_hold_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       gather_valid_i && !gather_ready_o && !abort_i && !start_i |=> gather_valid_i);

@@ -506,6 +506,32 @@ module fbp_osd_rank #(
   kept_rank_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rank_write_q |-> ranks_in_range);
 
+  kept_count_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rank_done_o |-> 32'(kept_q) <= CANDIDATES);
+
+  // the decision looks a kept entry's rank up in the solution
+  logic stored_ranks_in_range;
+
+  always_comb begin
+    stored_ranks_in_range = 1'b1;
+    for (int unsigned b = 0; b < Banks; b++) begin
+      if (keep_q[b] && (32'(value_q[b][RankW-1:0]) >= CANDIDATES)) begin
+        stored_ranks_in_range = 1'b0;
+      end
+    end
+  end
+
+  decision_rank_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      capture_q && (pass_q == PASS_DECIDE) |-> stored_ranks_in_range);
+
+  // every row that arrives was read, and the count of reads in flight never wraps
+  row_read_first_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) row_valid_i |-> flight_q != '0);
+
+  flight_bound_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flight_q != '1);
+
   read_window_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       row_read_o |-> 32'(row_entry_o) < 32'(limit_q));
