@@ -56,14 +56,16 @@ module fbp_osd_rank #(
   localparam int unsigned RankSpan = 1 << RankW;
   localparam logic [TallyW-1:0] Kept = TallyW'(CANDIDATES);
 
-  // constant tables of the bank rows, read by entry and by W, never divided at run time
-  typedef logic [Entries-1:0][SlotW:0] slot_table_t;
-  typedef logic [Entries-1:0][MechW-1:0] mech_table_t;
+  // Constant tables of the bank rows, read by entry and by W, never divided at run time. They
+  // cover every code of the entry, because the receive count passes the last row.
+  localparam int unsigned EntryCodes = 1 << EntryW;
+  typedef logic [EntryCodes-1:0][SlotW:0] slot_table_t;
+  typedef logic [EntryCodes-1:0][MechW-1:0] mech_table_t;
   typedef logic [WindowSpan-1:0][EntryW:0] entry_table_t;
 
   function automatic slot_table_t first_slots();
     slot_table_t table_out;
-    for (int unsigned e = 0; e < Entries; e++) begin
+    for (int unsigned e = 0; e < EntryCodes; e++) begin
       table_out[e] = (SlotW + 1)'((e * Banks) / Stride);
     end
     return table_out;
@@ -71,7 +73,7 @@ module fbp_osd_rank #(
 
   function automatic mech_table_t first_mechs();
     mech_table_t table_out;
-    for (int unsigned e = 0; e < Entries; e++) begin
+    for (int unsigned e = 0; e < EntryCodes; e++) begin
       table_out[e] = MechW'((e * Banks) % Stride);
     end
     return table_out;
@@ -293,8 +295,9 @@ module fbp_osd_rank #(
       s1_entry_q <= sub_entry_q;
       for (int unsigned i = 0; i < CountLanes; i++) begin
         if (pass_q == PASS_COUNT) begin
-          s1_key_q[i] <= value_q[32'(sub_q)*CountLanes+i] ^ {1'b1, {(PostW - 1) {1'b0}}};
-          s1_candidate_q[i] <= candidate_q[32'(sub_q)*CountLanes+i];
+          s1_key_q[i] <= value_q[(32'(sub_q)%CountSplit)*CountLanes+i] ^
+              {1'b1, {(PostW - 1) {1'b0}}};
+          s1_candidate_q[i] <= candidate_q[(32'(sub_q)%CountSplit)*CountLanes+i];
         end else if (i < RankLanes) begin
           s1_key_q[i] <= value_q[32'(sub_q)*RankLanes+i] ^ {1'b1, {(PostW - 1) {1'b0}}};
           s1_candidate_q[i] <= candidate_q[32'(sub_q)*RankLanes+i];
