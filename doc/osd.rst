@@ -40,10 +40,11 @@ Steps and cycles
 ``E(W)`` is ``bank_entries(W, 160)``, the bank rows that hold a window of W
 slots (15 at ``W = 8``), and ``L(W)`` is ``iteration_slots(W)``. The figures
 hold for a bank read latency of at most ``OSD_READ_LATENCY`` (2) cycles. The
-gathering's figure allows ``D`` (17) cycles from ``gather_start_o`` to the
-first beat, 8 cycles of the unit's own pipeline after the last beat, and at
-most ``R / OSD_WRITE_SLOTS`` (48) cycles in which the unit holds a beat while
-it writes that beat's rows. The ranking counts from the cycle of ``start_i``
+gathering's figure holds when the first beat is offered at most ``D`` (17)
+cycles after ``gather_start_o`` and every later beat as soon as the unit is
+ready for it. It covers the ``L(W)`` beats, 8 cycles of the unit's own
+pipeline and at most ``R / OSD_WRITE_SLOTS`` (48) cycles in which the unit
+holds a beat while it writes that beat's rows. The ranking counts from the cycle of ``start_i``
 to that of ``gather_start_o``, and the whole pass ends in the cycle of
 ``done_o``. The sum is ``T_OSD(W)``, the package function ``osd_time``, which
 the scheduler charges:
