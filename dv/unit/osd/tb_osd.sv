@@ -190,6 +190,7 @@ module tb_osd;
 
   int errors;
   logic verbose;
+  int dump;
   int cases;
   int outcome_seen[4];
   int worst_latency[MAX_WINDOW+1];
@@ -818,6 +819,7 @@ module tb_osd;
     end
     cases++;
     latency = done_cycle - start_cycle;
+    if (dump != 0) dump_case();
     if (verbose) begin
       int ones;
       ones = 0;
@@ -916,6 +918,26 @@ module tb_osd;
     if (last_decision_cycle != Never && last_decision_cycle >= done_cycle)
       fail($sformatf("decision write in cycle %0d, done_o in %0d", last_decision_cycle, done_cycle));
   endtask
+
+  // the system and the expected result, for a replay through the reference model
+  function automatic void dump_case();
+    $fwrite(dump, "case %s\nwindow %0d", case_name, window);
+    for (int t = 0; t < MAX_WINDOW; t++) $fwrite(dump, " %0d", mech_count[t]);
+    $fwrite(dump, "\nposterior");
+    for (int g = 0; g < Mechs; g++) $fwrite(dump, " %0d", posterior[g]);
+    $fwrite(dump, "\n");
+    for (int c = 0; c < check_count; c++) begin
+      $fwrite(dump, "check %0d %0d", check_enable[c], check_syndrome[c]);
+      for (int i = check_lane[c]; i < check_lane[c] + check_length[c]; i++)
+        if (lane_kind[i] == Active) $fwrite(dump, " a%0d", lane_target[i]);
+        else if (lane_kind[i] == History) $fwrite(dump, " h%0d", lane_target[i]);
+      $fwrite(dump, "\n");
+    end
+    $fwrite(dump, "expect %s %0d %0d", expected_outcome.name(), row_count > R ? R + 1 : row_count,
+            kept_count);
+    for (int g = 0; g < Mechs; g++) if (expected_decision[g]) $fwrite(dump, " %0d", g);
+    $fwrite(dump, "\n");
+  endfunction
 
   // one pass from the start in this cycle to its check
   task automatic run(string name, logic timed);
@@ -1093,6 +1115,11 @@ module tb_osd;
     rng_state = 64'(seed) * 64'h9e37_79b9_7f4a_7c15 + 64'd1;
     scale = 1;
     verbose = $test$plusargs("verbose");
+    dump = 0;
+    begin
+      string dump_name;
+      if ($value$plusargs("dump=%s", dump_name)) dump = $fopen(dump_name, "w");
+    end
     void'($value$plusargs("scale=%d", scale));
     errors = 0;
     cases = 0;
