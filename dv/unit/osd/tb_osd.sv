@@ -1285,7 +1285,7 @@ module tb_osd;
     end
 
     // random systems
-    for (int i = 0; i < 60 * scale; i++) begin
+    for (int i = 0; i < 100 * scale; i++) begin
       family = range(0, 9);
       random_system(range(2, 8), family < 7 ? Consistent : (family < 9 ? RandomSyndrome : ZeroSyndrome),
                     30);
