@@ -153,6 +153,7 @@ module tb_osd;
   int walker_delay;
   int beat_gap[MaxBeats];
   logic noisy_lanes;
+  logic keep_high_bits;
   int load_id;
 
   int check_count;
@@ -256,10 +257,12 @@ module tb_osd;
     end
 
     // the pipeline above reads the row before a write of the same edge lands
+    // only the low bits of a ranked entry are defined, so some cases leave the posterior's above them
     if (rst_n && rank_write && int'(rank_entry) < Entries)
       for (int b = 0; b < BANKS; b++) begin
-        bank_value[rank_entry][b] = PostW'(rank[b]);
-        bank_keep[rank_entry][b]  = rank_keep[b];
+        if (keep_high_bits) bank_value[rank_entry][b][RankW-1:0] = rank[b];
+        else bank_value[rank_entry][b] = PostW'(rank[b]);
+        bank_keep[rank_entry][b] = rank_keep[b];
       end
   end
 
@@ -577,6 +580,7 @@ module tb_osd;
     read_latency = range(1, 2);
     walker_delay = chance(20) ? range(int'(PIPE_DEPTH) - 2, int'(PIPE_DEPTH) + 3) : range(1, 8);
     noisy_lanes = chance(50);
+    keep_high_bits = chance(50);
     for (int b = 0; b < MaxBeats; b++) beat_gap[b] = chance(20) ? range(1, 3) : 0;
   endfunction
 
@@ -1289,6 +1293,11 @@ module tb_osd;
       family = range(0, 9);
       random_system(range(2, 8), family < 7 ? Consistent : (family < 9 ? RandomSyndrome : ZeroSyndrome),
                     30);
+      if (chance(10)) begin
+        revoke = 1'b1;
+        @(negedge clk);
+        revoke = 1'b0;
+      end
       run($sformatf("random %0d", i), gapless());
     end
 
