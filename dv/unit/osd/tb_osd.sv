@@ -219,7 +219,6 @@ module tb_osd;
   int bank_errors;
   logic [2:0] read_pending;
   logic [EntryW-1:0] read_pending_entry[3];
-  int rank_entry_hits[Entries];
 
   always @(posedge clk) begin
     if (load_id != bank_load_seen) begin
@@ -256,8 +255,8 @@ module tb_osd;
       end
     end
 
-    // the pipeline above reads the row before a write of the same edge lands
-    // only the low bits of a ranked entry are defined, so some cases leave the posterior's above them
+    // A write lands after the read of the same edge. Only the low bits of a ranked entry are
+    // defined, so some cases leave the posterior's high bits in place.
     if (rst_n && rank_write && int'(rank_entry) < Entries)
       for (int b = 0; b < BANKS; b++) begin
         if (keep_high_bits) bank_value[rank_entry][b][RankW-1:0] = rank[b];
