@@ -349,6 +349,11 @@ module fbp_osd_eliminate #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == ELIM_EXTRACT |-> found_o == ((free_q & syndrome_column) == '0));
 
+  // a pass without a solution has run every column
+  unspanned_full_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == ELIM_EXTRACT && !found_o |-> 32'(column_q) == M);
+
   solution_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o && found_o |-> solution_holds);
 `endif
