@@ -99,7 +99,7 @@ module fbp_osd #(
   assign count_start = (state_q == OSD_IDLE) && !busy_o && start_i && !revoke_i;
   assign over = 32'(gathered_rows) > ROWS;
 
-  // a pass with a decision ends in the cycle after its last write, the others one cycle later
+  // a found pass raises done_o in the cycle after its last decision write
   assign finish = (state_q == OSD_FINISH) || ((state_q == OSD_DECIDE) && decide_done);
 
   // pass control
