@@ -49,41 +49,41 @@ module tb_osd;
     forever #1 clk = ~clk;
   end
 
-  logic                                   start;
-  logic                                   revoke;
-  window_t                                window_rounds;
-  logic      [MAX_WINDOW-1:0][      15:0] slot_mechs;
-  logic                                   busy;
-  logic                                   row_read;
-  logic      [    EntryW-1:0]             row_entry;
-  logic                                   row_valid;
-  logic      [     BANKS-1:0][ PostW-1:0] row_value;
-  logic      [     BANKS-1:0]             row_keep;
-  logic                                   rank_write;
-  logic      [    EntryW-1:0]             rank_entry;
-  logic      [     BANKS-1:0][ RankW-1:0] rank;
-  logic      [     BANKS-1:0]             rank_keep;
-  logic                                   gather_start;
-  logic                                   gather_valid;
-  logic                                   gather_last;
-  logic                                   gather_continued;
-  logic                                   gather_ready;
-  logic      [     LANES-1:0]             lane_valid;
-  logic      [     LANES-1:0]             lane_first;
-  logic      [     LANES-1:0]             lane_active;
-  logic      [     LANES-1:0]             lane_history;
-  logic      [     LANES-1:0]             lane_syndrome;
-  logic      [     LANES-1:0]             lane_enable;
-  logic      [     LANES-1:0][ RankW-1:0] lane_rank;
-  logic      [     LANES-1:0]             lane_keep;
-  logic      [     LANES-1:0]             lane_decision;
-  logic                                   decision_write;
-  logic      [    EntryW-1:0]             decision_entry;
-  logic      [     BANKS-1:0]             decision;
-  logic                                   done;
-  fbp_osd_outcome_e                       outcome;
-  logic      [OSD_ROW_W-1:0]              rows;
-  logic      [           7:0]             kept;
+  logic                                         start;
+  logic                                         revoke;
+  window_t                                      window_rounds;
+  logic             [MAX_WINDOW-1:0][     15:0] slot_mechs;
+  logic                                         busy;
+  logic                                         row_read;
+  logic             [    EntryW-1:0]            row_entry;
+  logic                                         row_valid;
+  logic             [     BANKS-1:0][PostW-1:0] row_value;
+  logic             [     BANKS-1:0]            row_keep;
+  logic                                         rank_write;
+  logic             [    EntryW-1:0]            rank_entry;
+  logic             [     BANKS-1:0][RankW-1:0] rank;
+  logic             [     BANKS-1:0]            rank_keep;
+  logic                                         gather_start;
+  logic                                         gather_valid;
+  logic                                         gather_last;
+  logic                                         gather_continued;
+  logic                                         gather_ready;
+  logic             [     LANES-1:0]            lane_valid;
+  logic             [     LANES-1:0]            lane_first;
+  logic             [     LANES-1:0]            lane_active;
+  logic             [     LANES-1:0]            lane_history;
+  logic             [     LANES-1:0]            lane_syndrome;
+  logic             [     LANES-1:0]            lane_enable;
+  logic             [     LANES-1:0][RankW-1:0] lane_rank;
+  logic             [     LANES-1:0]            lane_keep;
+  logic             [     LANES-1:0]            lane_decision;
+  logic                                         decision_write;
+  logic             [    EntryW-1:0]            decision_entry;
+  logic             [     BANKS-1:0]            decision;
+  logic                                         done;
+  fbp_osd_outcome_e                             outcome;
+  logic             [ OSD_ROW_W-1:0]            rows;
+  logic             [           7:0]            kept;
 
   fbp_osd #(
       .CFG(CFG)
@@ -207,7 +207,7 @@ module tb_osd;
   function automatic logic is_candidate(int g);
     int slot;
     int index;
-    slot = g / int'(SLOT_STRIDE);
+    slot  = g / int'(SLOT_STRIDE);
     index = g % int'(SLOT_STRIDE);
     return slot < window && index < mech_count[slot];
   endfunction
@@ -224,10 +224,10 @@ module tb_osd;
     if (load_id != bank_load_seen) begin
       bank_load_seen = load_id;
       for (int e = 0; e < Entries; e++)
-        for (int b = 0; b < BANKS; b++) begin
-          bank_value[e][b] = PostW'(posterior[e*BANKS+b]);
-          bank_keep[e][b] = initial_keep[e*BANKS+b];
-        end
+      for (int b = 0; b < BANKS; b++) begin
+        bank_value[e][b] = PostW'(posterior[e*BANKS+b]);
+        bank_keep[e][b]  = initial_keep[e*BANKS+b];
+      end
     end
 
     // read pipeline
@@ -267,11 +267,11 @@ module tb_osd;
 
   // walker
   logic walking;
-  int walk_next;
-  int walk_wait;
-  int walk_errors;
-  int beats_taken;
-  int beats_presented_at;
+  int   walk_next;
+  int   walk_wait;
+  int   walk_errors;
+  int   beats_taken;
+  int   beats_presented_at;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -379,20 +379,32 @@ module tb_osd;
     end else begin
       // quiet while idle
       if (!expect_busy && (rank_write || decision_write || gather_start || done))
-        monitor_fail($sformatf("idle since cycle %0d, yet rank %b decision %b gather %b done %b",
-                               revoke_cycle == Never ? done_cycle : revoke_cycle, rank_write,
-                               decision_write, gather_start, done));
-      if (busy !== expect_busy) monitor_fail($sformatf("busy_o %b, expected %b", busy, expect_busy));
+        monitor_fail($sformatf(
+                     "idle since cycle %0d, yet rank %b decision %b gather %b done %b",
+                     revoke_cycle == Never ? done_cycle : revoke_cycle,
+                     rank_write,
+                     decision_write,
+                     gather_start,
+                     done
+                     ));
+      if (busy !== expect_busy)
+        monitor_fail($sformatf("busy_o %b, expected %b", busy, expect_busy));
 
       // held results
       if (outcome_held && outcome !== done_outcome && !done && !outcome_reported) begin
         outcome_reported = 1'b1;
-        monitor_fail($sformatf("outcome_o changed from %s to %s before done_o", done_outcome.name(),
-                               outcome.name()));
+        monitor_fail(
+            $sformatf(
+            "outcome_o changed from %s to %s before done_o", done_outcome.name(), outcome.name()));
       end
       if (counts_held && (rows !== done_rows || kept !== done_kept))
-        monitor_fail($sformatf("rows_o %0d kept_o %0d changed from %0d and %0d before a start",
-                               rows, kept, done_rows, done_kept));
+        monitor_fail($sformatf(
+                     "rows_o %0d kept_o %0d changed from %0d and %0d before a start",
+                     rows,
+                     kept,
+                     done_rows,
+                     done_kept
+                     ));
 
       // pass events
       if (expect_busy && rank_write) begin
@@ -456,7 +468,7 @@ module tb_osd;
           decision_write_count[e] = 0;
         end
       end else if (expect_busy && revoke) begin
-        expect_busy = 1'b0;
+        expect_busy  = 1'b0;
         revoke_cycle = cycle;
       end else if (expect_busy && done) begin
         expect_busy = 1'b0;
@@ -478,8 +490,8 @@ module tb_osd;
 
   // ranking by counting, lowest posterior then lowest index first
   function automatic void rank_window();
-    int count[2*Saturation+1];
-    int next[2*Saturation+1];
+    int count [2*Saturation+1];
+    int next  [2*Saturation+1];
     int total;
     for (int v = 0; v <= 2 * Saturation; v++) count[v] = 0;
     for (int g = 0; g < Mechs; g++) if (is_candidate(g)) count[posterior[g]+Saturation]++;
@@ -550,14 +562,14 @@ module tb_osd;
     for (int k = 0; k < kept_count; k++) begin
       pivot_of[k] = -1;
       for (int r = 0; r < row_count; r++)
-        if (!pivoted[r] && system_row[r][k]) begin
-          pivot_of[k] = r;
-          break;
-        end
+      if (!pivoted[r] && system_row[r][k]) begin
+        pivot_of[k] = r;
+        break;
+      end
       if (pivot_of[k] < 0) continue;
       pivoted[pivot_of[k]] = 1'b1;
       for (int r = 0; r < row_count; r++)
-        if (r != pivot_of[k] && system_row[r][k]) system_row[r] ^= system_row[pivot_of[k]];
+      if (r != pivot_of[k] && system_row[r][k]) system_row[r] ^= system_row[pivot_of[k]];
     end
     unspanned = 1'b0;
     for (int r = 0; r < row_count; r++) if (!pivoted[r] && system_row[r][M]) unspanned = 1'b1;
@@ -567,13 +579,14 @@ module tb_osd;
     end
     expected_outcome = OSD_FOUND;
     for (int k = 0; k < kept_count; k++)
-      if (pivot_of[k] >= 0) expected_decision[order[k]] = system_row[pivot_of[k]][M];
+    if (pivot_of[k] >= 0) expected_decision[order[k]] = system_row[pivot_of[k]][M];
   endfunction
 
   // case building
   function automatic void new_window(int rounds, int low, int high);
     window = rounds;
-    for (int t = 0; t < MAX_WINDOW; t++) mech_count[t] = t < rounds ? range(low, high) : range(0, 288);
+    for (int t = 0; t < MAX_WINDOW; t++)
+    mech_count[t] = t < rounds ? range(low, high) : range(0, 288);
     check_count = 0;
     pool_used = 0;
     read_latency = range(1, 2);
@@ -600,12 +613,12 @@ module tb_osd;
         continue;
       end
       case (pattern)
-        Narrow: posterior[g] = range(-2, 2);
+        Narrow:   posterior[g] = range(-2, 2);
         AllEqual: posterior[g] = level;
         BothEnds: posterior[g] = chance(50) ? -Saturation : Saturation;
-        AllLow: posterior[g] = -Saturation;
-        AllHigh: posterior[g] = Saturation;
-        default: posterior[g] = range(-Saturation, Saturation);
+        AllLow:   posterior[g] = -Saturation;
+        AllHigh:  posterior[g] = Saturation;
+        default:  posterior[g] = range(-Saturation, Saturation);
       endcase
     end
     rank_window();
@@ -614,7 +627,7 @@ module tb_osd;
   function automatic int pick(int target);
     int g;
     if (target == KeptCandidate || (target == DroppedCandidate && candidate_count <= M))
-      return order[range(0, kept_count - 1)];
+      return order[range(0, kept_count-1)];
     forever begin
       g = range(0, window * int'(SLOT_STRIDE) - 1);
       if (!is_candidate(g)) continue;
@@ -632,7 +645,7 @@ module tb_osd;
   endfunction
 
   function automatic void add_lane(int kind, int target);
-    lane_kind[pool_used] = kind;
+    lane_kind[pool_used]   = kind;
     lane_target[pool_used] = kind == Active ? target : (kind == History ? range(0, 1) : 0);
     pool_used++;
     check_length[check_count-1]++;
@@ -641,13 +654,13 @@ module tb_osd;
   // edges go to distinct mechanisms, as the keys of a beat must differ
   function automatic void add_edges(int count, int target);
     for (int i = 0; i < count; i++) begin
-      int g;
+      int   g;
       logic repeated;
       do begin
         g = pick(target);
         repeated = 1'b0;
         for (int j = check_lane[check_count-1]; j < pool_used; j++)
-          if (lane_kind[j] == Active && lane_target[j] == g) repeated = 1'b1;
+        if (lane_kind[j] == Active && lane_target[j] == g) repeated = 1'b1;
       end while (repeated);
       add_lane(Active, g);
     end
@@ -675,7 +688,7 @@ module tb_osd;
     for (int c = 0; c < check_count; c++) begin
       logic folded;
       logic history;
-      folded = 1'b0;
+      folded  = 1'b0;
       history = 1'b0;
       for (int i = check_lane[c]; i < check_lane[c] + check_length[c]; i++) begin
         if (lane_kind[i] == Active) folded ^= solution[lane_target[i]];
@@ -688,15 +701,15 @@ module tb_osd;
   endfunction
 
   function automatic void put_lane(int beat, int lane, int index, logic first, int check);
-    beat_valid[beat][lane] = 1'b1;
-    beat_first[beat][lane] = first;
-    beat_active[beat][lane] = lane_kind[index] == Active;
+    beat_valid[beat][lane]   = 1'b1;
+    beat_first[beat][lane]   = first;
+    beat_active[beat][lane]  = lane_kind[index] == Active;
     beat_history[beat][lane] = lane_kind[index] == History;
     if (lane_kind[index] == Active) beat_mech[beat][lane] = lane_target[index];
     if (lane_kind[index] == History) beat_decision[beat][lane] = lane_target[index][0];
     if (first) begin
       beat_syndrome[beat][lane] = check_syndrome[check];
-      beat_enable[beat][lane] = check_enable[check];
+      beat_enable[beat][lane]   = check_enable[check];
     end
   endfunction
 
@@ -718,13 +731,13 @@ module tb_osd;
 
   // checks into beats in window order, returning the number left out
   function automatic int place_checks(int split_percent, int gap_percent);
-    int beat;
-    int lane;
-    int limit;
+    int   beat;
+    int   lane;
+    int   limit;
     logic gapped;
-    limit = int'(BEATS_PER_SLICE) * window;
-    beat = 0;
-    lane = 0;
+    limit  = int'(BEATS_PER_SLICE) * window;
+    beat   = 0;
+    lane   = 0;
     gapped = 1'b0;
     clear_beat(0);
     for (int c = 0; c < check_count; c++) begin
@@ -758,7 +771,7 @@ module tb_osd;
         end
         beat++;
         clear_beat(beat);
-        lane = 0;
+        lane   = 0;
         gapped = 1'b0;
       end
       for (int i = 0; i < length; i++) put_lane(beat, lane + i, check_lane[c] + i, i == 0, c);
@@ -773,12 +786,13 @@ module tb_osd;
       int c;
       c = range(0, check_count - 1);
       for (int i = check_lane[c]; i < check_lane[c] + check_length[c]; i++)
-        if (lane_kind[i] == Active && rank_of[lane_target[i]] >= 0) return c;
+      if (lane_kind[i] == Active && rank_of[lane_target[i]] >= 0) return c;
     end
   endfunction
 
   function automatic int ranking_limit();
-    return int'((OSD_COUNT_SPLIT + OSD_RANK_SPLIT) * bank_entries(window, BANKS) + OSD_RANK_LATENCY);
+    return
+        int'((OSD_COUNT_SPLIT + OSD_RANK_SPLIT) * bank_entries(window, BANKS) + OSD_RANK_LATENCY);
   endfunction
 
   function automatic logic gapless();
@@ -827,24 +841,33 @@ module tb_osd;
       int ones;
       ones = 0;
       for (int g = 0; g < Mechs; g++) ones += int'(expected_decision[g]);
-      $display("%s: W=%0d start %0d done %0d (%0d cycles), %s, %0d rows, %0d kept, %0d beats, %0d ones",
-               case_name, window, start_cycle, done_cycle, latency, expected_outcome.name(),
-               row_count, kept_count, beat_count, ones);
+      $display(
+          "%s: W=%0d start %0d done %0d (%0d cycles), %s, %0d rows, %0d kept, %0d beats, %0d ones",
+          case_name, window, start_cycle, done_cycle, latency, expected_outcome.name(), row_count,
+          kept_count, beat_count, ones);
     end
     limit = int'(osd_time(window));
     if (timed && latency > worst_latency[window]) worst_latency[window] = latency;
     if (timed && latency > limit)
-      fail($sformatf("done_o %0d cycles after start_i at W = %0d, T_OSD(W) is %0d", latency, window,
-                     limit));
+      fail($sformatf(
+           "done_o %0d cycles after start_i at W = %0d, T_OSD(W) is %0d", latency, window, limit));
     if (gather_start_cycle - start_cycle > ranking_limit())
-      fail($sformatf("gather_start_o %0d cycles after start_i, the ranking may take %0d",
-                     gather_start_cycle - start_cycle, ranking_limit()));
+      fail($sformatf(
+           "gather_start_o %0d cycles after start_i, the ranking may take %0d",
+           gather_start_cycle - start_cycle,
+           ranking_limit()
+           ));
 
     // outcome and counts
     outcome_seen[int'(expected_outcome)]++;
     if (done_outcome !== expected_outcome)
-      fail($sformatf("outcome %s, expected %s (%0d rows, %0d kept)", done_outcome.name(),
-                     expected_outcome.name(), row_count, kept_count));
+      fail($sformatf(
+           "outcome %s, expected %s (%0d rows, %0d kept)",
+           done_outcome.name(),
+           expected_outcome.name(),
+           row_count,
+           kept_count
+           ));
     if (int'(done_rows) != (row_count > R ? R + 1 : row_count))
       fail($sformatf("rows_o %0d, expected %0d", done_rows, row_count > R ? R + 1 : row_count));
     if (int'(done_kept) != kept_count)
@@ -854,20 +877,28 @@ module tb_osd;
       fail($sformatf("%0d beats taken of %0d", beats_taken, beat_count));
     if (stray_writes != 0) fail($sformatf("%0d writes to entries past the banks", stray_writes));
     if (last_rank_cycle != Never && last_rank_cycle >= beats_presented_at)
-      fail($sformatf("rank write in cycle %0d, after the first beat in cycle %0d", last_rank_cycle,
-                     beats_presented_at));
+      fail($sformatf(
+           "rank write in cycle %0d, after the first beat in cycle %0d",
+           last_rank_cycle,
+           beats_presented_at
+           ));
 
     // row reads, one in each ranking pass and one for a decision
     entries = int'(bank_entries(window, BANKS));
     for (int e = 0; e < Entries; e++) begin
       int ranking_reads;
       int decision_reads;
-      ranking_reads = e < entries ? 2 : 0;
+      ranking_reads  = e < entries ? 2 : 0;
       decision_reads = e < entries && expected_outcome == OSD_FOUND ? 1 : 0;
       if (ranking_read_count[e] != ranking_reads || decision_read_count[e] != decision_reads)
-        fail($sformatf("entry %0d read %0d times in the ranking and %0d after it, expected %0d and %0d",
-                       e, ranking_read_count[e], decision_read_count[e], ranking_reads,
-                       decision_reads));
+        fail($sformatf(
+             "entry %0d read %0d times in the ranking and %0d after it, expected %0d and %0d",
+             e,
+             ranking_read_count[e],
+             decision_read_count[e],
+             ranking_reads,
+             decision_reads
+             ));
     end
 
     // ranks
@@ -891,9 +922,17 @@ module tb_osd;
         rank_expected = keep_expected ? RankW'(rank_of[g]) : '0;
         if (written_keep[e][b] !== keep_expected || written_rank[e][b] !== rank_expected) begin
           if (wrong == 0)
-            fail($sformatf("entry %0d bank %0d (slot %0d index %0d): rank %0d keep %b, expected %0d %b",
-                           e, b, g / int'(SLOT_STRIDE), g % int'(SLOT_STRIDE), written_rank[e][b],
-                           written_keep[e][b], rank_expected, keep_expected));
+            fail($sformatf(
+                 "entry %0d bank %0d (slot %0d index %0d): rank %0d keep %b, expected %0d %b",
+                 e,
+                 b,
+                 g / int'(SLOT_STRIDE),
+                 g % int'(SLOT_STRIDE),
+                 written_rank[e][b],
+                 written_keep[e][b],
+                 rank_expected,
+                 keep_expected
+                 ));
           wrong++;
         end
       end
@@ -904,7 +943,8 @@ module tb_osd;
     for (int e = 0; e < Entries; e++) begin
       if (expected_outcome != OSD_FOUND || e >= entries) begin
         if (decision_write_count[e] != 0)
-          fail($sformatf("decision write to entry %0d with outcome %s", e, expected_outcome.name()));
+          fail($sformatf("decision write to entry %0d with outcome %s", e, expected_outcome.name()
+               ));
         continue;
       end
       if (decision_write_count[e] != 1) begin
@@ -912,14 +952,20 @@ module tb_osd;
         continue;
       end
       for (int b = 0; b < BANKS; b++)
-        if (written_decision[e][b] !== expected_decision[e*BANKS+b]) begin
-          fail($sformatf("entry %0d bank %0d: decision %b, expected %b", e, b,
-                         written_decision[e][b], expected_decision[e*BANKS+b]));
-          break;
-        end
+      if (written_decision[e][b] !== expected_decision[e*BANKS+b]) begin
+        fail($sformatf(
+             "entry %0d bank %0d: decision %b, expected %b",
+             e,
+             b,
+             written_decision[e][b],
+             expected_decision[e*BANKS+b]
+             ));
+        break;
+      end
     end
     if (last_decision_cycle != Never && last_decision_cycle >= done_cycle)
-      fail($sformatf("decision write in cycle %0d, done_o in %0d", last_decision_cycle, done_cycle));
+      fail($sformatf("decision write in cycle %0d, done_o in %0d", last_decision_cycle, done_cycle
+           ));
   endtask
 
   // the system and the expected result, for a replay through the reference model
@@ -932,8 +978,8 @@ module tb_osd;
     for (int c = 0; c < check_count; c++) begin
       $fwrite(dump, "check %0d %0d", check_enable[c], check_syndrome[c]);
       for (int i = check_lane[c]; i < check_lane[c] + check_length[c]; i++)
-        if (lane_kind[i] == Active) $fwrite(dump, " a%0d", lane_target[i]);
-        else if (lane_kind[i] == History) $fwrite(dump, " h%0d", lane_target[i]);
+      if (lane_kind[i] == Active) $fwrite(dump, " a%0d", lane_target[i]);
+      else if (lane_kind[i] == History) $fwrite(dump, " h%0d", lane_target[i]);
       $fwrite(dump, "\n");
     end
     $fwrite(dump, "expect %s %0d %0d", expected_outcome.name(), row_count > R ? R + 1 : row_count,
@@ -1052,7 +1098,8 @@ module tb_osd;
     steps.push_back(start_cycle + range(1, reference_done));
     if (every) begin
       steps.delete();
-      for (int offset = 1; offset <= reference_done; offset++) steps.push_back(start_cycle + offset);
+      for (int offset = 1; offset <= reference_done; offset++)
+      steps.push_back(start_cycle + offset);
     end
     foreach (steps[i])
       if (steps[i] != Never && steps[i] - start_cycle > 0 && steps[i] - start_cycle <= reference_done)
@@ -1220,7 +1267,7 @@ module tb_osd;
       end else add_edges(range(1, 3), DroppedCandidate);
       check_syndrome[check_count-1] = 1'b1;
       for (int i = check_lane[check_count-1]; i < pool_used; i++)
-        if (lane_kind[i] == History) check_syndrome[check_count-1] ^= lane_target[i][0];
+      if (lane_kind[i] == History) check_syndrome[check_count-1] ^= lane_target[i][0];
       if (place_checks(30, 5) != 0) fail("unreached case: checks left out of the window");
       run($sformatf("unreached variant %0d", variant), 1'b0);
     end
@@ -1262,7 +1309,7 @@ module tb_osd;
         source = range(0, originals - 1);
         open_check(1'b1);
         for (int i = 0; i < check_length[source]; i++) begin
-          lane_kind[pool_used] = lane_kind[check_lane[source]+i];
+          lane_kind[pool_used]   = lane_kind[check_lane[source]+i];
           lane_target[pool_used] = lane_target[check_lane[source]+i];
           pool_used++;
           check_length[check_count-1]++;
@@ -1290,8 +1337,8 @@ module tb_osd;
     // random systems
     for (int i = 0; i < 100 * scale; i++) begin
       family = range(0, 9);
-      random_system(range(2, 8), family < 7 ? Consistent : (family < 9 ? RandomSyndrome : ZeroSyndrome),
-                    30);
+      random_system(range(2, 8),
+                    family < 7 ? Consistent : (family < 9 ? RandomSyndrome : ZeroSyndrome), 30);
       if (chance(10)) begin
         revoke = 1'b1;
         @(negedge clk);
@@ -1304,8 +1351,9 @@ module tb_osd;
     $display("outcomes: %0d found, %0d unreached, %0d rows over, %0d unspanned", outcome_seen[0],
              outcome_seen[1], outcome_seen[2], outcome_seen[3]);
     for (int w = 2; w <= int'(MAX_WINDOW); w++)
-      $display("W=%0d: longest timed pass %0d cycles, T_OSD(W) %0d", w, worst_latency[w],
-               osd_time(w));
+    $display(
+        "W=%0d: longest timed pass %0d cycles, T_OSD(W) %0d", w, worst_latency[w], osd_time(w)
+    );
 
     // last, because the unit may stop the run on a start while busy
     random_system(range(2, 8), Consistent, 0);
