@@ -25,21 +25,29 @@ Steps and cycles
      - work
      - cycles at most
    * - ranking
-     - ``OSD_RANK_PASSES`` reads of the ``E(W)`` bank rows that hold the window, counting the values and then the ranks, and the rank write of each row
-     - ``3 E(W) + 8``
+     - a count pass that reads one of the ``E(W)`` bank rows every ``OSD_COUNT_SPLIT`` (2) cycles and counts the candidates below each value, then a rank pass that reads one row every ``OSD_RANK_SPLIT`` (4) cycles, ranks it and writes its ranks back
+     - ``6 E(W) + 16``
    * - gathering
-     - one pass of the window's beats through the walker and the read crossbar, in which a lane receives its mechanism's rank and kept flag instead of its posterior, with the beats held while the unit writes rows
-     - ``L(W) + 17``, plus the cycles that the rows of a beat hold it
+     - one pass of the window's beats through the walker and the read crossbar, in which a lane receives its mechanism's rank and kept flag instead of its posterior
+     - ``L(W) + 73``
    * - elimination
-     - one candidate column a cycle, at most ``M`` columns
+     - one candidate column a cycle, at most ``M`` columns and one step that finds the stop
      - ``M + 4``
    * - decision
-     - one read of each bank row's ranks and the write of its decision bits
-     - ``E(W) + 4``
+     - one read of each bank row's ranks a cycle and the write of its decision bits
+     - ``E(W) + 6``
 
 ``E(W)`` is ``bank_entries(W, 160)``, the bank rows that hold a window of W
-slots (15 at ``W = 8``), and ``L(W)`` is ``iteration_slots(W)``. The sum is
-``T_OSD(W)``, the package function ``osd_time``, which the scheduler charges:
+slots (15 at ``W = 8``), and ``L(W)`` is ``iteration_slots(W)``. The figures
+hold for a bank read latency of at most ``OSD_READ_LATENCY`` (2) cycles. The
+gathering's figure holds when the first beat is offered at most ``D`` (17)
+cycles after ``gather_start_o`` and every later beat as soon as the unit is
+ready for it. It covers the ``L(W)`` beats, 8 cycles of the unit's own
+pipeline and at most ``R / OSD_WRITE_SLOTS`` (48) cycles in which the unit
+holds a beat while it writes that beat's rows. The ranking counts from the cycle of ``start_i``
+to that of ``gather_start_o``, and the whole pass ends in the cycle of
+``done_o``. The sum is ``T_OSD(W)``, the package function ``osd_time``, which
+the scheduler charges:
 
 .. list-table::
    :header-rows: 1
@@ -53,13 +61,13 @@ slots (15 at ``W = 8``), and ``L(W)`` is ``iteration_slots(W)``. The sum is
      - 7
      - 8
    * - ``T_OSD(W)``
-     - 194
-     - 206
-     - 221
-     - 236
-     - 247
-     - 262
-     - 277
+     - 272
+     - 290
+     - 311
+     - 332
+     - 346
+     - 367
+     - 388
 
 Ports
 -----
@@ -160,17 +168,53 @@ posterior with the rank and keeps the kept flag beside it. The posteriors are
 not needed after the ranking, because the BP decision bits are kept apart and
 a revoked or failed pass reports them.
 
+Rows and elimination
+--------------------
+
+The gathering forms a row at the first lane of every enabled check whose
+active edges reach a kept candidate, with the check's syndrome folded with the
+committed decisions of its history edges. The open check of a continued beat
+is carried into the joined beat and formed there, so a split check gives one
+row. Rows take their indices in the order of their first lanes, from 0 up.
+
+The unit writes at most ``OSD_WRITE_SLOTS`` (8) rows a cycle into the
+elimination array, one on each write slot. Write slot ``s`` carries only rows
+whose index is ``s mod OSD_WRITE_SLOTS``, so array row ``r`` is written only
+from slot ``r mod OSD_WRITE_SLOTS``. A row on another slot would be lost,
+because the array's write decode of each row looks at that one slot. The rows
+of a beat are written over ``ceil(b / 8)`` cycles for ``b`` rows, and the unit
+holds the next beat (``gather_ready_o`` low) until the last of them. Rows
+beyond ``R`` are counted but not written.
+
+The array holds ``R`` rows of ``M + 1`` bits in flops, the syndrome bit being
+the last, and its clock is gated off outside the gathering and the
+elimination. The elimination takes one column a cycle in rank order. The
+pivot of a column is the unpivoted row of lowest index with the column's bit
+set, and it is added to every other row with that bit set in the next cycle,
+while the pivot of the following column is chosen from both outcomes of that
+addition. The elimination stops at the first column at which every unpivoted
+row has syndrome 0, or after column ``M - 1``.
+
 The gathering always runs to the window's last beat, and ``rows_o`` counts
 every row it gives. The elimination runs only when the gathering ends without
 ``OSD_UNREACHED`` or ``OSD_ROWS_OVER``, and the decision is written only for
 ``OSD_FOUND``. Any other outcome raises ``done_o`` without a decision write.
 A check that reaches kept candidates only through edges whose bits cancel
 gives an all-zero row, and with syndrome 1 it leaves that row unpivoted
-(``OSD_UNSPANNED``). An enabled check with syndrome 1 and no active edge is
-``OSD_UNREACHED``.
+(``OSD_UNSPANNED``). An enabled check with folded syndrome 1 whose active
+edges reach no kept candidate is ``OSD_UNREACHED``, whether it has active
+edges to candidates that were not kept or none at all.
+
+Decision
+--------
 
 The decision bits written by ``decision_write_o`` are a store of their own in
 each bank entry. The unload takes its source from them instead of the BP
 decision bits when the control sets the job's pass flag on ``done_o`` with
 ``OSD_FOUND``. A revoke that reaches the control in the cycle of ``done_o``
 wins: the job ends as revoked with the BP decision.
+
+A start can follow a revoke in the next cycle. The unit counts the bank rows
+it has read and not yet received, and drops as many returning rows after a
+revoke, so a row read for the revoked pass is never taken as a row of the new
+one.
