@@ -232,6 +232,7 @@ def scenarios():
     s.update(halt_prediction())
     s.update(flush_in_flight())
     s.update(credit_cap())
+    s.update(gating())
     return s
 
 
@@ -336,6 +337,32 @@ def credit_cap():
     """The rounds of aligned_final_flush with every patch at the largest weight, so every credit stays at its cap."""
     return {"aligned_final_flush_capped": {p: dict(window=8, commit=4, weight=WEIGHT_MAX, runs=[run])
                                            for p, run in enumerate(experiments(8, 0x700, 21))}}
+
+
+def gating():
+    """Jobs that reach an idle engine, for the one-engine build.
+
+    Patch 0 of gated_wake_revoke never converges at the largest weight, so its first job reserves
+    extras that patch 1's only job, a final one, must revoke.
+    """
+    return {
+        "gated_first_flit": {0: dict(window=2, commit=1, weight=0, runs=[
+            dict(start=0x1C00, rounds=10, window=2, commit=1)])},
+        "gated_wake_revoke": {
+            0: dict(window=8, commit=4, weight=WEIGHT_MAX, runs=[
+                dict(start=0x1D00, rounds=16, window=8, commit=4, fill="unconverged"),
+                dict(start=0x1E00, rounds=9, window=8, commit=4)]),
+            1: dict(window=8, commit=4, weight=0, runs=[dict(start=0x1D40, rounds=8, window=8, commit=4)])},
+    }
+
+
+def gating_slots():
+    """Patch 0 on the profile that the test writes into slot 1, patch 1 on slot 0."""
+    return {"gated_profile_load": {
+        0: dict(window=8, commit=4, weight=0, slot=1, phase=0, runs=[
+            dict(start=0x1F00, rounds=12, window=8, commit=4)]),
+        1: dict(window=4, commit=2, weight=0, slot=0, phase=0, runs=[
+            dict(start=0x1F40, rounds=9, window=4, commit=2)])}}
 
 
 def worst_case():
@@ -508,9 +535,12 @@ def param_scenarios(patches, window):
     return s
 
 
-def write_param_scenarios(builder, args, out, title):
-    for name, patches in param_scenarios(args.patches, args.window).items():
+def write_param_scenarios(builder, args, out, title, chosen=None):
+    listed = param_scenarios(args.patches, args.window) if chosen is None else chosen
+    for name, patches in listed.items():
         if args.only and name not in args.only and name.rsplit("_", 1)[0] not in args.only:
+            continue
+        if chosen is not None and not fits(patches, args):
             continue
         lines = []
         for patch, setting in sorted(patches.items()):
@@ -731,6 +761,7 @@ def main():
             f.write("\n".join(lines) + "\n")
 
     write_param_scenarios(builder, args, out, title)
+    write_param_scenarios(builder, args, out, title, gating_slots())
     if full:
         full.join()
         if full.exitcode:
