@@ -193,7 +193,7 @@ endtask
 
 // every engine idle and its gate off for at least the given number of cycles
 task automatic require_gated(int unsigned stretch, string where);
-  int unsigned before = errors;
+  int unsigned errors_before = errors;
   for (int e = 0; e < int'(CFG.engines); e++) begin
     if (gate[e].idle_run < stretch)
       tb_error($sformatf("gate: engine %0d idle for %0d cycles %s, expected %0d", e,
@@ -202,7 +202,7 @@ task automatic require_gated(int unsigned stretch, string where);
       tb_error($sformatf("gate: engine %0d gate off for %0d cycles %s, expected %0d", e,
                          gate[e].low_run, where, stretch - GateOffCycles));
   end
-  if (errors == before) $display("[%0d] gate: every engine idle and gated %s", cycle, where);
+  if (errors == errors_before) $display("[%0d] gate: every engine idle and gated %s", cycle, where);
 endtask
 
 task automatic report_gates();
