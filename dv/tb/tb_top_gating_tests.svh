@@ -1,7 +1,6 @@
 // engine instance and its datapath clock enable
 `define TB_ENGINE(e) u_dut.g_engine[e].g_present.u_engine
-// The engines have no datapath clock enable yet, so the gate reads as always on.
-`define TB_DATAPATH_ENABLE(e) 1'b1
+`define TB_DATAPATH_ENABLE(e) `TB_ENGINE(e).datapath_clock_enable
 
 // The enable is low once the engine has reported idle for 15 cycles with no job flit taken, and
 // high in the cycle after every job flit.
@@ -46,6 +45,7 @@ typedef struct {
   longint      last_fall;
   bit          previous;
   bit          busy;
+  bit          left_idle;
   bit          on_while_busy;
   int unsigned jobs;
   int unsigned revokes;
@@ -82,9 +82,10 @@ function automatic void gate_sample(int e);
   bit enable = gate_enable[e];
 
   if (!rst_ni) begin
-    gate[e].idle_run  = 0;
-    gate[e].busy      = 0;
-    gate[e].in_packet = 0;
+    gate[e].idle_run   = 0;
+    gate[e].busy       = 0;
+    gate[e].in_packet  = 0;
+    gate[e].flit_taken = 0;
     if (enable) gate_reset_high++;
     gate[e].previous = enable;
     return;
@@ -107,12 +108,17 @@ function automatic void gate_sample(int e);
   if (gate[e].flit_taken && !enable) begin
     gate[e].late_flits++;
     if (gate[e].late_flits <= GateFaultReports)
-      tb_error($sformatf("gate: engine %0d enable low in the cycle after a job flit", e));
+      tb_error($sformatf(
+               "gate: engine %0d enable low in the cycle after a job flit (packet from cycle %0d, idle %0d)",
+               e,
+               gate[e].first_flit,
+               gate_idle[e]
+               ));
   end
   gate[e].flit_taken = 0;
 
   // an idle engine past the turn-off time
-  gate[e].idle_run = gate_idle[e] ? gate[e].idle_run + 1 : 0;
+  gate[e].idle_run   = gate_idle[e] ? gate[e].idle_run + 1 : 0;
   if (gate[e].idle_run > GateOffCycles) begin
     gate[e].idle_checked++;
     if (enable) begin
@@ -127,18 +133,20 @@ function automatic void gate_sample(int e);
     end
   end
 
-  // every job must see the gate on at least once
-  if (!gate_idle[e]) begin
-    if (!gate[e].busy) begin
-      gate[e].busy = 1;
-      gate[e].on_while_busy = 0;
-    end
+  // every job must see the gate on at least once before the engine is idle again
+  if (gate[e].busy) begin
     if (enable) gate[e].on_while_busy = 1;
-  end else if (gate[e].busy) begin
-    gate[e].busy = 0;
-    gate[e].jobs++;
-    if (!gate[e].on_while_busy)
-      tb_error($sformatf("gate: engine %0d left idle and returned with its gate never on", e));
+    if (!gate_idle[e]) gate[e].left_idle = 1;
+    else if (gate[e].left_idle) begin
+      gate[e].busy = 0;
+      gate[e].jobs++;
+      if (!gate[e].on_while_busy)
+        tb_error($sformatf(
+                 "gate: engine %0d ran a job from cycle %0d with its gate never on",
+                 e,
+                 gate[e].first_flit
+                 ));
+    end
   end
 
   if (gate_revoke[e]) begin
@@ -162,9 +170,14 @@ function automatic void gate_flit(int e);
   if (!rst_ni) return;
   if (!(u_dut.u_load_check.engine_valid_i[e] && u_dut.u_load_check.engine_ready_i[e])) return;
   gate[e].flit_taken = 1;
-  gate[e].idle_run = 0;
+  gate[e].idle_run   = 0;
   if (!gate[e].in_packet) begin
     gate[e].first_flit = cycle;
+    if (!gate[e].busy) begin
+      gate[e].busy = 1;
+      gate[e].left_idle = 0;
+      gate[e].on_while_busy = 0;
+    end
     if (!gate_enable[e]) gate[e].waiting_rise = 1;
     else if (gate[e].last_rise >= 0) gate_wake(e, int'(gate[e].last_rise - cycle));
   end
@@ -196,11 +209,21 @@ task automatic require_gated(int unsigned stretch, string where);
   int unsigned errors_before = errors;
   for (int e = 0; e < int'(CFG.engines); e++) begin
     if (gate[e].idle_run < stretch)
-      tb_error($sformatf("gate: engine %0d idle for %0d cycles %s, expected %0d", e,
-                         gate[e].idle_run, where, stretch));
+      tb_error($sformatf(
+               "gate: engine %0d idle for %0d cycles %s, expected %0d",
+               e,
+               gate[e].idle_run,
+               where,
+               stretch
+               ));
     if (gate[e].low_run + GateOffCycles < longint'(stretch))
-      tb_error($sformatf("gate: engine %0d gate off for %0d cycles %s, expected %0d", e,
-                         gate[e].low_run, where, stretch - GateOffCycles));
+      tb_error($sformatf(
+               "gate: engine %0d gate off for %0d cycles %s, expected %0d",
+               e,
+               gate[e].low_run,
+               where,
+               stretch - GateOffCycles
+               ));
   end
   if (errors == errors_before) $display("[%0d] gate: every engine idle and gated %s", cycle, where);
 endtask
@@ -213,8 +236,13 @@ task automatic report_gates();
         e, gate[e].jobs, gate[e].rises, gate[e].longest_low, gate[e].idle_checked, gate[e].faults,
         gate[e].late_flits, gate[e].revokes);
     if (gate[e].wakes != 0)
-      $display("gate: engine %0d: gate rose %0d to %0d cycles after a job's first flit, %0d jobs",
-               e, gate[e].wake_min, gate[e].wake_max, gate[e].wakes);
+      $display(
+          "gate: engine %0d: gate rose %0d to %0d cycles after a job's first flit, %0d jobs",
+          e,
+          gate[e].wake_min,
+          gate[e].wake_max,
+          gate[e].wakes
+      );
     checked += gate[e].idle_checked;
   end
   $display("gate: enable high in %0d engine-cycles of reset", gate_reset_high);
@@ -236,8 +264,9 @@ task automatic test_gated_profile_load();
   write_image(1, 1, 1, 16);
   check_slot_state(1, SLOT_ACTIVE);
   for (int e = 0; e < int'(CFG.engines); e++)
-    $display("gate: engine %0d gate rose %0d times during the profile load", e,
-             gate[e].rises - rises[e]);
+    $display(
+        "gate: engine %0d gate rose %0d times during the profile load", e, gate[e].rises - rises[e]
+    );
   wait_cycles(GateOffCycles + 10);
   require_gated(GateOffCycles + 10, "after the profile load");
 
@@ -265,8 +294,12 @@ task automatic test_gated_first_flit();
   jobs = 0;
   for (int e = 0; e < int'(CFG.engines); e++) jobs += gate[e].long_off_rises;
   if (jobs < u_sb.observed[0].size())
-    tb_error($sformatf("gate: %0d rises after %0d cycles off, %0d records", jobs, GatePeriod / 2,
-                       u_sb.observed[0].size()));
+    tb_error($sformatf(
+             "gate: %0d rises after %0d cycles off, %0d records",
+             jobs,
+             GatePeriod / 2,
+             u_sb.observed[0].size()
+             ));
   report_gates();
 endtask
 
@@ -352,12 +385,18 @@ task automatic flush_while_waking();
       int'(gate[0].last_rise - job_grant_cycle), int'(gate[0].last_revoke - job_grant_cycle));
   if (gate[0].revokes != 1 || gate[0].last_revoke < flush_edge ||
       gate[0].last_revoke > flush_edge + HaltAllowance + HaltRevoke + 1)
-    tb_error($sformatf("revoke: %0d revokes, the last %0d cycles after the flush, expected one within %0d",
-                       gate[0].revokes, int'(gate[0].last_revoke - flush_edge),
-                       HaltAllowance + HaltRevoke + 1));
+    tb_error($sformatf(
+             "revoke: %0d revokes, the last %0d cycles after the flush, expected one within %0d",
+             gate[0].revokes,
+             int'(gate[0].last_revoke - flush_edge),
+             HaltAllowance + HaltRevoke + 1
+             ));
   if (gate[0].first_flit != flush_edge)
-    tb_error($sformatf("revoke: the first flit came %0d cycles after the grant, %0d in the first run",
-                       int'(gate[0].first_flit - job_grant_cycle), first_flit_offset));
+    tb_error($sformatf(
+             "revoke: the first flit came %0d cycles after the grant, %0d in the first run",
+             int'(gate[0].first_flit - job_grant_cycle),
+             first_flit_offset
+             ));
 
   poll_ctrl_direct(0, FlushPollCycles, ended);
   forget_first_experiment(0);
@@ -372,8 +411,12 @@ task automatic flush_while_waking();
   reg_check(REG_STALE, 1, "STALE after the flushed job's result");
   foreach (u_sb.observed[0][k])
     if (u_sb.observed[0][k].data[19:4] < 16'h1E00)
-      tb_error($sformatf("revoke: a record of patch 0's flushed experiment: %s",
-                         record_text(u_sb.observed[0][k].data)));
+      tb_error($sformatf(
+               "revoke: a record of patch 0's flushed experiment: %s",
+               record_text(
+                   u_sb.observed[0][k].data
+               )
+               ));
   report_gates();
 endtask
 
@@ -438,11 +481,17 @@ task automatic test_gated_reset();
   $display("[%0d] reset: packet taken at edge %0d and read answered at edge %0d after the release",
            cycle, packet_edge, access_edge);
   if (packet_edge != ResetQuietEdges + 1)
-    tb_error($sformatf("reset: the packet offered through reset was taken at edge %0d, expected %0d",
-                       packet_edge, ResetQuietEdges + 1));
+    tb_error($sformatf(
+             "reset: the packet offered through reset was taken at edge %0d, expected %0d",
+             packet_edge,
+             ResetQuietEdges + 1
+             ));
   if (access_edge == 0 || access_edge > ResetQuietEdges + 2)
-    tb_error($sformatf("reset: the read offered through reset was answered at edge %0d, expected %0d",
-                       access_edge, ResetQuietEdges + 2));
+    tb_error($sformatf(
+             "reset: the read offered through reset was answered at edge %0d, expected %0d",
+             access_edge,
+             ResetQuietEdges + 2
+             ));
   if (error || data != ID_VALUE)
     tb_error($sformatf("reset: read held through reset gave %08h pslverr %0d", data, error));
 
