@@ -11,6 +11,9 @@ localparam int unsigned GateIdleStretch = 2000;
 localparam int unsigned GatePeriod = 1500;
 localparam int unsigned GateFaultReports = 5;
 
+// a sampled job can converge in its first iteration, so the reset comes early in the job
+localparam int unsigned GateResetInJob = 20;
+
 logic [MAX_ENGINES-1:0] gate_enable;
 logic [MAX_ENGINES-1:0] gate_idle;
 logic [MAX_ENGINES-1:0] gate_revoke;
@@ -428,19 +431,15 @@ task automatic test_gated_wake_revoke();
   else final_job_revocation();
 endtask
 
-// Reset is asserted while every gate is off, with a register read and a round packet offered
-// through it. Both are taken in the first cycle their ready allows, and the block then decodes.
-task automatic test_gated_reset();
+// Reset with a register read and a start packet of the given patch offered through it. Both must
+// be taken in the first cycle their ready allows, and the packet is dropped because the patch is
+// disabled after reset.
+task automatic reset_with_access(int p, string where);
   logic [63:0] zero[ROUND_BEATS] = '{default: 64'h0};
   logic [31:0] data;
   bit error;
   int unsigned packet_edge = 0;
   int unsigned access_edge = 0;
-
-  start_gate_watch();
-  bring_up(1);
-  wait_cycles(GateIdleStretch);
-  require_gated(GateIdleStretch, "before reset");
 
   // asserted a step after the quiet check samples, so that the two never share a time step
   @(negedge clk_i);
@@ -456,7 +455,7 @@ task automatic test_gated_reset();
       u_source.clear();
       u_axi.abort();
       ready_seen = 0;
-      u_source.send_packet(3, 16'h0456, 1, 0, zero);
+      u_source.send_packet(p, 16'h0456, 1, 0, zero);
       wait_cycles(10);
       #3;
       rst_ni = 1'b1;
@@ -478,38 +477,73 @@ task automatic test_gated_reset();
       end
     end
   join
-  $display("[%0d] reset: packet taken at edge %0d and read answered at edge %0d after the release",
-           cycle, packet_edge, access_edge);
+  $display(
+      "[%0d] reset %s: packet taken at edge %0d and read answered at edge %0d after the release",
+      cycle, where, packet_edge, access_edge);
   if (packet_edge != ResetQuietEdges + 1)
     tb_error($sformatf(
-             "reset: the packet offered through reset was taken at edge %0d, expected %0d",
+             "reset %s: the packet offered through reset was taken at edge %0d, expected %0d",
+             where,
              packet_edge,
              ResetQuietEdges + 1
              ));
   if (access_edge == 0 || access_edge > ResetQuietEdges + 2)
     tb_error($sformatf(
-             "reset: the read offered through reset was answered at edge %0d, expected %0d",
+             "reset %s: the read offered through reset was answered at edge %0d, expected %0d",
+             where,
              access_edge,
              ResetQuietEdges + 2
              ));
   if (error || data != ID_VALUE)
-    tb_error($sformatf("reset: read held through reset gave %08h pslverr %0d", data, error));
+    tb_error($sformatf("reset %s: read held through reset gave %08h pslverr %0d", where, data, error
+             ));
 
   wait_cycles(GateOffCycles + 20);
-  require_gated(GateOffCycles + 20, "after reset");
-  check_defaults_after_reset(3);
+  require_gated(GateOffCycles + 20, $sformatf("after the reset %s", where));
+  check_defaults_after_reset(p);
+endtask
 
-  // the block decodes again, its first job after a long gated stretch
-  write_image(0, 0, 1, 32);
+task automatic start_decoding(bit load);
+  if (load) write_image(0, 0, 1, 32);
   u_consumer.ready_percent = 100;
   load_scenario("gated_first_flit");
   enable_patches();
   set_period(0, 600);
   u_source.begin_stream(0, 50);
+endtask
+
+// Reset is asserted once with every gate off and once while a job decodes with its gate on. The
+// gated registers take the reset with their clock off, so the enable must be low in every cycle
+// of reset.
+task automatic test_gated_reset();
+  start_gate_watch();
+  bring_up(1);
+  wait_cycles(GateIdleStretch);
+  require_gated(GateIdleStretch, "before reset");
+  reset_with_access(3, "with the gates off");
+
+  // the block decodes again, its first job after a long gated stretch
+  start_decoding(1);
+  wait_streams(40000);
+  check_all_patches();
+  report_latency(1);
+
+  // a reset in the middle of a job
+  bring_up(1);
+  start_decoding(0);
+  while (!(gate[0].busy && gate_enable[0])) @(negedge clk_i);
+  wait_cycles(GateResetInJob);
+  if (!gate_enable[0])
+    tb_error($sformatf(
+             "gate: engine 0 gate off %0d cycles into the job, before the reset", GateResetInJob));
+  reset_with_access(4, "in mid-job");
+  start_decoding(1);
   wait_streams(40000);
   check_all_patches();
   report_latency(1);
   report_gates();
+  if (gate_reset_high != 0)
+    tb_error($sformatf("gate: enable high in %0d engine-cycles of reset", gate_reset_high));
 endtask
 
 `TB_TOP_TEST(gated_profile_load)
