@@ -126,11 +126,16 @@ module fbp_osd_eliminate #(
   assign add_rows = eliminate_q & ~pivot_q;
   assign row_select = (state_q == ELIM_EXTRACT) ? (loaded_q & ~free_q & syndrome_column) : pivot_q;
 
+  // The row select reads the syndrome column, so the two are formed in blocks of their own to
+  // keep the simulator from seeing a loop through one block.
   always_comb begin
     pivot_row = '0;
     for (int unsigned r = 0; r < R; r++) begin
       pivot_row = pivot_row | (array_q[r] & {(M + 1) {row_select[r]}});
     end
+  end
+
+  always_comb begin
     for (int unsigned r = 0; r < R; r++) begin
       syndrome_column[r] = array_q[r][M];
       column_now[r] = array_q[r][0];
