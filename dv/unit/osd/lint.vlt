@@ -5,6 +5,3 @@ lint_off -rule BLKSEQ -file "*dv/unit/osd/*"
 
 // model helpers take plain int arguments and use only their low bits
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/osd/*"
-
-// only the coverage build reports the elimination's row select as a combinational loop across its bits
-lint_off -rule UNOPTFLAT -file "*rtl/fbp_osd_eliminate.sv" -match "*row_select*"
