@@ -10,7 +10,9 @@ one-budget-per-stored-job mechanism before it was built, a sixth (W) from the
 top-level tests on the full-size profiles, and a seventh (X) from working the
 split checks, the final flush and the overlapping commit unit through
 concrete cases. An eighth (Y) came from an independent review of the
-posterior memory of more banks than lanes before it was built. Each finding that held is listed with the failing case, its
+posterior memory of more banks than lanes before it was built, and a ninth (Z)
+from an independent review of the ordered-statistics pass, its reservation and
+the engines' clock gating before they were built. Each finding that held is listed with the failing case, its
 severity, the change made and the test or run that covers it.
 
 .. list-table::
@@ -227,3 +229,23 @@ severity, the change made and the test or run that covers it.
      - low
      - The stored image and every vector set are compiled for 160 banks. The 8-beat image, remade by the compiler's bank-count option, is kept only as a case the store refuses.
      - ``sched_store`` unit test (the 7-beat image accepted, the 8-beat image refused with code 3), ``make test-engine-vectors`` (88 of 88 bit-exact), ``engine`` test ``occupancy`` on the stored image
+   * - Z1
+     - Admission described against the engines that are idle now refused the pass on every job at full load with one job entering every 300 cycles, and let one patch's early convergence decide whether another patch's window got the pass.
+     - high
+     - Every admission, prediction and revocation decision reads only reservation ends, stamps, registers and credits. The pass is reserved at placement under the same four rules as extras, with ``charge(W, x, o)`` and the pass's credit, and is revoked through the extras' path.
+     - ``fair_sched`` unit test (passes reserved, refused and revoked against the testbench's own rules, and placements one cycle inside and outside rules 2 and 4), the model's ``test_full_load_gets_the_pass`` and ``test_aligned_wave_refuses_the_pass`` (``make test-model``), ``sched_safety`` with the pass in its model. The engine does not run the pass yet, so no top-level test shows a pass taken.
+   * - Z2
+     - Writing the pass's decision over the BP decision bits row by row let a revoke in mid-write return a record that was neither decision.
+     - medium
+     - The pass writes its decision apart from the BP decision bits, and the unload's source is to switch with one flag once the write is complete. The ordered-statistics chapter states the outcome of a revoke and the switch in one cycle.
+     - ``osd`` unit test (a revoke in every cycle of one pass, the ``done_o`` cycle included, with no write after the revoke). The switch of the unload's source sits in the engine, where the pass is not yet built, so it has no test.
+   * - Z3
+     - Restart legs shorter than 12 iterations would put leg switches inside the guaranteed iterations, which the charge does not hold.
+     - medium
+     - No change to the design: the guaranteed iterations never contain a leg switch, and the extras' switches are charged in ``X(W, x)``.
+     - ``engine`` restart-leg tests and the model's ``legs`` vectors (``make test-engine-vectors``), as for S5
+   * - Z4
+     - At 5-bit messages the posterior register has 7 bits, so a rank held in it cannot also mark a mechanism outside the first 128 candidates.
+     - low
+     - A candidate flag is kept beside the rank in each bank entry.
+     - ``osd`` unit test (rank writes checked with their keep flags, windows of 127, 128 and 129 candidates). The test runs at the default message width only.
