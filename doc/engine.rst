@@ -165,8 +165,8 @@ per-beat output register. The table replica, the copy of the tags and window
 length, the window layout and the prior reads run on ``clk_i``, so a table
 write, a job's load and its initialisation never need the issue clock. The
 beat RAMs read on ``clk_i`` with their enable and address taken from issue
-registers. ``fbp_engine`` connects ``issue_clk_i`` to the gated datapath
-clock (see Clock gating).
+registers. ``fbp_engine`` connects ``issue_clk_i`` to ``clk_i`` (see Clock
+gating).
 
 Job reception and initialisation
 --------------------------------
@@ -468,13 +468,19 @@ Clock gating
 ------------
 
 The datapath (``fbp_bp_engine`` with its banks, crossbars, check tree and
-message memory) and the walker's issue side run on ``datapath_clk``, which
-``fbp_engine`` takes from ``clk_i`` through ``fbp_clock_gate`` with the test
-enable tied low. The walker's table replica, tag copy and prior reads, the
-control, the job and result channel ends and the sideband registers stay on
-``clk_i``, so table writes, starts, grants and revokes are taken whether the
-gate is on or off. The walker's issue side sees ``stop_i`` while the gate is
-still on, because the enable is held for four cycles after a job ends.
+message memory) runs on ``datapath_clk``, which ``fbp_engine`` takes from
+``clk_i`` through ``fbp_clock_gate`` with the test enable tied low. The
+walker, the control, the job and result channel ends and the sideband
+registers stay on ``clk_i``, so table writes, starts, grants and revokes are
+taken whether the gate is on or off.
+
+The walker's issue side has its own clock input but is not yet gated. With
+``issue_clk_i`` on ``datapath_clk``, the engine's unit test and vectors pass,
+but the top-level test ``random_init`` fails: the block's synchronised reset
+can start low from the random initial state, so in two-state simulation it
+never falls, and the gated issue registers keep their random state while the
+walker's lane assertions run on ``clk_i``. The hardware's asynchronous reset
+has no such gap.
 
 The enable is the control register ``clock_enable_q``, seen in
 ``fbp_engine`` as ``datapath_clock_enable``. It is set in the cycle after

@@ -112,7 +112,7 @@ module fbp_engine #(
       .BANK_COUNT  (Banks)
   ) u_walker (
       .clk_i            (clk_i),
-      .issue_clk_i      (datapath_clk),
+      .issue_clk_i      (clk_i),
       .rst_ni           (rst_ni),
       .table_valid_i    (table_valid_i),
       .table_ready_o    (table_ready_o),
