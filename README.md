@@ -52,6 +52,14 @@ on one 600 MHz clock.
   round slice, checks that can continue from one beat into the next, 6-bit
   messages (5 to 8 supported), 8-bit posteriors, an exact convergence test and
   restart legs, with memories sized from the build's largest window.
+- Each engine's datapath (banks, crossbars, check tree and message memory)
+  runs on a clock taken through a clock gate, off while the engine holds no
+  job and is not unloading, with the enable a register of the free-running
+  side.
+- An ordered-statistics pass (OSD-0 over the first 128 candidates, at most
+  384 rows, Gauss-Jordan elimination over GF(2)) built and tested as the unit
+  `fbp_osd`, and reserved by the scheduler per patch (`P_OSD`) with its charge
+  and credit. The engine does not run it yet (known issues).
 - A commit unit that takes one result flit a cycle, so the records of jobs
   that end together leave the frame port a packet length apart.
 - APB4 registers with per-patch counters, fault containment, per-patch flush
@@ -210,25 +218,25 @@ compiler cache unless a row says otherwise, are kept for their proportions:
 | vectors of the default build, before and after the two Python changes | 759 s, then 450 s | 837 s, then 337 s | `make test-top-vectors` |
 | model tests | 19 s | 36 s | `make test-model` |
 
-No complete run was made on this tree. The estimate below takes the steps of
-the last complete run and puts the mutant step's new figure in place of its
-old one:
+A complete run of this tree with the engines' datapath clock gated
+(`.ci/run` on a clean clone with an empty `HOME`, `JOBS=8`, eight cores)
+passed every step in 19 min 26 s and used 8,581 CPU s, 7.3 of the 8 cores on
+average:
 
-| step | CPU time, estimated |
-|---|---|
-| test, with coverage counters | 19,159 s |
-| mutants | 2,528 s |
-| formal | 1,021 s |
-| lint | 384 s |
-| elab and coverage | 40 s |
-| in all | 23,132 s |
+| step | wall time | CPU time | result |
+|---|---|---|---|
+| test, with coverage counters | 17 min 58 s | 6,497 s | 216 passed, 0 failed |
+| mutants, beside the test step | 6 min 51 s | 1,333 s | 34 of 34 rows as recorded |
+| formal, beside the test step | 4 min 2 s | 527 s | 19 of 19 |
+| lint, beside the test step | 2 min 24 s | 204 s | 11 of 11 |
+| elab, beside the test step | 14 s | 17 s | 5 of 5 |
+| coverage | 2 s | 3 s | lines 95.9%, branches 98.4%, 63 of 63 bins |
 
-The run therefore stays above 14,000 CPU s until the test step drops by about
-9,100 s, to about 10,000 s. The top-level builds and runs are the largest part
-of that step, and about 80% of a top-level run goes to the engines' RTL (known
-issues), so clock gating of the engines' datapath is the change expected to
-close most of the gap. Its effect on a complete run was not measured on this
-tree.
+The test step fell from 19,159 to 6,497 CPU s. Of the changes between the two
+runs, the datapath clock gate is the one that lowers the simulation cost of a
+run, and it halved that of one full-size top-level run (Measured results). The run
+before it, on the same tree with the walker's issue side also gated, took
+22 min 34 s and 9,621 CPU s and failed only `random_init` (known issues).
 
 ## Measured results
 
@@ -251,6 +259,14 @@ slice, and were not repeated on this one.
 | the same for the color code | within 10% relative | 935 against 932 (+0.3%) | `make accuracy` |
 | logical failures with the ordered-statistics pass, honeycomb, q = 0.01, 3,000 experiments, against floating-point min-sum followed by unlimited OSD-0 | lower than without the pass, and within 10% relative of the reference | 580 with the pass against 515 without (unmet) and 600 for the reference (-3.3%); 9,844 windows unconverged, 9,608 solved, 65 `OSD_UNREACHED`, 0 `OSD_ROWS_OVER`, 171 `OSD_UNSPANNED`; M = 128 cuts off 2.4% of the windows that the unlimited pass solves, M = 176 0.7% (Reference model, Running) | `make accuracy-osd` |
 | the same for the color code | the same | 1,509 with the pass against 935 without (unmet) and 1,509 for the reference (0.0%); 14,001 windows unconverged, all solved, none cut off by M or R | `make accuracy-osd` |
+| the ordered-statistics unit against the testbench's own ranking and GF(2) solver | every pass exact, `done_o` within `osd_time(W)` | 3 of 3 seeds pass, 107, 108 and 107 passes checked a seed, among them a revoke in every cycle of one pass, resets in mid-pass, R and R + 1 rows, 127 to 129 candidates, equal and saturated posteriors and 100 random systems; longest passes 268, 289, 310, 331, 345, 366 and 387 cycles for W = 2 to 8 against 272, 290, 311, 332, 346, 367 and 388; the checked passes of seeds 1 to 3 were also replayed by hand through the reference model's pass (`dv/unit/osd/replay_model.py`), with no difference | `make test-osd` |
+| `fbp_osd` synthesized alone | at or above 0 ps | estimate met with 0 ps to spare, 527,700 cells, 71,800 registers, 74,392 um2, on the unit before its last four changes (known issues) | `make synth-unit SYNTH_TOP=fbp_osd` |
+| the scheduler's reservation of the pass against the testbench's own rules | every placement as the scheduling chapter | 3 of 3 seeds pass: 92, 79 and 102 passes reserved, 75, 93 and 72 refused and 2 revoked a seed; placements at -1, 0, 87 and 88 cycles of slack under rules 2 and 4 give extras alone, the pass alone, and the pass with 0 and 1 extras | `make test-fair_sched` |
+| full load with the pass at W = 8, one job entering every 300 cycles | every job gets the pass | `charge(8, 0, 1)` and the margin take 1,157 of the 1,200 cycles; the model's timetable reserves the pass for 48 of 48 jobs at weight 7, and in an aligned wave only for the last placement | `make test-model` (`test_full_load_gets_the_pass`, `test_aligned_wave_refuses_the_pass`) |
+| CPU time of one full-size top-level run, before and after the datapath clock gate | lower | `full_noisy_patch_isolation`, seed 1: 110.4 CPU s before and 51.2 after, records and latencies identical (the run's binary timed alone on the development machine) | `make test-top TOPTB_CONFIG=default TOPTB_ONLY=full_noisy_patch_isolation` |
+| an idle engine's gated clock, and the first edge of each job | stopped after 16 idle cycles, on in the cycle after a job's first flit | 3 of 3 seeds pass the `clock_gate` case: 8 idle stretches of up to 5,000 cycles, one with a profile load and one with a reset, no gated edge in any; the assertions `datapath_clock_idle_a` and `datapath_clock_job_a` hold in every run | `make test-engine` |
+| top-level runs with the engines gated | records bit-exact, the gate off when idle | `gated_profile_load`, `gated_first_flit`, `gated_wake_revoke` (one-engine and default builds) and `gated_reset` pass, each checking 14,000 to 41,000 idle engine-cycles | `make test-top` |
+| the engine synthesized alone with the walker's registered borders | at or above 0 ps | +3 ps estimate, 985,310 cells and 138,540 registers; with the walker and datapath kept as modules +20 ps, `slot_valid_o` -15.1 ps, `lane_history_o` -14.3 ps and `decision_o` -12.3 ps at the kept borders; both before the clock gate was merged | `make synth-unit SYNTH_TOP=fbp_engine`, `make synth SYNTH_TOP=fbp_engine SYNTH_KEEP="fbp_bp_engine fbp_graph_walker"` |
 | commit deadline at full load, sampled syndromes (eight patches, four engines, 9x12 profile) | 2,400 cycles | 56 records, mean 1,018, maximum 1,462 cycles, none late | `make test-top` (`four_engines_full_load`) |
 | commit deadline at worst-case density, eight patches never converging at the largest weight, aligned, 9x12 profile | 2,400 cycles | 56 records (8 with extras, which the admission refuses while other jobs wait), mean 1,159, maximum 1,981 cycles, none late | `make test-top` (`worst_case_aligned`) |
 | the same, windows 300 cycles apart | 2,400 cycles | 56 records, 48 with extras, mean 1,023, maximum 1,467 cycles, none late | `make test-top` (`worst_case_staggered`) |
@@ -277,15 +293,15 @@ slice, and were not repeated on this one.
 | ports of the top in reset and after it, the `p1_e1_w2_m5` build, two resets | every ready and valid low up to edge 2, `tready` from edge 2, `awready` and `pready` from edge 3, a flush of an idle patch reading `FLUSHING` and then `DISABLED` | 3 of 3 seeds pass, and mutant rows M32 (three synchroniser stages) and M37 are killed by it | `make test-top_reset` |
 | the aligned final flush at 12 guaranteed iterations and joint revocation in the scheduler alone, eight patches and four engines | every final record by 3,000 cycles, one revocation decision | 3 of 3 seeds pass: all 16 placements at the scheduling chapter's cycles, the last final record by 2,942 cycles (the chapter's worst-case sum 2,808), with the testbench's own reference check of rules 1 to 4 and of the engine choice on every grant; lowest channel occupancy decided 21, 19 and 22 of the 36 grants of the directed rounds | `make test-fair_sched` |
 | load-time checks of profile images | each refused kind with its code, an image at every limit accepted | 6 of 6 seeds pass, codes 1 to 6, bank keys modulo 160 at every lookback, a slice of 8 beats refused (code 3), split checks in random images, a phase of 288 checks, 96 detectors, 288 mechanisms and 864 lanes in 7 beats accepted, the stored 7-beat 12x18 image accepted and the 8-beat one refused | `make test-sched_store` |
-| SymbiYosys proofs: elastic channel and arbiter, scheduler safety and bounded wait, commit order, exactly once | every proof passes, bounded ones at their stated depths | 16 of 16 pass (7 min 36 s and 1,035 CPU s beside the test step of the CI run on the development machine, `sched_safety` checked as three tasks of one model); `commit_once_prove` and `window_once_prove` unbounded by k-induction, `commit_once` to depth 30, `commit_order` to depth 16 on the reduced package, `sched_safety` to depth 30 with the grant spacing among its properties, `sched_wait` to depth 32 | `make formal` |
+| SymbiYosys proofs: elastic channel and arbiter, scheduler safety and bounded wait, commit order, exactly once, the pass's elimination | every proof passes, bounded ones at their stated depths | 19 of 19 pass (4 min 2 s and 527 CPU s beside the test step of the CI run, `sched_safety` checked as three tasks of one model, with the ordered-statistics pass in the scheduler's model, and the three checks of the pass's elimination at M = 4 and R = 6); `commit_once_prove` and `window_once_prove` unbounded by k-induction, `commit_once` to depth 30, `commit_order` to depth 16 on the reduced package, `sched_safety` to depth 30 with the grant spacing among its properties, `sched_wait` to depth 32, `osd_eliminate` to depth 10 and `osd_eliminate_control` to depth 30 | `make formal` |
 | Verilator `-Wall` and slang on the five builds | clean | 11 of 11 pass | `make lint` |
 | every build through the synthesis lint (no latch, loop, undriven or multiply driven net) | 5 of 5 builds | 5 of 5 pass | `make elab` |
-| line and branch coverage of `rtl/`, unit runs and the default and one-engine top-level runs merged | 90%, every cover bin | lines 95.7% (1,924 of 2,010), branches 98.4% (1,065 of 1,082), 63 of 63 cover bins, from 63 unit runs and 64 top-level runs, two bins excluded with their reasons in `dv/coverage_exclusions.txt` | `make coverage` |
+| line and branch coverage of `rtl/`, unit runs and the default and one-engine top-level runs merged | 90%, every cover bin | lines 95.9% (2,374 of 2,476), branches 98.4% (1,265 of 1,286), 63 of 63 cover bins, from 66 unit runs and 69 top-level runs, two bins excluded with their reasons in `dv/coverage_exclusions.txt` | `make coverage` |
 | mutant rows | 30 rows, every row killed or proved equivalent, at most two waived | 34 rows over the joined units, 17 of them control logic: 26 killed, M18, M21, M22, M26, M27 and M31 proved equivalent, M19 and M20 waived, none surviving (M24 and M42 left the table with their lines) | `make mutants` |
 | top-level tests under the commercial simulator, seed 1 | pass | this tree: `registers` and `iter_fields` pass; before the order matrix's diagonal was held at zero, the order module's irreflexivity assertion failed in every cycle of both under the four-state simulator, because the deadline of a patch without a request is unknown there (the RTL simulated under Verilator is two-state). Previous tree: `registers`, `reset_midtraffic`, `flush_in_flight`, `iter_limit`, `iter_fields`, `flush_end_status`, `aligned_final_flush_capped` and `full_aligned_final_flush_capped` pass, with the records and figures of the Verilator runs; with the proof checkers bound, `one_patch`, `final_flush`, `flush_in_flight`, `iter_limit`, `flush_end_status` and `aligned_final_flush_capped` pass | the simulator targets of the Tools guide, their test lists set to these tests |
 | netlist from unknown state through reset | every control output known | pass on the full-size netlist (59 s) | `make gate-reset` |
 | one top-level test on the synthesized netlist | pass | `one_patch` passes on the full-size netlist, 8 records, mean 695 and maximum 746 cycles, none late, each compared with the model (6 minutes, 6.3 GB) | `make gate-top GATE_TEST=one_patch` |
-| CI on an eight-core machine | 30 minutes (at most 60 for this release) | not met: 65 min 32 s, every step passing (lint 11 of 11, 41 unit runs, the model's 42 tests, 88 engine vector sets and 78 top-level runs, elaboration 5 of 5, coverage, proofs 16 of 16, mutants 34 of 34), 29,656 CPU s on 7.5 cores on average; the run before this release's CI changes took 60 min 19 s with one failing test (see Time of a CI run) | `make ci` |
+| CI on an eight-core machine, and its CPU time | 30 minutes, at most 14,000 CPU s | met: 19 min 26 s and 8,581 CPU s on 7.3 cores on average, every step passing (lint 11 of 11, test 216 of 216, elaboration 5 of 5, coverage, proofs 19 of 19, mutants 34 of 34), on a clean clone with an empty `HOME` (see Time of a CI run) | `make ci` through `.ci/run` |
 
 Synthesis at the ASAP7 slow corner against `syn/fbp_top.sdc` (1,667 ps).
 "Estimate" is the synthesis tool's own figure, which allows for the buffering
@@ -370,10 +386,12 @@ Each item is one line and its reason. A failing test listed here is also in
 `dv/known_failures.txt`, so that it runs and is reported without failing CI;
 at this release that file lists no test run and no mutant row.
 
-- The ordered-statistics pass is specified (Decoding algorithm, Ordered-statistics pass, and the Ordered-statistics pass chapter), modelled (`make test-model`, `make accuracy-osd`) and built as the unit `fbp_osd`, but the engine does not instantiate it yet. The scheduler reserves the pass and sets the start's `osd` bit only for a patch with `P_OSD.enable` set (clear at reset), the engine ignores the bit, the result header's pass bits are always 0, and the unit has no testbench in CI yet. `fbp_osd` is not among the lint and elaboration builds, so only its elimination's bounded checks run in CI (`make formal`, `osd_eliminate` to depth 10, which ends one cycle short of a full-length pass, so a pass without a solution is never checked).
+- The ordered-statistics pass is specified (Decoding algorithm, Ordered-statistics pass, and the Ordered-statistics pass chapter), modelled (`make test-model`, `make accuracy-osd`), built as the unit `fbp_osd` with its own testbench (`make test-osd`), and reserved by the scheduler for a patch with `P_OSD.enable` set (clear at reset), but the engine does not instantiate the unit yet. The engine ignores the start's `osd` bit, so a reserved pass only leaves its engine idle for `T_OSD(W)`, the result header's pass bits are always 0, and the per-patch counters of passes run and passes without a solution are not built. The squash leak below is not yet closed on the path into the pass, there are no engine vectors or top-level tests with the pass, and no mutant rows are drawn from the unit. `fbp_osd` is not among the lint and elaboration builds of the top; it is linted alone (`make lint BUILDS=fbp_osd`), while `make elab BUILDS=fbp_osd` fails because a unit elaborated alone does not read the clock gate cell's declaration.
+- The `osd` unit test runs at the default message width and sizes only, and its longest passes (268, 289, 310, 331, 345, 366 and 387 cycles for W = 2 to 8 over seeds 1 to 23) end 1 cycle inside `osd_time(W)` from W = 3, so any added cycle fails it. 18 lines of `fbp_osd_rank` are not reached by it.
+- `fbp_osd` synthesized alone meets the 600 MHz estimate with no slack to spare, and before buffering its elimination's solution output (-286 ps), the gathering's ordinal (-181 ps), the ranking's compare (-121 ps) and the array (-90 ps) are late; it was synthesized on the unit before its last four changes, which alter constant tables, an index width and no other logic (`make synth-unit SYNTH_TOP=fbp_osd`).
 - At the accuracy operating point the pass raises the logical failures instead of lowering them: 580 against 515 (honeycomb) and 1,509 against 935 (color code) out of 3,000 experiments, while floating-point min-sum followed by an unlimited OSD-0 gives 600 and 1,509, so the pass is within 10% of that reference but misses its target of being lower than without it (`make accuracy-osd`). Equal posteriors go to the lowest window index, which places the flips in the committed rounds. M = 128 cuts off 2.4% of the honeycomb windows that the unlimited pass solves, against the 1% allowed, and M = 176 would not. M and R stay at 128 and 384 until the architecture is revised.
-- The elimination unit needs write slot s to carry only rows whose index is s modulo `OSD_WRITE_SLOTS`, a rule that the unit's chapter does not yet state and that its bounded checks assume.
-- The engines' datapaths run on gated clocks, but the walker's issue side does not yet, and no synthesis has run on the gated engines. The registered walker borders and the splits of `fbp_graph_walker` and `fbp_sched_store_check` are not in this tree, so the -58 ps estimate and the CI time above still stand.
+- The walker's issue side has its own clock input (`issue_clk_i`) but stays on the free-running clock. On the gated clock the engine's unit test and vectors pass, but `random_init` fails: in two-state simulation the synchronised reset can start low and never fall, so the gated registers keep their random start while the walker's assertions run on the free clock. The datapath's gated registers keep theirs the same way in that test until the first job initialises them, which no check sees. The share of the engine's flops behind the gate has not been measured with a make target, and the gated engine has not been laid out or proved equal to its RTL.
+- Run by hand on the one-engine build, `profile_swap_isolation` and `swap_phases` fail with a `DET_FULL` fault after latencies pass 5,000 cycles. Both are listed only for the default build, where they pass, and their stimulus is sized for four engines; they were not run on the one-engine build of an earlier tree, so whether that build ever passed them is not known.
 - The full-size `fbp_top` misses the synthesis estimate by 58 ps, after the third attempt at its timing (`make synth SYNTH_TOP=fbp_top SYNTH_THREADS=4`). This release registered the two paths of the last run: the register block's latency event (-39 ps) is no longer late, and the control's tags went from -42.5 to -14.6 ps. Every late path crosses a border that the top-level run keeps as a module, that of the walker: from the table network's last channel stage (`head_flit_q`) to `table_flit_i`, -58 and -17.6 ps, from the control's `tags_out_q` to `tags_i`, -14.6 ps, and from the walker's own output registers to `slot_valid_o` and `lane_history_o`, -14.7 ps. The top-level side of each is one register and one inverter, so the late part is the share of the cycle that the estimate gives the border. The walker's own section of the same report starts its `table_flit_i` paths at 227 ps and meets them by 71 ps or more, but the synthesis tool gives no slack for a whole path across a kept border, and no flattened run checked it. Registering the walker's table input and its tags at its ports would remove these paths; it was not done in this release, because it moves the fence acknowledgement a cycle and needs the engine's tests, its layout and another full-size run.
 - The squash reaches the datapath a cycle after a job ends, so the update of that cycle still lands, which can be the first part of a split check of the next iteration. No reported decision, count or flag changes, because the decisions are taken when the job ends and the next job initialises every posterior, but the posteriors of an ended job are then not those of one iteration.
 - When two edges of a split check tie at `min1`, the new messages do not depend on which holds the index, so no test can tell an error in the split index order.
@@ -413,9 +431,7 @@ at this release that file lists no test run and no mutant row.
 - Min-sum rarely converges when an error lies in the last window slot (honeycomb) or the last four (color code), because mechanisms there share columns inside the window, so most records at realistic error rates carry `failed` and use their whole budget.
 - One patch's packets closer than ten cycles apart can fault it with `SHARE`, a limit stated in the interface chapter.
 - The RAM wrappers' range assertions have no reset qualifier, so a testbench must hold reset before the first clock edge. The reset checks of the frame port, the register port, the elastic buffers, the profile store and the top share one checker (`fbp_reset_check`), which starts after the first clock edge.
-- CI misses the 60 minutes this release allows: the complete run of this tree passed every step in 65 min 32 s at `JOBS=8`, using 29,656 CPU s on 7.5 of 8 cores, after this release moved lint and the proofs to the normal priority, shared the test step's job slots, split the longest proof and cut the vector generation's CPU time; the run before those changes took 60 min 19 s. With the machine that busy, only less work a run shortens it, chiefly the engines' simulation cost and the mutant step's 8,002 CPU s (`make ci`, Time of a CI run).
 - In the halt case of `fault_revocation` and `flush_revocation`, the `ITER` limit of 20 binds before the 21 extras that rule 2 allows at the 7-beat charge, so the case shows that the dropped prediction is not applied but no longer shows rule 2's bound. Its loop over the window's rounds assumes a window of 8, which every build it runs on has.
 - At the 7-beat charge, patch 2 of `prediction_refuses_extra` has about 350 cycles to spare, so up to four extras for patch 0 would still be on time. The test checks that rule 4 refuses them, and no longer that an extra would make patch 2 late; that needs new stimulus.
 - `held_results` takes a hold of 900 cycles as longer than a job from a figure written in the test, not from the package's charge (761 cycles for W 8).
-- About 80% of a top-level run's CPU time goes to the engines' RTL, whose registers load in every cycle without an enable, so every bank of every engine is evaluated in every cycle, idle or not (Top-level testbench guide, Simulation speed). The testbench's own share is under 4%.
 - The proof checkers run bound into the top-level tests under Verilator in every run, and under the commercial simulator only in the tests of its properties row above. The simulator runs a few of the top-level tests and the gate-level runs, not the whole list (make targets in the Tools guide).
