@@ -1,9 +1,12 @@
 # Fanning-BPD
 
-Release 1.0, with the ordered-statistics pass specified and built as a unit but not yet in the engine (known issues). Two release conditions are not met: the full-size synthesis
-estimate misses the 600 MHz clock by 58 ps, and a complete CI run takes
-65 min 32 s against the 60 minutes this release allows (30 aimed at). Both
-are given with their paths and figures in the known issues.
+Release 1.0, with the engines' datapaths on gated clocks, and the
+ordered-statistics pass built and tested as a unit and reserved by the
+scheduler but not yet run in the engine (known issues). One release condition
+is not met: the full-size synthesis estimate misses the 600 MHz clock by
+18 ps (`make synth SYNTH_TOP=fbp_top`), given with its path in the known
+issues. A complete CI run passes in 19 min 26 s and 8,581 CPU s, inside the
+30 minutes and 14,000 CPU s set for it (`make ci`, Time of a CI run).
 
 Fanning-BPD is a real-time belief-propagation decoder for
 Floquet codes. It decodes up to eight logical patches at once, each running
@@ -299,8 +302,8 @@ slice, and were not repeated on this one.
 | line and branch coverage of `rtl/`, unit runs and the default and one-engine top-level runs merged | 90%, every cover bin | lines 95.9% (2,374 of 2,476), branches 98.4% (1,265 of 1,286), 63 of 63 cover bins, from 66 unit runs and 69 top-level runs, two bins excluded with their reasons in `dv/coverage_exclusions.txt` | `make coverage` |
 | mutant rows | 30 rows, every row killed or proved equivalent, at most two waived | 34 rows over the joined units, 17 of them control logic: 26 killed, M18, M21, M22, M26, M27 and M31 proved equivalent, M19 and M20 waived, none surviving (M24 and M42 left the table with their lines) | `make mutants` |
 | top-level tests under the commercial simulator, seed 1 | pass | this tree: `registers` and `iter_fields` pass; before the order matrix's diagonal was held at zero, the order module's irreflexivity assertion failed in every cycle of both under the four-state simulator, because the deadline of a patch without a request is unknown there (the RTL simulated under Verilator is two-state). Previous tree: `registers`, `reset_midtraffic`, `flush_in_flight`, `iter_limit`, `iter_fields`, `flush_end_status`, `aligned_final_flush_capped` and `full_aligned_final_flush_capped` pass, with the records and figures of the Verilator runs; with the proof checkers bound, `one_patch`, `final_flush`, `flush_in_flight`, `iter_limit`, `flush_end_status` and `aligned_final_flush_capped` pass | the simulator targets of the Tools guide, their test lists set to these tests |
-| netlist from unknown state through reset | every control output known | pass on the full-size netlist (59 s) | `make gate-reset` |
-| one top-level test on the synthesized netlist | pass | `one_patch` passes on the full-size netlist, 8 records, mean 695 and maximum 746 cycles, none late, each compared with the model (6 minutes, 6.3 GB) | `make gate-top GATE_TEST=one_patch` |
+| netlist from unknown state through reset | every control output known | pass on the full-size netlist of this tree, with the engines' clock gates in it | `make gate-reset` |
+| one top-level test on the synthesized netlist | pass | `one_patch` passes on the full-size netlist of this tree, with the engines' clock gates, 8 records, mean 695 and maximum 746 cycles, none late, each compared with the model | `make gate-top GATE_TEST=one_patch` |
 | CI on an eight-core machine, and its CPU time | 30 minutes, at most 14,000 CPU s | met: 19 min 26 s and 8,581 CPU s on 7.3 cores on average, every step passing (lint 11 of 11, test 216 of 216, elaboration 5 of 5, coverage, proofs 19 of 19, mutants 34 of 34), on a clean clone with an empty `HOME` (see Time of a CI run) | `make ci` through `.ci/run` |
 
 Synthesis at the ASAP7 slow corner against `syn/fbp_top.sdc` (1,667 ps).
@@ -316,8 +319,8 @@ included, was measured on this tree.
 
 | unit | cells | area (um2) | flops | macros | estimate (ps) | make target |
 | --- | --- | --- | --- | --- | --- | --- |
-| `fbp_top`, full size, four engines | 4,240,864 | 940,204 | 618,466 | 1,285 | -58 (not met; latest path from the table network's last channel stage, `head_flit_q`, to the walker's `table_flit_i`, then -17.6 on the same border and -14.6 from `u_conv.tags_out_q` to the walker's `tags_i`; inside the walker -14.7 at its `slot_valid_o` border, inside the datapath +0.3; as written -7,660, the store check's `term_phase_q` to macro read-address pins) | `make synth SYNTH_TOP=fbp_top SYNTH_THREADS=4` |
-| each engine inside it | 978,012 | 207,715 | 138,509 | 268 | | the same |
+| `fbp_top`, full size, four engines | 4,242,184 | 940,519 | 618,940 | 1,285 | -18 (not met; latest path from the control's `history_q` to the datapath's `history_i`, -17.9, then -14.1 to -14.0 on the same border; the walker's table and tag borders, late in the run before, are no longer among the late paths; as written -7,663, the store check's `term_phase_q` to macro read-address pins) | `make synth SYNTH_TOP=fbp_top SYNTH_THREADS=6` |
+| each engine inside it | 977,666 | 207,718 | 138,595 | 268 | | the same |
 | one patch, one engine, W 2, 5-bit messages | 907,950 | 226,784 | 163,968 | 352 | +8 (the commit unit's `stage_select_q` to `record_q`) | `make synth SYNTH_TOP=fbp_top_p1_e1_w2_m5` |
 | `fbp_engine`, alone and flattened, 160 banks | 1,008,164 | | 149,978 | | +9 (latest path from a bank's `gamma_q` through the restart blend to `post_q`; 870,532 cells and +8 with 128 banks) | `make synth-unit SYNTH_TOP=fbp_engine` |
 | `fbp_engine`, walker and datapath kept as in `fbp_top` | 987,545 | | | | +46 (latest border paths -6.2 at the datapath's `history_i` and -6.1 at `lane_active_i`) | `make synth SYNTH_TOP=fbp_engine SYNTH_KEEP="fbp_bp_engine fbp_graph_walker"` |
@@ -392,7 +395,7 @@ at this release that file lists no test run and no mutant row.
 - At the accuracy operating point the pass raises the logical failures instead of lowering them: 580 against 515 (honeycomb) and 1,509 against 935 (color code) out of 3,000 experiments, while floating-point min-sum followed by an unlimited OSD-0 gives 600 and 1,509, so the pass is within 10% of that reference but misses its target of being lower than without it (`make accuracy-osd`). Equal posteriors go to the lowest window index, which places the flips in the committed rounds. M = 128 cuts off 2.4% of the honeycomb windows that the unlimited pass solves, against the 1% allowed, and M = 176 would not. M and R stay at 128 and 384 until the architecture is revised.
 - The walker's issue side has its own clock input (`issue_clk_i`) but stays on the free-running clock. On the gated clock the engine's unit test and vectors pass, but `random_init` fails: in two-state simulation the synchronised reset can start low and never fall, so the gated registers keep their random start while the walker's assertions run on the free clock. The datapath's gated registers keep theirs the same way in that test until the first job initialises them, which no check sees. The share of the engine's flops behind the gate has not been measured with a make target, and the gated engine has not been laid out or proved equal to its RTL.
 - Run by hand on the one-engine build, `profile_swap_isolation` and `swap_phases` fail with a `DET_FULL` fault after latencies pass 5,000 cycles. Both are listed only for the default build, where they pass, and their stimulus is sized for four engines; they were not run on the one-engine build of an earlier tree, so whether that build ever passed them is not known.
-- The full-size `fbp_top` misses the synthesis estimate by 58 ps, after the third attempt at its timing (`make synth SYNTH_TOP=fbp_top SYNTH_THREADS=4`). This release registered the two paths of the last run: the register block's latency event (-39 ps) is no longer late, and the control's tags went from -42.5 to -14.6 ps. Every late path crosses a border that the top-level run keeps as a module, that of the walker: from the table network's last channel stage (`head_flit_q`) to `table_flit_i`, -58 and -17.6 ps, from the control's `tags_out_q` to `tags_i`, -14.6 ps, and from the walker's own output registers to `slot_valid_o` and `lane_history_o`, -14.7 ps. The top-level side of each is one register and one inverter, so the late part is the share of the cycle that the estimate gives the border. The walker's own section of the same report starts its `table_flit_i` paths at 227 ps and meets them by 71 ps or more, but the synthesis tool gives no slack for a whole path across a kept border, and no flattened run checked it. Registering the walker's table input and its tags at its ports would remove these paths; it was not done in this release, because it moves the fence acknowledgement a cycle and needs the engine's tests, its layout and another full-size run.
+- The full-size `fbp_top` misses the synthesis estimate by 18 ps, after the fourth attempt at its timing (`make synth SYNTH_TOP=fbp_top SYNTH_THREADS=6`, 4,242,184 cells). Registering the walker's table flit, valid and tags at its ports removed the walker's borders from the late paths (-58 ps in the run before). The late paths now cross the kept border between the convergence control and the datapath: from the control's `history_q` to the datapath's `history_i`, -17.9 to -14.0 ps, where the datapath's registers sit behind the clock gate. The synthesis tool gives no slack for a whole path across a kept border, and no flattened run checked it. The changed units were not laid out again and not proved equal after this change.
 - The squash reaches the datapath a cycle after a job ends, so the update of that cycle still lands, which can be the first part of a split check of the next iteration. No reported decision, count or flag changes, because the decisions are taken when the job ends and the next job initialises every posterior, but the posteriors of an ended job are then not those of one iteration.
 - When two edges of a split check tie at `min1`, the new messages do not depend on which holds the index, so no test can tell an error in the split index order.
 - The walker stores each lane's bank key and quotient beside its mechanism, so a lane takes 35 bits in the beat tables instead of 22 and the tables' RAM words grow from 44 to 70 bits, which doubles their register-file macros. Doing the mechanism-count mask on the key and quotient would let the mechanism field go.
