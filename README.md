@@ -323,7 +323,7 @@ included, was measured on this tree.
 | each engine inside it | 977,666 | 207,718 | 138,595 | 268 | | the same |
 | one patch, one engine, W 2, 5-bit messages | 907,950 | 226,784 | 163,968 | 352 | +8 (the commit unit's `stage_select_q` to `record_q`) | `make synth SYNTH_TOP=fbp_top_p1_e1_w2_m5` |
 | `fbp_engine`, alone and flattened, 160 banks | 1,008,164 | | 149,978 | | +9 (latest path from a bank's `gamma_q` through the restart blend to `post_q`; 870,532 cells and +8 with 128 banks) | `make synth-unit SYNTH_TOP=fbp_engine` |
-| `fbp_engine`, walker and datapath kept as in `fbp_top` | 987,545 | | | | +46 (latest border paths -6.2 at the datapath's `history_i` and -6.1 at `lane_active_i`) | `make synth SYNTH_TOP=fbp_engine SYNTH_KEEP="fbp_bp_engine fbp_graph_walker"` |
+| `fbp_engine`, walker and datapath kept as in `fbp_top`, with the clock gate and the registered walker borders | 986,749 | 208,433 | 138,609 | 268 | +43 (latest path inside the datapath, `flags_q` to `lane_delta_q`; the synthesis tool gives no slack for whole paths across the kept borders) | `make synth SYNTH_TOP=fbp_engine SYNTH_KEEP="fbp_bp_engine fbp_graph_walker"` |
 | `fbp_graph_walker`, alone and flattened, previous tree (lane entries formed at `R - 2`) | 228,560 | 67,965 | 51,580 | 128 | +7 (a beat RAM's read row register to `lane_entry_o`) | `make synth-unit SYNTH_TOP=fbp_graph_walker` |
 | `fbp_bp_engine`, 32 lanes, 40 banks, W 2 | 159,484 | 22,744 | 31,034 | 0 | +11 (`flags_q` to `lane_delta_q`) | `make synth SYNTH_TOP=fbp_bp_engine_small` |
 | `fbp_graph_walker`, 32 lanes, W 2 | 142,346 | 38,567 | 37,986 | 64 | +2 (`table_flit_i` to the key stage's `write_data_q`) | `make synth SYNTH_TOP=fbp_graph_walker_small` |
