@@ -32,8 +32,15 @@ set_input_delay -min $input_min -clock clk_port $data_inputs
 set_output_delay -max $output_max -clock clk_port [all_outputs]
 set_output_delay -min $output_min -clock clk_port [all_outputs]
 
-# reset is asserted asynchronously and released through the reset synchronizer,
-# so its port carries no single-cycle path; the check tree has no reset port
-if {[llength [get_ports -quiet rst_ni]] > 0} {
+# At the tops (fbp_top and its size builds fbp_top_*) rst_ni is asserted asynchronously and
+# released through the reset synchroniser, so the port carries no single-cycle path. A unit laid
+# out alone gets the synchroniser's output on rst_ni, which is released on a clock edge, so there
+# it keeps the input delays above, with recovery and removal at its clears and its data uses timed.
+# current_design gives an object in synthesis and a name in layout.
+set design [current_design]
+if { ![string match fbp_* $design] } {
+  set design [get_name $design]
+}
+if { [regexp {^fbp_top(_.+)?$} $design] } {
   set_false_path -from [get_ports rst_ni]
 }

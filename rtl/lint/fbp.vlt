@@ -4,8 +4,9 @@
 lint_off -rule UNUSEDPARAM -file "*rtl/fbp_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/fbp_det_former_pkg.sv"
 
-// the reset term of an assertion's disable iff counts as a synchronous use of rst_ni here,
-// so every module with an asynchronous reset and assertions would warn
+// rst_ni is the synchroniser's output, released on a clock edge, so besides the asynchronous
+// clears it may be read synchronously: by the assertions' disable iff in every module, and as
+// data in the ingress (tready) and the window manager (det_ready, commit_ready)
 lint_off -rule SYNCASYNCNET -file "*rtl/*.sv" -match "*'rst_ni'*"
 // a testbench reports the same warning on its own reset net, which drives rst_ni
 lint_off -rule SYNCASYNCNET -file "*dv/*.sv" -match "*rst_n*"
