@@ -149,7 +149,7 @@ help:
 	@echo "make gate-reset  netlist from unknown state through reset, control outputs known"
 	@echo "make gate-top    one top-level test (GATE_TEST=$(GATE_TEST)) on the netlist"
 	@echo "make pnr         layout of the synthesized netlist with $(PNR_CONFIG)"
-	@echo "make pnr-check   per-corner slack, unrouted nets and reports of the last layout"
+	@echo "make pnr-check   the last layout on its extracted parasitics: slack per corner, unrouted nets, violators"
 	@echo "make equiv       equivalence of the routed netlist and the RTL (EQ_NETLIST=... for another)"
 	@echo "make coverage    line and branch coverage of rtl/ and the cover points, from unit and top-level runs"
 	@echo "make accuracy    fixed-point against floating-point failure rate of the model"
@@ -499,7 +499,7 @@ pnr:
 	  tail -n 20 $(BUILD)/pnr/$(SYNTH_TOP)/flow.log; exit 1; }
 	@$(MAKE) --no-print-directory pnr-check
 
-# per-corner slack, unrouted nets and the flow's reports of an existing layout
+# per-corner slack on the extracted parasitics, unrouted nets and the flow's reports of an existing layout
 pnr-check:
 	@DESIGN_NAME=$(SYNTH_TOP) PROJECT_ROOT=$(CURDIR) \
 	  $(call pnr_run,$(PNR_CONFIG),$(NETLIST),$(BUILD)/pnr/$(SYNTH_TOP),run RUN_SCRIPT=$(CURDIR)/pnr/corner_slack.tcl) \

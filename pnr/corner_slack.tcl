@@ -1,14 +1,36 @@
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
 
+# a report of an earlier run must not stand for this one
+set report_file $::env(REPORTS_DIR)/6_corner_slack.rpt
+file delete -force $report_file
+set report [open $report_file w]
+
+# Sign-off times the extracted parasitics only. Without the final SPEF the report says so and the
+# step fails, rather than falling back to an estimate from the global routes.
 set spef $::env(RESULTS_DIR)/6_final.spef
-if { [file exists $spef] } {
-  read_spef $spef
-  set parasitics "6_final.spef"
-} else {
-  estimate_parasitics -global_routing
-  set parasitics "global routing estimate"
+if { ![file exists $spef] || [file size $spef] == 0 } {
+  puts $report "parasitics missing 6_final.spef"
+  close $report
+  error "corner_slack: $spef is missing or empty, so the corners cannot be timed on extracted parasitics"
 }
+load_design 6_final.odb 6_final.sdc
+if { !$::sta_recovery_removal_checks_enabled } {
+  close $report
+  error "corner_slack: recovery and removal checks are off"
+}
+read_spef $spef
+puts $report "parasitics extracted 6_final.spef"
+
+# drivers left without parasitics
+sta::redirect_string_begin
+report_parasitic_annotation
+set annotation [sta::redirect_string_end]
+if { ![regexp {Found (\d+) unannotated drivers} $annotation -> unannotated]
+     || ![regexp {Found (\d+) partially unannotated drivers} $annotation -> partial] } {
+  close $report
+  error "corner_slack: the parasitic annotation report cannot be read: $annotation"
+}
+puts $report "unannotated $unannotated partial $partial"
 
 # signal nets with two or more pins, and those without a wire
 set signal_nets 0
@@ -26,14 +48,23 @@ foreach net [[ord::get_db_block] getNets] {
     incr unrouted
   }
 }
-
-set report [open $::env(REPORTS_DIR)/6_corner_slack.rpt w]
-puts $report "parasitics $parasitics"
 puts $report "nets $signal_nets"
 puts $report "unrouted $unrouted"
+
+# worst recovery (max) or removal (min) slack of a corner, none where no such check exists
+proc async_slack { delay corner } {
+  set paths [find_timing_paths -path_delay $delay -corner $corner -path_group asynchronous \
+    -group_path_count 1 -endpoint_path_count 1]
+  if { [llength $paths] == 0 } {
+    return none
+  }
+  return [format "%.1f" [get_property [lindex $paths 0] slack]]
+}
+
 foreach corner $::env(CORNERS) {
   set setup [worst_slack -max -corner $corner]
   set hold [worst_slack -min -corner $corner]
-  puts $report [format "corner %s setup %.1f hold %.1f" $corner $setup $hold]
+  puts $report [format "corner %s setup %.1f hold %.1f recovery %s removal %s" $corner $setup $hold \
+    [async_slack max $corner] [async_slack min $corner]]
 }
 close $report
