@@ -21,16 +21,43 @@ if { !$::sta_recovery_removal_checks_enabled } {
 read_spef $spef
 puts $report "parasitics extracted 6_final.spef"
 
-# drivers left without parasitics
+# Drivers left without parasitics. Outputs that drive no load (unused macro read bits, carry
+# outputs) have no wire and so no parasitics, and only drivers with a load are counted.
 sta::redirect_string_begin
-report_parasitic_annotation
+report_parasitic_annotation -report_unannotated
 set annotation [sta::redirect_string_end]
-if { ![regexp {Found (\d+) unannotated drivers} $annotation -> unannotated]
+if { ![regexp {Found (\d+) unannotated drivers} $annotation -> listed]
      || ![regexp {Found (\d+) partially unannotated drivers} $annotation -> partial] } {
   close $report
   error "corner_slack: the parasitic annotation report cannot be read: $annotation"
 }
-puts $report "unannotated $unannotated partial $partial"
+set names {}
+foreach line [split $annotation "\n"] {
+  set name [string trim $line]
+  if { $name ne "" && ![string match "Found *" $name] } {
+    lappend names $name
+  }
+}
+set unannotated 0
+set unloaded 0
+foreach name [lrange $names 0 [expr { $listed - 1 }]] {
+  set driver [get_pins -quiet $name]
+  if { [llength $driver] == 0 } {
+    set driver [get_ports -quiet $name]
+  }
+  if { [llength $driver] != 1 } {
+    close $report
+    error "corner_slack: the unannotated driver $name cannot be found"
+  }
+  set net [get_nets -quiet -of_objects $driver]
+  if { [llength $net] == 0
+       || [llength [get_pins -quiet -of_objects $net]] + [llength [get_ports -quiet -of_objects $net]] < 2 } {
+    incr unloaded
+  } else {
+    incr unannotated
+  }
+}
+puts $report "unannotated $unannotated partial $partial unloaded $unloaded"
 
 # signal nets with two or more pins, and those without a wire
 set signal_nets 0

@@ -128,7 +128,7 @@ def main():
         seen = {}
         for line in text.splitlines():
             match = CORNER_LINE.match(line.strip())
-            annotation = re.match(r"^unannotated (\d+) partial (\d+)$", line)
+            annotation = re.match(r"^unannotated (\d+) partial (\d+) unloaded \d+$", line)
             if match:
                 seen[match.group(1)] = match.groups()[1:]
             elif annotation:
@@ -151,7 +151,8 @@ def main():
         if "unannotated" not in seen:
             problems.append("6_corner_slack.rpt has no count of drivers without parasitics")
         elif any(seen["unannotated"]):
-            problems.append("drivers without parasitics: {} unannotated, {} partially".format(*seen["unannotated"]))
+            problems.append("drivers with loads and without parasitics: {} unannotated, {} partially"
+                            .format(*seen["unannotated"]))
         if "unrouted" not in seen or "nets" not in seen:
             problems.append("6_corner_slack.rpt has no count of signal or unrouted nets")
         elif seen["unrouted"]:
