@@ -379,16 +379,16 @@ so these units place their pins on every track (``PLACE_PINS_ARGS``).
 Reset
 ~~~~~
 
-The top's ``rst_ni`` is asserted asynchronously and released through the
-two stages of ``fbp_reset_sync``, so the constraints make it a false path at
-the top (``fbp_top`` and its size builds ``fbp_top_*``) and nowhere else. The
+The top's ``rst_ni`` is asserted asynchronously and released through the two
+stages of ``fbp_reset_sync``, so the constraints make it a false path at the
+top (``fbp_top`` and its size builds ``fbp_top_*``) and nowhere else. The
 synchroniser's output is a synchronous net. It leaves the last stage's
-register on a clock edge, is buffered as a tree to every unit, and drives
-every asynchronous clear of the block, so each clear has a recovery and a
-removal check of a single-cycle path. It is also read as data: the ingress
-drives ``tready`` from it, and the window manager drives ``det_ready`` and
-``commit_ready`` from it, which gate the writes of the detector memory and
-of the committed history.
+register on a clock edge and drives every asynchronous clear of the block
+through a buffer tree, which layout builds as for any net of high fanout, so
+each clear has a recovery and a removal check of a single-cycle path. It is
+also read as data: the ingress drives ``tready`` from it, and the window
+manager drives ``det_ready`` and ``commit_ready`` from it, which gate the
+writes of the detector memory and of the committed history.
 
 A unit laid out alone receives that net on its ``rst_ni`` port, so the port
 takes the maximum and minimum input delays of the other data ports. The
