@@ -8,8 +8,8 @@ export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 export VERILOG_FILES ?= $(SYNTH_NETLIST_FILES)
 export SDC_FILE = $(PROJECT_ROOT)/syn/fbp_top.sdc
 
-# every step sources this before loading the design; override, because the platform's config
-# is read after this one and sets its own
+# every step sources this before loading the design, and it needs override because the
+# platform's config is read after this one and sets its own
 override export PLATFORM_TCL = $(PROJECT_ROOT)/pnr/timing_checks.tcl
 
 # slow corner for optimisation, both corners for sign-off
