@@ -1229,6 +1229,6 @@ flush or fault of one patch changes any state of another.
    * - job not converged within its iterations
      - record with ``failed`` and the last completed iteration's decision, ``FAILURES`` counted
    * - detector memory of the patch full (16 rounds stored)
-     - round dropped, patch faulted with cause ``DET_FULL``
+     - the round, accepted and counted by the ingress, is dropped by the detector memory, and the patch is faulted with cause ``DET_FULL``
    * - result with a stale epoch, or for a faulted or flushing patch
      - result discarded, ``STALE`` counted
