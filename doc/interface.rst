@@ -590,9 +590,9 @@ address bits 31:22 or 2:0 are not zero, when a word it covers lies outside the
 table (``index`` at or beyond the word count), when the phase field does not
 fit the table, when the table kind is 6, or when the slot is in use. A slot is
 in use while any patch selects it (the active or the pending selection) or any
-stored round, job or result was formed from it. A successful write to any
-table of a slot returns the slot to ``LOADING`` and makes it unselectable
-until it is activated again.
+round formed from it is not yet committed or flushed (see Requests that meet).
+A successful write to any table of a slot returns the slot to ``LOADING`` and
+makes it unselectable until it is activated again.
 
 .. list-table::
    :header-rows: 1
@@ -1176,7 +1176,7 @@ described under Faults and flush.
    * - a write of 1 to an ``IRQ_STATUS`` bit and a new event of that cause in the same cycle
      - the bit stays set and reads 1 in the next cycle, and ``irq_o`` stays high without a low cycle while the cause is enabled. A fault or late event falls in the cycle before ``FAULTS`` or ``LATE`` reads the new count, and a store event in the first cycle in which ``STORE_STATUS`` reads the failed slot as ``LOADING``
    * - a profile burst, or an activate write, to a slot that no patch selects while stored rounds, queued jobs or results of a patch were formed from it
-     - the burst gets ``SLVERR`` and writes nothing, and the slot stays ``ACTIVE``. The rounds are decoded and their observables taken with the slot's tables as they were before the burst. The slot is free a few cycles after the last such round is committed or flushed
+     - the burst gets ``SLVERR`` and writes nothing, and the slot stays ``ACTIVE``. The rounds are decoded and their observables taken with the slot's tables as they were before the burst. The slot is free for a burst whose address is accepted from the cycle in which the record of the last such round is first offered, whether or not the record has been taken, or from the first cycle after the flush that removes the round ends
 
 Faults and flush
 ----------------
