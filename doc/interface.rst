@@ -397,8 +397,10 @@ A packet that would be accepted is instead dropped, and the patch faulted
 with cause ``SHARE``, when the patch's ingress share already holds two rounds
 at its first beat. A round holds its place in the patch's share until the
 detector former has taken its last beat, at least seven cycles after its own
-last beat, so one patch's packets must start at least ten cycles apart.
-Closer packets of one patch can fault it with ``SHARE``.
+last beat, and longer while other patches' rounds are ahead of it, because
+the former takes the patches' rounds in turn. In the shipped configuration a
+packet never faults ``SHARE`` when it starts at least 385 cycles after the
+patch's packet two before it, whatever the other patches send.
 
 A malformed packet (``tlast`` before the fifth beat, a sixth beat without
 ``tlast``, or ``tuser`` bits 21:0 changing inside the packet) is dropped up to
