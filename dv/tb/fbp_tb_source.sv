@@ -27,6 +27,10 @@ module fbp_tb_source
   bit have_last[Patches];
   int unsigned sent[Patches];
 
+  // a patch with a cadence takes its gaps in turn instead of its period
+  int unsigned cadence[Patches][$];
+  int unsigned cadence_step[Patches];
+
   int unsigned beat_gap_percent = 0;
   longint now = 0;
 
@@ -46,6 +50,7 @@ module fbp_tb_source
       repeat_next[p] = 0;
       have_last[p] = 0;
       sent[p] = 0;
+      cadence_step[p] = 0;
     end
   end
 
@@ -77,6 +82,8 @@ module fbp_tb_source
       repeat_next[p] = 0;
       have_last[p] = 0;
       sent[p] = 0;
+      cadence[p].delete();
+      cadence_step[p] = 0;
     end
     direct.delete();
     current.delete();
@@ -139,7 +146,12 @@ module fbp_tb_source
       if (best < 0 || next_due[p] < next_due[best]) best = p;
     end
     if (best < 0) return;
-    next_due[best] += longint'(period[best]);
+    if (cadence[best].size() != 0) begin
+      next_due[best] += longint'(cadence[best][cadence_step[best] % cadence[best].size()]);
+      cadence_step[best]++;
+    end else begin
+      next_due[best] += longint'(period[best]);
+    end
     if (repeat_next[best] && have_last[best]) begin
       packet = last_sent[best];
       repeat_next[best] = 0;

@@ -233,6 +233,7 @@ def scenarios():
     s.update(flush_in_flight())
     s.update(credit_cap())
     s.update(gating())
+    s.update(round_bursts())
     return s
 
 
@@ -363,6 +364,12 @@ def gating_slots():
             dict(start=0x1F00, rounds=12, window=8, commit=4)]),
         1: dict(window=4, commit=2, weight=0, slot=0, phase=0, runs=[
             dict(start=0x1F40, rounds=9, window=4, commit=2)])}}
+
+
+def round_bursts():
+    """Eight patches at W = 2 and C = 1, one experiment of eight rounds each, which the test sends in pairs."""
+    return {"round_bursts": {p: dict(window=2, commit=1, weight=0, runs=[
+        dict(start=0x2400 + 0x40 * p, rounds=8, window=2, commit=1)]) for p in range(8)}}
 
 
 def worst_case():
