@@ -234,6 +234,7 @@ def scenarios():
     s.update(credit_cap())
     s.update(gating())
     s.update(round_bursts())
+    s.update(first_job_extras())
     return s
 
 
@@ -370,6 +371,12 @@ def round_bursts():
     """Eight patches at W = 2 and C = 1, one experiment of eight rounds each, which the test sends in pairs."""
     return {"round_bursts": {p: dict(window=2, commit=1, weight=0, runs=[
         dict(start=0x2400 + 0x40 * p, rounds=8, window=2, commit=1)]) for p in range(8)}}
+
+
+def first_job_extras():
+    """Eight patches at the largest weight with one window and an end round, random syndromes that never converge."""
+    return {"first_job_extras": {p: dict(window=8, commit=4, weight=WEIGHT_MAX, runs=[
+        dict(start=0x2600 + 0x40 * p, rounds=9, window=8, commit=4, fill="dense")]) for p in range(8)}}
 
 
 def worst_case():
@@ -647,13 +654,14 @@ class FullBuilder(Builder):
 
 
 def full_scenarios():
-    """The worst case, final flush, revocation, isolation and color-code mix at full size."""
+    """The worst case, final flush, revocation, isolation, first jobs and color-code mix at full size."""
     s = {"aligned_final_flush": {p: dict(window=8, commit=4, weight=0, runs=[run])
                                  for p, run in enumerate(experiments(8, 0x700, 21))}}
     s.update(worst_case())
     s.update(revocation())
     s.update(noisy_isolation(experiments(8, 0x900, 24)))
     s.update(credit_cap())
+    s.update(first_job_extras())
     return s
 
 
