@@ -15,16 +15,17 @@ module fbp_fair_sched
     input  fbp_engine_to_sched_t [CFG.engines-1:0] engine_i,
     output fbp_sched_to_engine_t [CFG.engines-1:0] engine_o,
 
-    input iter_t                                  guaranteed_i,
-    input iter_t                                  maximum_i,
-    input iter_t          [CFG.patches-1:0]       weight_i,
-    input logic           [CFG.patches-1:0]       osd_enable_i,
-    input iter_t          [CFG.patches-1:0]       osd_extras_i,
-    input window_t        [CFG.patches-1:0]       commit_i,
-    input logic           [CFG.patches-1:0][15:0] period_i,
-    input logic           [CFG.patches-1:0]       flush_i,
-    input logic           [CFG.patches-1:0]       halt_i,
-    input fbp_round_end_t                         round_end_i,
+    input iter_t                                    guaranteed_i,
+    input iter_t                                    maximum_i,
+    input iter_t            [CFG.patches-1:0]       weight_i,
+    input logic             [CFG.patches-1:0]       osd_enable_i,
+    input iter_t            [CFG.patches-1:0]       osd_extras_i,
+    input window_t          [CFG.patches-1:0]       commit_i,
+    input window_t          [CFG.patches-1:0]       window_i,
+    input logic             [CFG.patches-1:0][15:0] period_i,
+    input logic             [CFG.patches-1:0]       flush_i,
+    input logic             [CFG.patches-1:0]       halt_i,
+    input fbp_round_event_t                         round_event_i,
 
     output logic [CFG.engines-1:0][JOB_LEN_W+1:0] occupancy_o,
     output logic [CFG.patches-1:0]                due_o
@@ -66,7 +67,10 @@ module fbp_fair_sched
   stamp_t [PATCHES-1:0] job_end;
   logic [PATCHES-1:0] job_end_passed;
   logic [PATCHES-1:0] predicted;
+  logic [PATCHES-1:0] prediction_passed;
   stamp_t [PATCHES-1:0] prediction;
+  stamp_t [PATCHES-1:0] first_lead;
+  logic [PATCHES-1:0] first_predict;
   logic [PATCHES-1:0][CREDIT_W-1:0] credit;
 
   logic grant;
@@ -108,6 +112,7 @@ module fbp_fair_sched
   logic chosen_final;
   logic chosen_overdue;
   logic [PATCHES-1:0] uncovered;
+  logic pinned_uncovered;
   logic [ENGINES-1:0] chosen_revoke_mask;
   logic chosen_revoke_need;
   logic [CHARGE_W-1:0] guaranteed_time[MAX_WINDOW+1];
@@ -115,36 +120,38 @@ module fbp_fair_sched
   fbp_fair_sched_order #(
       .CFG(CFG)
   ) u_order (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .stamp_i           (stamp_i),
-      .request_i         (request_i),
-      .granted_i         (granted),
-      .job_end_i         (job_end),
-      .job_end_passed_i  (job_end_passed),
-      .predicted_i       (predicted),
-      .prediction_i      (prediction),
-      .round_robin_i     (round_robin),
-      .reserved_i        (reserved),
-      .ended_i           (ended),
-      .has_extra_i       (has_extra),
-      .guaranteed_end_i  (guaranteed_end),
-      .stored_i          (engine_stored),
-      .pending_i         (pending),
-      .guaranteed_time_i (guaranteed_time),
-      .entered_o         (entered),
-      .predicted_before_o(predicted_before),
-      .chosen_valid_o    (chosen_valid),
-      .chosen_o          (chosen),
-      .chosen_patch_o    (chosen_patch),
-      .chosen_deadline_o (chosen_deadline),
-      .chosen_window_o   (chosen_window),
-      .chosen_flits_o    (chosen_flits),
-      .chosen_final_o    (chosen_final),
-      .chosen_overdue_o  (chosen_overdue),
-      .uncovered_o       (uncovered),
-      .revoke_mask_o     (chosen_revoke_mask),
-      .revoke_need_o     (chosen_revoke_need)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .stamp_i            (stamp_i),
+      .request_i          (request_i),
+      .granted_i          (granted),
+      .job_end_i          (job_end),
+      .job_end_passed_i   (job_end_passed),
+      .predicted_i        (predicted),
+      .prediction_passed_i(prediction_passed),
+      .prediction_i       (prediction),
+      .round_robin_i      (round_robin),
+      .reserved_i         (reserved),
+      .ended_i            (ended),
+      .has_extra_i        (has_extra),
+      .guaranteed_end_i   (guaranteed_end),
+      .stored_i           (engine_stored),
+      .pending_i          (pending),
+      .guaranteed_time_i  (guaranteed_time),
+      .entered_o          (entered),
+      .predicted_before_o (predicted_before),
+      .chosen_valid_o     (chosen_valid),
+      .chosen_o           (chosen),
+      .chosen_patch_o     (chosen_patch),
+      .chosen_deadline_o  (chosen_deadline),
+      .chosen_window_o    (chosen_window),
+      .chosen_flits_o     (chosen_flits),
+      .chosen_final_o     (chosen_final),
+      .chosen_overdue_o   (chosen_overdue),
+      .uncovered_o        (uncovered),
+      .pinned_uncovered_o (pinned_uncovered),
+      .revoke_mask_o      (chosen_revoke_mask),
+      .revoke_need_o      (chosen_revoke_need)
   );
 
   // stages 3 to 7
@@ -185,6 +192,7 @@ module fbp_fair_sched
       .osd_enable_i       (osd_enable_i),
       .osd_extras_i       (osd_extras_i),
       .commit_i           (commit_i),
+      .window_i           (window_i),
       .period_i           (period_i),
       .prediction_i       (prediction),
       .credit_i           (credit),
@@ -199,6 +207,7 @@ module fbp_fair_sched
       .chosen_final_i     (chosen_final),
       .chosen_overdue_i   (chosen_overdue),
       .uncovered_i        (uncovered),
+      .pinned_uncovered_i (pinned_uncovered),
       .revoke_mask_i      (chosen_revoke_mask),
       .revoke_need_i      (chosen_revoke_need),
       .staged_valid_o     (staged_valid),
@@ -225,7 +234,9 @@ module fbp_fair_sched
       .urgent_o           (urgent),
       .revoke_mask_o      (revoke_mask),
       .revoke_need_o      (revoke_need),
-      .guaranteed_time_o  (guaranteed_time)
+      .guaranteed_time_o  (guaranteed_time),
+      .first_lead_o       (first_lead),
+      .first_predict_o    (first_predict)
   );
 
   fbp_fair_sched_timetable #(
@@ -237,7 +248,9 @@ module fbp_fair_sched
       .request_valid_i        (request_valid),
       .flush_i                (flush_i),
       .halt_i                 (halt_i),
-      .round_end_i            (round_end_i),
+      .round_event_i          (round_event_i),
+      .first_lead_i           (first_lead),
+      .first_predict_i        (first_predict),
       .drain_i                (drain_i),
       .idle_i                 (engine_idle),
       .stored_i               (engine_stored),
@@ -275,6 +288,7 @@ module fbp_fair_sched
       .job_end_o              (job_end),
       .job_end_passed_o       (job_end_passed),
       .predicted_o            (predicted),
+      .prediction_passed_o    (prediction_passed),
       .prediction_o           (prediction),
       .credit_o               (credit),
       .halted_found_o         (halted_found),

@@ -19,6 +19,7 @@ module fbp_fair_sched_choice
     input logic             [PATCHES-1:0]               osd_enable_i,
     input iter_t            [PATCHES-1:0]               osd_extras_i,
     input window_t          [PATCHES-1:0]               commit_i,
+    input window_t          [PATCHES-1:0]               window_i,
     input logic             [PATCHES-1:0][        15:0] period_i,
     input stamp_t           [PATCHES-1:0]               prediction_i,
     input logic             [PATCHES-1:0][CREDIT_W-1:0] credit_i,
@@ -34,6 +35,7 @@ module fbp_fair_sched_choice
     input logic                        chosen_final_i,
     input logic                        chosen_overdue_i,
     input logic    [      PATCHES-1:0] uncovered_i,
+    input logic                        pinned_uncovered_i,
     input logic    [      ENGINES-1:0] revoke_mask_i,
     input logic                        revoke_need_i,
 
@@ -61,7 +63,9 @@ module fbp_fair_sched_choice
     output logic                        urgent_o,
     output logic    [      ENGINES-1:0] revoke_mask_o,
     output logic                        revoke_need_o,
-    output logic    [     CHARGE_W-1:0] guaranteed_time_o  [MAX_WINDOW+1]
+    output logic    [     CHARGE_W-1:0] guaranteed_time_o  [MAX_WINDOW+1],
+    output stamp_t  [      PATCHES-1:0] first_lead_o,
+    output logic    [      PATCHES-1:0] first_predict_o
 );
 
   localparam int unsigned SLOTS_W = $clog2(iteration_slots(MAX_WINDOW) + 1);
@@ -158,6 +162,36 @@ module fbp_fair_sched_choice
     end
   end
 
+  // (W - 1) * P_PERIOD of every patch, the distance from the start round to the first window's
+  // last round, and the first job's lead from the start stamp with the forming allowance
+  window_t first_rounds_q[PATCHES];
+  logic [SPAN_W-1:0] first_span_q[PATCHES];
+  stamp_t [PATCHES-1:0] first_lead_q;
+  logic [PATCHES-1:0] first_predict_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_lead_q    <= '0;
+      first_predict_q <= '0;
+      for (int patch = 0; patch < PATCHES; patch++) begin
+        first_rounds_q[patch] <= '0;
+        first_span_q[patch]   <= '0;
+      end
+    end else begin
+      for (int patch = 0; patch < PATCHES; patch++) begin
+        first_rounds_q[patch] <= (window_i[patch] > window_t'(1)) ? window_i[patch] - 1'b1 : '0;
+        first_span_q[patch] <= SPAN_W'(first_rounds_q[patch]) * SPAN_W'(period_i[patch]);
+        first_lead_q[patch] <= stamp_t'(first_span_q[patch]) + stamp_t'(FORM_ALLOWANCE);
+        // a span past half the stamp range cannot be told from the past
+        first_predict_q[patch] <= (period_i[patch] != '0) &&
+            (first_span_q[patch] < SPAN_W'(2 ** (STAMP_W - 1) - FORM_ALLOWANCE));
+      end
+    end
+  end
+
+  assign first_lead_o    = first_lead_q;
+  assign first_predict_o = first_predict_q;
+
   // stage 3: rule 2 spare time and the first uncovered prediction
   logic [PATCHES-1:0] earliest;
 
@@ -195,6 +229,7 @@ module fbp_fair_sched_choice
   room_t  c_rule2_q;
   logic   c_limited_q;
   stamp_t c_limit_q;
+  logic   c_pinned_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -202,6 +237,7 @@ module fbp_fair_sched_choice
       c_rule2_q   <= '0;
       c_limited_q <= 1'b0;
       c_limit_q   <= '0;
+      c_pinned_q  <= 1'b0;
     end else begin
       c_job_q.valid           <= chosen_valid_i;
       c_job_q.patch           <= chosen_patch_i;
@@ -226,6 +262,7 @@ module fbp_fair_sched_choice
       end
 
       c_limited_q <= |earliest;
+      c_pinned_q  <= pinned_uncovered_i;
       c_limit_q   <= '0;
       for (int patch = 0; patch < PATCHES; patch++) begin
         if (earliest[patch]) begin
@@ -260,10 +297,15 @@ module fbp_fair_sched_choice
     end else begin
       d_job_q <= c_job_q;
       d_rule2_q <= c_rule2_q;
-      d_limited_q <= c_limited_q;
-      // one cycle older stamp than rule 2, so one cycle more of margin
-      d_rule4_q <= room_t'(distance_t'(c_limit_q - stamp_i)) -
-          room_t'(c_job_q.guaranteed_time) - room_t'(RULE4_BASE - 1);
+      d_limited_q <= c_limited_q || c_pinned_q;
+      // A passed prediction lies at the placement cycle, which leaves no spare time at all. The
+      // rule-4 stamp is one cycle older than rule 2's, so one cycle more of margin.
+      if (c_pinned_q) begin
+        d_rule4_q <= {1'b1, (ROOM_W - 1)'(0)};
+      end else begin
+        d_rule4_q <= room_t'(distance_t'(c_limit_q - stamp_i)) -
+            room_t'(c_job_q.guaranteed_time) - room_t'(RULE4_BASE - 1);
+      end
       d_available_q <= (refilled > (CREDIT_W + 1)'(MAX_EXTRA)) ? CREDIT_W'(MAX_EXTRA) :
           CREDIT_W'(refilled);
       d_urgent_q <= c_rule2_q <= room_t'(URGENT_SPARE);
@@ -526,6 +568,19 @@ module fbp_fair_sched_choice
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       f_osd_q |-> (f_spent_q <= f_available_q) && f_job_q.osd_enable &&
       (f_extra_q <= f_job_q.osd_extras));
+
+  // a passed prediction that needs the engine refuses every extra and the pass
+  pinned_refuses_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      d_limited_q && d_rule4_q[ROOM_W-1] |-> (allowed == '0) && (osd_allowed == '0));
+
+  for (genvar patch = 0; patch < PATCHES; patch++) begin : g_first_check
+    // the first job's round part never lies closer to its start stamp than the forming allowance
+    first_lead_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        first_predict_q[patch] |-> (first_lead_q[patch] >= stamp_t'(FORM_ALLOWANCE)) &&
+        !first_lead_q[patch][STAMP_W-1]);
+  end
 
   // the guaranteed time is read at the window length of a request, 2 to MAX_WINDOW
   window_in_table_a :

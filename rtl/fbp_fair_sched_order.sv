@@ -17,6 +17,7 @@ module fbp_fair_sched_order
     input stamp_t           [      PATCHES-1:0] job_end_i,
     input logic             [      PATCHES-1:0] job_end_passed_i,
     input logic             [      PATCHES-1:0] predicted_i,
+    input logic             [      PATCHES-1:0] prediction_passed_i,
     input stamp_t           [      PATCHES-1:0] prediction_i,
     input logic             [PATCH_INDEX_W-1:0] round_robin_i,
     input stamp_t           [      ENGINES-1:0] reserved_i,
@@ -38,6 +39,7 @@ module fbp_fair_sched_order
     output logic                                     chosen_final_o,
     output logic                                     chosen_overdue_o,
     output logic    [      PATCHES-1:0]              uncovered_o,
+    output logic                                     pinned_uncovered_o,
     output logic    [      ENGINES-1:0]              revoke_mask_o,
     output logic                                     revoke_need_o
 );
@@ -66,6 +68,8 @@ module fbp_fair_sched_order
   logic [PATCHES-1:0][PATCHES-1:0] before_q;
   logic [PATCHES-1:0] overdue_q;
   logic [PATCHES-1:0] live_q;
+  logic [PATCHES-1:0] pinned_q;
+  logic [ENGINES-1:0] pinned_cover_q;
   logic [PATCHES-1:0] formed_q;
   logic [PATCHES-1:0][ENGINES-1:0] cover_q;
   logic [ENGINES-1:0] soon_q;
@@ -126,6 +130,8 @@ module fbp_fair_sched_order
       overdue_q          <= '0;
       predicted_before_o <= '0;
       live_q             <= '0;
+      pinned_q           <= '0;
+      pinned_cover_q     <= '0;
       formed_q           <= '0;
       cover_q            <= '0;
       soon_q             <= '0;
@@ -138,21 +144,28 @@ module fbp_fair_sched_order
         stamp_t ahead;
         logic   job_ended;
         logic   round_formed;
+        logic   entering;
+        logic   ahead_live;
         entry = request_i[patch].deadline - stamp_t'(DEADLINE_CYCLES - FORM_ALLOWANCE);
         ahead = prediction_i[patch] - stamp_i;
         job_ended = job_end_passed_i[patch] || stamp_reached(stamp_i, job_end_i[patch]);
         // keep a passed entry until the job is placed, because after half the stamp range
         // the difference to the entry reads as negative again
         round_formed = formed_q[patch] || stamp_reached(stamp_i, entry) || overdue[patch];
+        entering = request_i[patch].valid && !granted_i[patch] && job_ended && round_formed;
         formed_q[patch] <= request_i[patch].valid && !granted_i[patch] && round_formed;
-        entered_o[patch] <= request_i[patch].valid && !granted_i[patch] && job_ended &&
-            round_formed;
+        entered_o[patch] <= entering;
         overdue_q[patch] <= overdue[patch];
         urgent_q[patch] <= overdue[patch] || (urgent_known_q[patch] && stamp_reached(
             stamp_i, urgent_from_q[patch]
         ));
-        // live in the placement cycle, seven cycles after this stamp
-        live_q[patch] <= predicted_i[patch] && !ahead[STAMP_W-1] && (ahead > stamp_t'(FLAG_AGE));
+        // Live in the placement cycle, seven cycles after this stamp. A prediction that lies no
+        // later than that cycle is pinned to it, unless its job has entered, which then either is
+        // the job placed or refuses the extras under rule 3.
+        ahead_live = !prediction_passed_i[patch] && !ahead[STAMP_W-1] &&
+            (ahead > stamp_t'(FLAG_AGE));
+        live_q[patch] <= predicted_i[patch] && ahead_live;
+        pinned_q[patch] <= predicted_i[patch] && !ahead_live && !entering;
         for (int other = 0; other < PATCHES; other++) begin
           // An overdue job goes ahead of one that is not, and two overdue jobs keep the order
           // they had when the later one fell due, so no wait reads as negative again.
@@ -188,6 +201,8 @@ module fbp_fair_sched_order
         logic   guaranteed_done;
         left = reserved_i[engine] - stamp_i;
         guaranteed_done = stamp_reached(stamp_i + stamp_t'(FLAG_AGE), guaranteed_end_i[engine]);
+        pinned_cover_q[engine] <= !held[engine] &&
+            (ended_i[engine] || stamp_reached(stamp_i + stamp_t'(FLAG_AGE), reserved_i[engine]));
         soon_q[engine] <= !stored_i[engine] && !pending_i[engine] &&
             (ended_i[engine] || left[STAMP_W-1] || (left <= stamp_t'(REVOKE_AHEAD)));
         candidate_q[engine] <= !ended_i[engine] && !left[STAMP_W-1] &&
@@ -202,6 +217,7 @@ module fbp_fair_sched_order
   // stage 2: earliest deadline, uncovered predictions, revocation picks
   logic [PATCHES-1:0] first;
   logic [PATCHES-1:0] uncovered;
+  logic pinned_uncovered;
   logic [ENGINES-1:0] revoke_mask;
   logic revoke_need;
 
@@ -221,15 +237,29 @@ module fbp_fair_sched_order
     end
   end
 
+  // Pinned predictions all lie at the placement cycle and rank ahead of every live one, so the
+  // last of them is uncovered when there are at least as many as engines that end by then.
   always_comb begin
+    int unsigned pinned_count;
+    int unsigned pinned_engines;
+    pinned_count = 0;
+    pinned_engines = 0;
+    for (int patch = 0; patch < PATCHES; patch++) begin
+      pinned_count += int'(pinned_q[patch]);
+    end
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      pinned_engines += int'(pinned_cover_q[engine]);
+    end
+    pinned_uncovered = (pinned_count != 0) && (pinned_count >= pinned_engines);
     for (int patch = 0; patch < PATCHES; patch++) begin
       int unsigned rank;
       int unsigned engines_by;
       rank = 1;
       engines_by = 0;
       for (int other = 0; other < PATCHES; other++) begin
-        if (other != patch && live_q[other] && (predicted_before_o[other][patch] ||
-            (!predicted_before_o[patch][other] && other < patch))) begin
+        if (other != patch && (pinned_q[other] || (live_q[other] &&
+            (predicted_before_o[other][patch] ||
+             (!predicted_before_o[patch][other] && other < patch))))) begin
           rank++;
         end
       end
@@ -281,6 +311,7 @@ module fbp_fair_sched_order
       chosen_final_o    <= 1'b0;
       chosen_overdue_o  <= 1'b0;
       uncovered_o       <= '0;
+      pinned_uncovered_o <= 1'b0;
       revoke_mask_o     <= '0;
       revoke_need_o     <= 1'b0;
     end else begin
@@ -303,6 +334,7 @@ module fbp_fair_sched_order
         end
       end
       uncovered_o   <= uncovered;
+      pinned_uncovered_o <= pinned_uncovered;
       revoke_mask_o <= revoke_need ? revoke_mask : '0;
       revoke_need_o <= revoke_need;
     end
@@ -388,6 +420,11 @@ module fbp_fair_sched_order
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         first[patch] |-> entered_o[patch] && ordered_q[patch] && !passed_over[patch]);
   end
+
+  // a pinned prediction is neither live nor that of an entered job
+  pinned_apart_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((pinned_q & live_q) == '0) && ((pinned_q & entered_o) == '0));
 
   chosen_single_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(first));

@@ -16,7 +16,9 @@ module fbp_fair_sched_timetable
     input logic           [PATCHES-1:0] request_valid_i,
     input logic           [PATCHES-1:0] flush_i,
     input logic           [PATCHES-1:0] halt_i,
-    input fbp_round_end_t               round_end_i,
+    input fbp_round_event_t             round_event_i,
+    input stamp_t         [PATCHES-1:0] first_lead_i,
+    input logic           [PATCHES-1:0] first_predict_i,
     input logic           [ENGINES-1:0] drain_i,
     input logic           [ENGINES-1:0] idle_i,
     input logic           [ENGINES-1:0] stored_i,
@@ -56,6 +58,7 @@ module fbp_fair_sched_timetable
     output stamp_t [       PATCHES-1:0]                  job_end_o,
     output logic   [       PATCHES-1:0]                  job_end_passed_o,
     output logic   [       PATCHES-1:0]                  predicted_o,
+    output logic   [       PATCHES-1:0]                  prediction_passed_o,
     output stamp_t [       PATCHES-1:0]                  prediction_o,
     output logic   [       PATCHES-1:0][   CREDIT_W-1:0] credit_o,
 
@@ -90,10 +93,13 @@ module fbp_fair_sched_timetable
   stamp_t [PATCHES-1:0] job_end_q;
   logic [PATCHES-1:0] job_end_passed_q;
   logic [PATCHES-1:0] predicted_q;
+  logic [PATCHES-1:0] prediction_passed_q;
   stamp_t predicted_round_q[PATCHES];
   logic [PATCHES-1:0] ending_q;
   stamp_t end_round_q[PATCHES];
-  logic [PATCHES-1:0] end_arm_q;
+  logic [PATCHES-1:0] start_held_q;
+  stamp_t start_round_q[PATCHES];
+  logic [PATCHES-1:0] arm_q;
   stamp_t [PATCHES-1:0] prediction_q;
   logic [PATCHES-1:0] granted_q;
   logic [CREDIT_W-1:0] credit_q[PATCHES];
@@ -232,38 +238,61 @@ module fbp_fair_sched_timetable
     end
   end
 
+  // start and end rounds of the patches that are not halted, a round with both ends an experiment
+  logic [PATCHES-1:0] end_seen;
+  logic [PATCHES-1:0] start_seen;
+  logic [PATCHES-1:0] start_waits;
+  stamp_t end_round;
+  stamp_t start_round[PATCHES];
+
+  assign end_round = round_event_i.stamp + stamp_t'(FORM_ALLOWANCE);
+
+  always_comb begin
+    for (int patch = 0; patch < PATCHES; patch++) begin
+      logic event_patch;
+      event_patch = (32'(round_event_i.patch) == patch) && !halt_i[patch];
+      end_seen[patch] = round_event_i.last_round && event_patch;
+      start_seen[patch] = round_event_i.start && !round_event_i.last_round && event_patch;
+      start_round[patch] = round_event_i.stamp + first_lead_i[patch];
+      // the old experiment's final job keeps its prediction until it is placed
+      start_waits[patch] = ending_q[patch] &&
+          !(grant_i && grant_chosen_i[patch] && grant_final_i);
+    end
+  end
+
   // per-patch state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      granted_q        <= '0;
-      round_robin_q    <= '0;
-      job_end_passed_q <= '1;
-      predicted_q      <= '0;
-      ending_q         <= '0;
-      end_arm_q        <= '0;
+      granted_q           <= '0;
+      round_robin_q       <= '0;
+      job_end_passed_q    <= '1;
+      predicted_q         <= '0;
+      prediction_passed_q <= '0;
+      ending_q            <= '0;
+      start_held_q        <= '0;
+      arm_q               <= '0;
       for (int patch = 0; patch < PATCHES; patch++) begin
         credit_q[patch]          <= '0;
         job_end_q[patch]         <= '0;
         predicted_round_q[patch] <= '0;
         end_round_q[patch]       <= '0;
+        start_round_q[patch]     <= '0;
       end
     end else begin
       for (int patch = 0; patch < PATCHES; patch++) begin
-        logic   placed;
-        logic   cut;
-        logic   end_seen;
-        logic   end_first;
-        logic   regular_first;
-        stamp_t end_round;
+        logic placed;
+        logic cut;
+        logic end_first;
+        logic regular_first;
+        logic first_now;
         placed = grant_i && grant_chosen_i[patch];
-        end_seen = round_end_i.valid && (32'(round_end_i.patch) == patch) && !halt_i[patch];
-        end_round = round_end_i.stamp + stamp_t'(FORM_ALLOWANCE);
         // the next job of an ending patch enters by the end round's entry, so the earlier of the
-        // two round parts is kept
+        // two round parts is kept, and a passed one is always the earlier
         end_first = !grant_predict_i ||
             (distance_t'(end_round_q[patch] - grant_predicted_round_i) < 0);
-        regular_first = predicted_q[patch] &&
-            (distance_t'(predicted_round_q[patch] - end_round) < 0);
+        regular_first = predicted_q[patch] && (prediction_passed_q[patch] ||
+            (distance_t'(predicted_round_q[patch] - end_round) < 0));
+        first_now = start_seen[patch] && !start_waits[patch];
         // a flushed patch may already own a newer job end than the revoked job
         cut = 1'b0;
         for (int engine = 0; engine < ENGINES; engine++) begin
@@ -279,17 +308,26 @@ module fbp_fair_sched_timetable
           granted_q[patch] <= 1'b0;
         end
 
-        end_arm_q[patch] <= end_seen;
+        arm_q[patch] <= end_seen[patch] || (first_now && first_predict_i[patch]);
 
         if (placed) begin
           credit_q[patch] <= grant_available_i - grant_spent_i;
           job_end_q[patch] <= grant_job_end_i;
           job_end_passed_q[patch] <= 1'b0;
-          predicted_q[patch] <= grant_predict_i || (ending_q[patch] && !grant_final_i);
-          predicted_round_q[patch] <= (ending_q[patch] && end_first) ? end_round_q[patch] :
-              grant_predicted_round_i;
+          // the final job of an ending patch with a held start predicts the new first job
+          predicted_q[patch] <= grant_predict_i || (ending_q[patch] && !grant_final_i) ||
+              (grant_final_i && start_held_q[patch]);
+          prediction_passed_q[patch] <= 1'b0;
+          if (grant_final_i && start_held_q[patch]) begin
+            predicted_round_q[patch] <= start_round_q[patch];
+          end else if (ending_q[patch] && end_first) begin
+            predicted_round_q[patch] <= end_round_q[patch];
+          end else begin
+            predicted_round_q[patch] <= grant_predicted_round_i;
+          end
           if (grant_final_i) begin
-            ending_q[patch] <= 1'b0;
+            ending_q[patch]     <= 1'b0;
+            start_held_q[patch] <= 1'b0;
           end
         end else begin
           if (cut && !job_end_passed_q[patch]) begin
@@ -297,38 +335,54 @@ module fbp_fair_sched_timetable
           end else if (reached(stamp_i, job_end_q[patch])) begin
             job_end_passed_q[patch] <= 1'b1;
           end
-          // The prediction time follows a placement by two cycles, which the settling time
-          // covers, and an end round by two, which the arm delay covers.
-          if (settled_i && predicted_q[patch] && !end_arm_q[patch] && reached(
-                  stamp_i, prediction_q[patch]
-              )) begin
-            predicted_q[patch] <= 1'b0;
+          // A prediction stays until the next placement. Once passed it is marked, because after
+          // half the stamp range it would read as ahead again. The prediction time follows a
+          // placement or revocation by two cycles, which the settling time covers, and a round
+          // by two, which the arm delay covers.
+          if (settled_i && predicted_q[patch] && !arm_q[patch] &&
+              reached(stamp_i, prediction_q[patch])) begin
+            prediction_passed_q[patch] <= 1'b1;
           end
-          if (end_arm_q[patch]) begin
+          if (arm_q[patch]) begin
             predicted_q[patch] <= 1'b1;
           end
         end
 
         // an end round wins over a final placement in the same cycle, which starts a new experiment
-        if (end_seen) begin
+        if (end_seen[patch]) begin
           ending_q[patch] <= 1'b1;
           end_round_q[patch] <= end_round;
           if (!regular_first) begin
-            predicted_round_q[patch] <= end_round;
+            predicted_round_q[patch]   <= end_round;
+            prediction_passed_q[patch] <= 1'b0;
           end
         end
 
+        // A start round replaces the prediction from the next cycle, or from the final placement
+        // of the experiment before.
+        if (first_now) begin
+          predicted_q[patch]         <= 1'b0;
+          prediction_passed_q[patch] <= 1'b0;
+          predicted_round_q[patch]   <= start_round[patch];
+        end
+        if (start_seen[patch] && start_waits[patch]) begin
+          start_held_q[patch]  <= first_predict_i[patch];
+          start_round_q[patch] <= start_round[patch];
+        end
+
         if (halt_i[patch]) begin
-          predicted_q[patch] <= 1'b0;
-          ending_q[patch]    <= 1'b0;
-          end_arm_q[patch]   <= 1'b0;
+          predicted_q[patch]  <= 1'b0;
+          ending_q[patch]     <= 1'b0;
+          start_held_q[patch] <= 1'b0;
+          arm_q[patch]        <= 1'b0;
         end
         if (flush_i[patch]) begin
           credit_q[patch]         <= '0;
           job_end_passed_q[patch] <= 1'b1;
           predicted_q[patch]      <= 1'b0;
           ending_q[patch]         <= 1'b0;
-          end_arm_q[patch]        <= 1'b0;
+          start_held_q[patch]     <= 1'b0;
+          arm_q[patch]            <= 1'b0;
         end
       end
       if (grant_i) begin
@@ -423,6 +477,7 @@ module fbp_fair_sched_timetable
   assign job_end_o        = job_end_q;
   assign job_end_passed_o = job_end_passed_q;
   assign predicted_o      = predicted_q;
+  assign prediction_passed_o = prediction_passed_q;
   assign prediction_o     = prediction_q;
 
   assign halted_found_o   = halted_found_q;
@@ -452,6 +507,22 @@ module fbp_fair_sched_timetable
 
   owns_end_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) settled_i |-> owns_end_q == owns_end);
+
+  for (genvar patch = 0; patch < PATCHES; patch++) begin : g_patch_check
+    // a halted patch keeps no prediction, passed or not, and no held start
+    halted_unpredicted_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        $past(halt_i[patch]) |-> !predicted_q[patch] && !start_held_q[patch]);
+
+    held_start_ending_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) start_held_q[patch] |-> ending_q[patch]);
+
+    // a first job is never predicted closer to its start stamp than the forming allowance
+    first_after_form_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        start_seen[patch] && first_predict_i[patch] |->
+        distance_t'(start_round[patch] - end_round) >= 0);
+  end
 
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine_check
     revoke_shortens_a :

@@ -439,12 +439,13 @@ package fbp_pkg;
     logic [JOB_LEN_W-1:0] flits;
   } fbp_job_request_t;
 
-  // end-of-experiment round as it leaves the ingress
+  // start or end-of-experiment round as it leaves the ingress
   typedef struct packed {
-    logic   valid;
+    logic   start;
+    logic   last_round;
     patch_t patch;
     stamp_t stamp;
-  } fbp_round_end_t;
+  } fbp_round_event_t;
 
   // timetable charge terms of the scheduling chapter
   localparam int unsigned DISPATCH_CYCLES = 7;

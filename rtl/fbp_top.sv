@@ -390,39 +390,44 @@ module fbp_top
   fbp_sched_to_engine_t [E-1:0] engine_control;
   logic [E-1:0][JOB_LEN_W+1:0] occupancy;
 
-  // end rounds, taken from the first beat of each round leaving the ingress
-  fbp_round_end_t round_end;
+  // start and end rounds, taken from the first beat of each round leaving the ingress
+  fbp_round_event_t round_event;
+  logic round_first_beat;
+
+  assign round_first_beat = round_valid && round_ready && round_beat.beat == '0;
 
   always_comb begin
-    round_end       = '0;
-    round_end.valid = round_valid && round_ready && round_beat.last_round && round_beat.beat == '0;
-    round_end.patch = round_beat.patch;
-    round_end.stamp = round_beat.stamp;
+    round_event            = '0;
+    round_event.start      = round_first_beat && round_beat.start;
+    round_event.last_round = round_first_beat && round_beat.last_round;
+    round_event.patch      = round_beat.patch;
+    round_event.stamp      = round_beat.stamp;
   end
 
   fbp_fair_sched #(
       .CFG(CFG)
   ) u_sched (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .stamp_i     (stamp),
-      .request_i   (request),
-      .grant_o     (grant),
-      .drain_i     (drain[E-1:0]),
-      .engine_i    (engine_status),
-      .engine_o    (engine_control),
-      .guaranteed_i(guaranteed),
-      .maximum_i   (maximum),
-      .weight_i    (patch_weight),
-      .osd_enable_i(patch_osd_enable),
-      .osd_extras_i(patch_osd_extras),
-      .commit_i    (patch_commit),
-      .period_i    (patch_period),
-      .flush_i     (flush),
-      .halt_i      (patch_halt),
-      .round_end_i (round_end),
-      .occupancy_o (occupancy),
-      .due_o       (job_due)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .stamp_i      (stamp),
+      .request_i    (request),
+      .grant_o      (grant),
+      .drain_i      (drain[E-1:0]),
+      .engine_i     (engine_status),
+      .engine_o     (engine_control),
+      .guaranteed_i (guaranteed),
+      .maximum_i    (maximum),
+      .weight_i     (patch_weight),
+      .osd_enable_i (patch_osd_enable),
+      .osd_extras_i (patch_osd_extras),
+      .commit_i     (patch_commit),
+      .window_i     (patch_window),
+      .period_i     (patch_period),
+      .flush_i      (flush),
+      .halt_i       (patch_halt),
+      .round_event_i(round_event),
+      .occupancy_o  (occupancy),
+      .due_o        (job_due)
   );
 
   // subnetworks

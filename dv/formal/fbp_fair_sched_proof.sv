@@ -112,26 +112,27 @@ module fbp_fair_sched_proof
   fbp_fair_sched #(
       .CFG(CFG)
   ) u_sched (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .stamp_i     (stamp_q),
-      .request_i   (request),
-      .grant_o     (grant),
-      .drain_i     (drain_i),
-      .engine_i    (engine_status),
-      .engine_o    (engine_control),
-      .guaranteed_i(guaranteed),
-      .maximum_i   (maximum),
-      .weight_i    (weight_i),
-      .osd_enable_i(osd_enable_i),
-      .osd_extras_i(osd_extras_i),
-      .commit_i    ('{default: window_t'(1)}),
-      .period_i    ('0),
-      .flush_i     ('0),
-      .halt_i      ('0),
-      .round_end_i ('0),
-      .occupancy_o (occupancy),
-      .due_o       ()
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .stamp_i      (stamp_q),
+      .request_i    (request),
+      .grant_o      (grant),
+      .drain_i      (drain_i),
+      .engine_i     (engine_status),
+      .engine_o     (engine_control),
+      .guaranteed_i (guaranteed),
+      .maximum_i    (maximum),
+      .weight_i     (weight_i),
+      .osd_enable_i (osd_enable_i),
+      .osd_extras_i (osd_extras_i),
+      .commit_i     ('{default: window_t'(1)}),
+      .window_i     ('{default: window_t'(2)}),
+      .period_i     ('0),
+      .flush_i      ('0),
+      .halt_i       ('0),
+      .round_event_i('0),
+      .occupancy_o  (occupancy),
+      .due_o        ()
   );
 
   fbp_fair_sched_check #(

@@ -19,6 +19,10 @@ module tb_fair_sched;
   localparam int CYCLES = 90_000;
   localparam int NEVER = 32'h7fff_ffff;
   localparam int ROUND_PERIOD = 600;
+  // window length of the random run, whose start rounds lie W - 1 rounds before the first window
+  localparam int RUN_WINDOW = 8;
+  // a span of half the stamp range less FORM or more leaves no prediction
+  localparam int SPAN_LIMIT = 32496;
 
   logic clk;
   logic rst_n;
@@ -36,10 +40,11 @@ module tb_fair_sched;
   logic [P-1:0] osd_enable;
   iter_t [P-1:0] osd_extras;
   window_t [P-1:0] commit;
+  window_t [P-1:0] window_rounds;
   logic [P-1:0][15:0] period;
   logic [P-1:0] flush;
   logic [P-1:0] phase_halt;
-  fbp_round_end_t round_end;
+  fbp_round_event_t round_event;
 
   // two schedulers see the same rounds and registers and engines of different speed
   fbp_job_request_t [RUNS-1:0][P-1:0] request;
@@ -54,26 +59,27 @@ module tb_fair_sched;
     fbp_fair_sched #(
         .CFG(CFG)
     ) dut (
-        .clk_i       (clk),
-        .rst_ni      (rst_n),
-        .stamp_i     (stamp),
-        .request_i   (request[run]),
-        .grant_o     (grant[run]),
-        .drain_i     (drain[run]),
-        .engine_i    (status[run]),
-        .engine_o    (control[run]),
-        .guaranteed_i(guaranteed),
-        .maximum_i   (maximum),
-        .weight_i    (weight),
-        .osd_enable_i(osd_enable),
-        .osd_extras_i(osd_extras),
-        .commit_i    (commit),
-        .period_i    (period),
-        .flush_i     (flush),
-        .halt_i      (phase_halt),
-        .round_end_i (round_end),
-        .occupancy_o (occupancy[run]),
-        .due_o       (due[run])
+        .clk_i        (clk),
+        .rst_ni       (rst_n),
+        .stamp_i      (stamp),
+        .request_i    (request[run]),
+        .grant_o      (grant[run]),
+        .drain_i      (drain[run]),
+        .engine_i     (status[run]),
+        .engine_o     (control[run]),
+        .guaranteed_i (guaranteed),
+        .maximum_i    (maximum),
+        .weight_i     (weight),
+        .osd_enable_i (osd_enable),
+        .osd_extras_i (osd_extras),
+        .commit_i     (commit),
+        .window_i     (window_rounds),
+        .period_i     (period),
+        .flush_i      (flush),
+        .halt_i       (phase_halt),
+        .round_event_i(round_event),
+        .occupancy_o  (occupancy[run]),
+        .due_o        (due[run])
     );
   end
 
@@ -138,11 +144,12 @@ module tb_fair_sched;
   job_t jobs[P][$];
   int start_offset;
 
-  // end rounds as they leave the ingress, one a cycle
+  // start and end rounds as they leave the ingress, one a cycle
   typedef struct {
     int at;
     int patch;
     int last_stamp;
+    bit start;
   } end_event_t;
 
   end_event_t end_events[$];
@@ -158,7 +165,8 @@ module tb_fair_sched;
         s = 100 + 40 * (P / 2) + 25 * (p - P / 2);
         jobs[p].push_back('{last_stamp: s, window: 8, final_job: 1'b1});
         // announced after the first half is placed, which then holds extras these jobs revoke
-        end_events.push_back('{at: s + range(FORM - 25, FORM - 20), patch: p, last_stamp: s});
+        end_events.push_back('{at: s + range(FORM - 25, FORM - 20), patch: p, last_stamp: s,
+                               start: 1'b0});
         s += 3 * ROUND_PERIOD + range(0, 200);
       end
       while (s < CYCLES - 6000) begin
@@ -172,8 +180,14 @@ module tb_fair_sched;
         // the experiment ends one round after its last regular window
         s += ROUND_PERIOD;
         jobs[p].push_back('{last_stamp: s, window: 5, final_job: 1'b1});
-        end_events.push_back('{at: s + range(5, FORM - 20), patch: p, last_stamp: s});
-        s += range(2, 5) * ROUND_PERIOD;
+        end_events.push_back('{at: s + range(5, FORM - 20), patch: p, last_stamp: s,
+                               start: 1'b0});
+        // The next experiment starts one to four rounds later, often before the final job is
+        // placed, and its first window can end late.
+        s += range(1, 4) * ROUND_PERIOD;
+        end_events.push_back('{at: s + range(5, FORM - 20), patch: p, last_stamp: s,
+                               start: 1'b1});
+        s += (RUN_WINDOW - 1) * ROUND_PERIOD + ((rnd() % 8 == 0) ? range(1, 300) : 0);
       end
     end
   endtask
@@ -212,6 +226,9 @@ module tb_fair_sched;
   bit waiting[P];
   bit ending[P];
   int end_round[P];
+  bit start_held[P];
+  int start_round[P];
+  bit first_kind[P];
   int end_seen_at;
   int last_grant;
   int end_ambiguous;
@@ -229,6 +246,10 @@ module tb_fair_sched;
   int late_placements;
   int flushes;
   int joint_revocations;
+  int first_predictions;
+  int held_starts;
+  int pinned_limited;
+  int first_limited;
 
   function automatic int prediction(int p);
     return job_end_valid[p] ? later(prediction_round[p], job_end[p]) : prediction_round[p];
@@ -244,24 +265,39 @@ module tb_fair_sched;
     return job_end_valid[p] ? later(s, job_end[p]) : s;
   endfunction
 
-  // first uncovered live prediction of another patch at cycle t, NEVER if none
+  // The first uncovered prediction of another patch at cycle t, NEVER if none. A prediction at
+  // or before t stays live and lies at t, ahead of every later one. That of the placed patch is
+  // its own job.
+  int limit_patch;
+
   function automatic int rule4_limit(int t, int placed);
     int limit;
+    int pinned;
+    int free_now;
     limit = NEVER;
+    limit_patch = -1;
+    pinned = 0;
+    free_now = 0;
+    for (int q = 0; q < P; q++) if (q != placed && predicted[q] && prediction(q) <= t) pinned++;
+    for (int e = 0; e < E; e++) if (reserved_end[e] <= t) free_now++;
+    if (pinned != 0 && pinned >= free_now) return t;
     for (int p = 0; p < P; p++) begin
       int pi;
       int rank;
       int covered;
       if (!predicted[p] || prediction(p) <= t) continue;
       pi   = prediction(p);
-      rank = 1;
+      rank = 1 + pinned;
       for (int q = 0; q < P; q++) begin
         if (q == p || !predicted[q] || prediction(q) <= t) continue;
         if (prediction(q) < pi || (prediction(q) == pi && q < p)) rank++;
       end
       covered = 0;
       for (int e = 0; e < E; e++) if (reserved_end[e] <= pi) covered++;
-      if (rank >= covered && p != placed && pi < limit) limit = pi;
+      if (rank >= covered && p != placed && pi < limit) begin
+        limit = pi;
+        limit_patch = p;
+      end
     end
     return limit;
   endfunction
@@ -282,8 +318,29 @@ module tb_fair_sched;
       prediction_round[p] = round_part;
     end
     predicted[p] = 1'b1;
+    first_kind[p] = 1'b0;
     ending[p] = 1'b1;
     end_round[p] = round_part;
+    end_seen_at = t;
+  endtask
+
+  // A start round predicts the first job W - 1 rounds on, or after the final job of an ending
+  // patch is placed.
+  task automatic see_start_round(int t, int p, int start_stamp);
+    int span;
+    bit first;
+    span = (int'(window_rounds[p]) - 1) * int'(period[p]);
+    first = period[p] != 0 && span < SPAN_LIMIT;
+    if (ending[p]) begin
+      start_held[p] = first;
+      start_round[p] = start_stamp + span + FORM;
+      held_starts++;
+    end else begin
+      predicted[p] = first;
+      prediction_round[p] = start_stamp + span + FORM;
+      first_kind[p] = 1'b1;
+      if (first) first_predictions++;
+    end
     end_seen_at = t;
   endtask
 
@@ -373,7 +430,11 @@ module tb_fair_sched;
       rule2_exact++;
       if (prediction_passed(t)) passed_exact++;
     end
-    if (!others && limit != NEVER && x < cap) rule4_limited++;
+    if (!others && limit != NEVER && x < cap) begin
+      rule4_limited++;
+      if (limit == t) pinned_limited++;
+      else if (first_kind[limit_patch]) first_limited++;
+    end
 
     credit[p] -= x + (o ? pass_credit(w) : 0);
     grants++;
@@ -392,9 +453,14 @@ module tb_fair_sched;
     // an ending patch's next job is predicted at the earlier of the two round parts
     regular = !jobs[p][j].final_job && period[p] != 0;
     regular_round = jobs[p][j].last_stamp + int'(commit[p]) * int'(period[p]) + FORM;
+    first_kind[p] = 1'b0;
     if (jobs[p][j].final_job) begin
       ending[p] = 1'b0;
-      predicted[p] = 1'b0;
+      predicted[p] = start_held[p];
+      prediction_round[p] = start_round[p];
+      first_kind[p] = start_held[p];
+      if (start_held[p]) first_predictions++;
+      start_held[p] = 1'b0;
     end else if (ending[p]) begin
       predicted[p] = 1'b1;
       prediction_round[p] = (!regular || end_round[p] < regular_round) ? end_round[p] :
@@ -726,26 +792,27 @@ module tb_fair_sched;
   fbp_fair_sched #(
       .CFG(CFG)
   ) stall_dut (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .stamp_i     (stamp),
-      .request_i   (stall_request),
-      .grant_o     (stall_grant),
-      .drain_i     ('0),
-      .engine_i    (stall_status),
-      .engine_o    (stall_control),
-      .guaranteed_i(guaranteed),
-      .maximum_i   (guaranteed),
-      .weight_i    (weight),
-      .osd_enable_i('0),
-      .osd_extras_i('0),
-      .commit_i    (commit),
-      .period_i    (period),
-      .flush_i     ('0),
-      .halt_i      ('0),
-      .round_end_i ('0),
-      .occupancy_o (stall_occupancy),
-      .due_o       (stall_due)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .stamp_i      (stamp),
+      .request_i    (stall_request),
+      .grant_o      (stall_grant),
+      .drain_i      ('0),
+      .engine_i     (stall_status),
+      .engine_o     (stall_control),
+      .guaranteed_i (guaranteed),
+      .maximum_i    (guaranteed),
+      .weight_i     (weight),
+      .osd_enable_i ('0),
+      .osd_extras_i ('0),
+      .commit_i     (commit),
+      .window_i     (window_rounds),
+      .period_i     (period),
+      .flush_i      ('0),
+      .halt_i       ('0),
+      .round_event_i('0),
+      .occupancy_o  (stall_occupancy),
+      .due_o        (stall_due)
   );
 
   iter_t [P-1:0] halt_weight;
@@ -760,26 +827,27 @@ module tb_fair_sched;
   fbp_fair_sched #(
       .CFG(CFG)
   ) halt_dut (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .stamp_i     (stamp),
-      .request_i   (halt_request),
-      .grant_o     (halt_grant),
-      .drain_i     ('0),
-      .engine_i    (halt_status),
-      .engine_o    (halt_control),
-      .guaranteed_i(guaranteed),
-      .maximum_i   (maximum),
-      .weight_i    (halt_weight),
-      .osd_enable_i('0),
-      .osd_extras_i('0),
-      .commit_i    (commit),
-      .period_i    (period),
-      .flush_i     ('0),
-      .halt_i      (halt),
-      .round_end_i ('0),
-      .occupancy_o (halt_occupancy),
-      .due_o       (halt_due)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .stamp_i      (stamp),
+      .request_i    (halt_request),
+      .grant_o      (halt_grant),
+      .drain_i      ('0),
+      .engine_i     (halt_status),
+      .engine_o     (halt_control),
+      .guaranteed_i (guaranteed),
+      .maximum_i    (maximum),
+      .weight_i     (halt_weight),
+      .osd_enable_i ('0),
+      .osd_extras_i ('0),
+      .commit_i     (commit),
+      .window_i     (window_rounds),
+      .period_i     (period),
+      .flush_i      ('0),
+      .halt_i       (halt),
+      .round_event_i('0),
+      .occupancy_o  (halt_occupancy),
+      .due_o        (halt_due)
   );
 
   // one job per patch, the last stamp in cycles from the start
@@ -1056,7 +1124,7 @@ module tb_fair_sched;
   // reset both runs, with the engines' tags and stored flags cleared
   task automatic phase_reset();
     rst_n = 1'b0;
-    round_end = '0;
+    round_event = '0;
     phase_request = '0;
     phase_halt = '0;
     phase_stored = '0;
@@ -1443,13 +1511,16 @@ module tb_fair_sched;
     phase_wait_grant("prediction", cycle + FIRST_PLACEMENT, patch, engine);
     placed_at = cycle - 2;
 
-    // rule 4 binds only while the prediction lies after the placement cycle
+    // Rule 4 limits the extras to the prediction while it lies after the placement cycle. From
+    // that cycle on patch 0's job is late, and its engine is the only one that has ended.
     deadline = prediction_at - 7 + offset - FORM + int'(DEADLINE_CYCLES);
     spare = deadline - placed_at - charge(2, 0) - int'(WIND_DOWN) - MARGIN;
     expected = extras_within(later(spare, 0), 2);
     if (expected > 10) expected = 10;
     if (placed_at < prediction_at) begin
       while (expected > 0 && placed_at + charge(2, expected) + MARGIN > prediction_at) expected--;
+    end else begin
+      expected = 0;
     end
     if (patch != E || phase_extra != expected) begin
       $fatal(1, "prediction at %0d: patch %0d placed at %0d with %0d extras, expected %0d",
@@ -1459,6 +1530,228 @@ module tb_fair_sched;
       $display("prediction at %0d: placed at %0d with %0d extras", prediction_at, placed_at,
                phase_extra);
     end
+  endtask
+
+  // Patch 0's job stays late for longer than half the stamp range. Three patches then take long
+  // reservations, one at a time, and patch E on the last engine must still get no extras.
+  localparam int PINNED_WAIT = 40_000;
+
+  task automatic pinned_wrap_phase();
+    int placed_at;
+    int prediction_at;
+    int patch;
+    int engine;
+
+    phase_reset();
+    guaranteed = iter_t'(4);
+    maximum = iter_t'(36);
+    for (int p = 0; p < P; p++) begin
+      weight[p] = iter_t'((p == E) ? 10 : (p > E) ? 32 : 0);
+      commit[p] = window_t'(1);
+      period[p] = '0;
+    end
+    period[0] = 16'd1;
+    phase_idle = '0;
+    phase_take = '1;
+
+    predicting_patch("pinned prediction", placed_at, prediction_at);
+    while (cycle < prediction_at + PINNED_WAIT) phase_quiet("pinned prediction");
+
+    for (int p = E + 1; p < P; p++) begin
+      phase_request[p] = phase_job(cycle);
+      phase_wait_grant("pinned prediction", cycle + FIRST_PLACEMENT, patch, engine);
+      if (patch != p || phase_extra == 0)
+        $fatal(1, "pinned prediction: filler patch %0d placed with %0d extras", patch, phase_extra);
+      repeat (20) phase_quiet("pinned prediction");
+    end
+    phase_request[E] = phase_job(cycle);
+    phase_request[E].window = window_t'(2);
+    phase_request[E].flits = JOB_LEN_W'(job_flits(2));
+    phase_request[E].final_job = 1'b0;
+    phase_wait_grant("pinned prediction", cycle + FIRST_PLACEMENT, patch, engine);
+    if (patch != E || phase_extra != 0) begin
+      $fatal(1, "pinned prediction: patch %0d placed %0d cycles after patch 0's prediction with %0d extras, expected none",
+             patch, cycle - 2 - prediction_at, phase_extra);
+    end
+    $display("pinned prediction: patch %0d placed %0d cycles after a late job's prediction without extras",
+             patch, cycle - 2 - prediction_at);
+  endtask
+
+  // one cycle of a directed phase with a start or end round of a patch, stamped at a cycle
+  task automatic round_cycle(string phase, bit start, int patch, int stamp_cycle);
+    round_event = '0;
+    round_event.start = start;
+    round_event.last_round = !start;
+    round_event.patch = patch_t'(patch);
+    round_event.stamp = stamp_t'(stamp_of(stamp_cycle));
+    free_cycle(phase);
+    round_event = '0;
+  endtask
+
+  // the most extras that rules 1, 2 and 4 give a job of W = 2 placed alone, with credit 30
+  function automatic int expected_alone(int placed_at, int deadline, int limit);
+    int spare;
+    int count;
+    spare = deadline - placed_at - charge(2, 0) - int'(WIND_DOWN) - MARGIN;
+    count = extras_within(later(spare, 0), 2);
+    if (count > 30) count = 30;
+    if (count > int'(maximum) - int'(guaranteed)) count = int'(maximum) - int'(guaranteed);
+    while (limit != NEVER && count > 0 && placed_at + charge(2, count) + MARGIN > limit) count--;
+    return count;
+  endfunction
+
+  // Patches 0 to E - 2 hold long reservations with extras, placed one at a time from fill_at.
+  task automatic fill_engines(string phase, int fill_at, int must_end_after);
+    int patch;
+    int engine;
+    while (cycle < fill_at) phase_quiet(phase);
+    for (int p = 0; p < E - 1; p++) begin
+      phase_request[p] = phase_job(cycle);
+      phase_wait_grant(phase, cycle + FIRST_PLACEMENT, patch, engine);
+      if (patch != p || cycle - 2 + charge(8, phase_extra) <= must_end_after)
+        $fatal(1, "%s: filler patch %0d on engine %0d with %0d extras ends by %0d", phase, patch,
+               engine, phase_extra, must_end_after);
+      repeat (20) phase_quiet(phase);
+    end
+  endtask
+
+  // Patch E + 1's start round predicts its first job (W - 1) P_PERIOD + FORM after its stamp, and
+  // patch E, placed alone on the last free engine FIRST_LEAD cycles before that, gets extras only
+  // up to it. No prediction is made with P_PERIOD zero or a span of SPAN_LIMIT or more.
+  localparam int FIRST_LEAD = 400;
+
+  task automatic first_job_phase(int rounds, int period_value, bit expect_limit,
+                                 inout int limited);
+    string phase;
+    int starter;
+    int span;
+    int predicted_at;
+    int start_at;
+    int entry_cycle;
+    int placed_at;
+    int patch;
+    int engine;
+    int expected;
+
+    phase = $sformatf("first job, W %0d, P_PERIOD %0d", rounds, period_value);
+    starter = E + 1;
+    phase_reset();
+    guaranteed = iter_t'(4);
+    maximum = iter_t'(36);
+    for (int p = 0; p < P; p++) begin
+      weight[p] = iter_t'((p < E - 1) ? 32 : (p == E) ? 30 : 0);
+      commit[p] = window_t'(1);
+      window_rounds[p] = window_t'(2);
+      period[p] = '0;
+    end
+    period[starter] = 16'(period_value);
+    window_rounds[starter] = window_t'(rounds);
+    phase_idle = '0;
+    phase_take = '1;
+
+    // the start round leaves the ingress five cycles after its stamp, before the engines fill
+    span = (rounds - 1) * period_value;
+    start_at = cycle + 20;
+    predicted_at = later(start_at + span + FORM, start_at + 1800);
+    start_at = predicted_at - span - FORM;
+    while (cycle < start_at + 5) phase_quiet(phase);
+    round_cycle(phase, 1'b1, starter, start_at);
+    fill_engines(phase, predicted_at - 1600, predicted_at);
+
+    entry_cycle = predicted_at - FIRST_LEAD - 7;
+    while (cycle < entry_cycle) phase_quiet(phase);
+    phase_request[E] = phase_job(cycle);
+    phase_request[E].window = window_t'(2);
+    phase_request[E].flits = JOB_LEN_W'(job_flits(2));
+    phase_request[E].final_job = 1'b0;
+    phase_wait_grant(phase, cycle + FIRST_PLACEMENT, patch, engine);
+    placed_at = cycle - 2;
+    expected = expected_alone(placed_at, entry_cycle - FORM + int'(DEADLINE_CYCLES),
+                              expect_limit ? predicted_at : NEVER);
+    if (patch != E || phase_extra != expected) begin
+      $fatal(1, "%s: patch %0d placed at %0d with %0d extras, the first job at %0d gives %0d", phase,
+             patch, placed_at, phase_extra, predicted_at, expected);
+    end
+    if (expect_limit && expected < expected_alone(placed_at, entry_cycle - FORM +
+                                                  int'(DEADLINE_CYCLES), NEVER))
+      limited++;
+    if (trace) $display("%s: placed %0d cycles before the first job with %0d extras", phase,
+                        predicted_at - placed_at, phase_extra);
+  endtask
+
+  // Patch E + 1 ends an experiment and starts the next before its final job is placed. Patch E,
+  // placed first, must find the final job's prediction passed and get no extras, and patch E + 2,
+  // placed after the final job, gets extras up to the new first job.
+  task automatic start_while_ending_phase(int period_value, output int first_extra);
+    string phase;
+    int starter;
+    int c0;
+    int predicted_at;
+    int final_placed;
+    int placed_at;
+    int entry_cycle;
+    int patch;
+    int engine;
+    int expected;
+
+    phase = $sformatf("start while ending, P_PERIOD %0d", period_value);
+    starter = E + 1;
+    phase_reset();
+    guaranteed = iter_t'(4);
+    maximum = iter_t'(36);
+    for (int p = 0; p < P; p++) begin
+      weight[p] = iter_t'((p < E - 1 || p == E || p == E + 2) ? ((p < E - 1) ? 32 : 30) : 0);
+      commit[p] = window_t'(1);
+      window_rounds[p] = window_t'(2);
+      period[p] = '0;
+    end
+    period[starter] = 16'(period_value);
+    phase_idle = '0;
+    phase_take = '1;
+    fill_engines(phase, cycle + 20, cycle + 1200);
+
+    // the end round, then the start round one round period after it in stamps
+    c0 = cycle + 20;
+    while (cycle < c0) phase_quiet(phase);
+    round_cycle(phase, 1'b0, starter, c0 - 200);
+    repeat (19) phase_quiet(phase);
+    round_cycle(phase, 1'b1, starter, c0 + 15);
+
+    // patch E: the final job's prediction at c0 + 72 has passed and needs the last engine
+    while (cycle < c0 + 100) phase_quiet(phase);
+    phase_request[E] = phase_job(cycle);
+    phase_request[E].window = window_t'(2);
+    phase_request[E].flits = JOB_LEN_W'(job_flits(2));
+    phase_request[E].final_job = 1'b0;
+    phase_wait_grant(phase, cycle + FIRST_PLACEMENT, patch, engine);
+    if (patch != E || phase_extra != 0)
+      $fatal(1, "%s: patch %0d placed at %0d with %0d extras before the final job", phase, patch,
+             cycle - 2, phase_extra);
+
+    // the final job follows on the same engine, and then patch E + 2
+    phase_request[starter] = timed_job(c0 - 200 + int'(DEADLINE_CYCLES), 2, 1'b1);
+    phase_request[starter].valid = 1'b1;
+    phase_wait_grant(phase, cycle + charge(2, 0), patch, engine);
+    final_placed = cycle - 2;
+    if (patch != starter || phase_extra != 0)
+      $fatal(1, "%s: patch %0d placed as the final job with %0d extras", phase, patch, phase_extra);
+    entry_cycle = cycle;
+    phase_request[E+2] = phase_job(entry_cycle);
+    phase_request[E+2].window = window_t'(2);
+    phase_request[E+2].flits = JOB_LEN_W'(job_flits(2));
+    phase_request[E+2].final_job = 1'b0;
+    phase_wait_grant(phase, final_placed + charge(2, 0), patch, engine);
+    placed_at = cycle - 2;
+    predicted_at = later(c0 + 15 + 600 + FORM, final_placed + charge(2, 0) + int'(WIND_DOWN));
+    expected = expected_alone(placed_at, entry_cycle - FORM + int'(DEADLINE_CYCLES),
+                              (period_value != 0) ? predicted_at : NEVER);
+    if (patch != E + 2 || phase_extra != expected) begin
+      $fatal(1, "%s: patch %0d placed at %0d with %0d extras, the held first job at %0d gives %0d",
+             phase, patch, placed_at, phase_extra, predicted_at, expected);
+    end
+    first_extra = phase_extra;
+    if (trace) $display("%s: final job placed at %0d, next job %0d cycles before the first job with %0d extras",
+                        phase, final_placed, predicted_at - placed_at, phase_extra);
   endtask
 
   // ITER.guaranteed rises from 4 to 5 a few cycles after a job enters, around its placement
@@ -1852,12 +2145,12 @@ module tb_fair_sched;
       if (cycle > aligned + FINAL_DEADLINE) $fatal(1, "aligned final flush: not every final job placed");
 
       // the end rounds leave the ingress one after another, well before the final jobs enter
-      round_end = '0;
+      round_event = '0;
       if (cycle >= aligned + ROUND_PERIOD + 5 && cycle < aligned + ROUND_PERIOD + 5 + 30 * P &&
           (cycle - aligned - ROUND_PERIOD - 5) % 30 == 0) begin
-        round_end.valid = 1'b1;
-        round_end.patch = patch_t'((cycle - aligned - ROUND_PERIOD - 5) / 30);
-        round_end.stamp = stamp_t'(stamp_of(aligned + ROUND_PERIOD));
+        round_event.last_round = 1'b1;
+        round_event.patch = patch_t'((cycle - aligned - ROUND_PERIOD - 5) / 30);
+        round_event.stamp = stamp_t'(stamp_of(aligned + ROUND_PERIOD));
       end
 
       // a request rises once its rounds are formed and, for the final job, once the regular job
@@ -2276,6 +2569,7 @@ module tb_fair_sched;
     for (int p = 0; p < P; p++) begin
       weight[p] = iter_t'((p < P / 2) ? 30 : range(2, 16));
       commit[p] = window_t'(4);
+      window_rounds[p] = window_t'(RUN_WINDOW);
       period[p] = 16'(ROUND_PERIOD);
     end
     // one patch without prediction
@@ -2300,6 +2594,8 @@ module tb_fair_sched;
       predicted[p] = 1'b0;
       waiting[p] = 1'b0;
       ending[p] = 1'b0;
+      start_held[p] = 1'b0;
+      first_kind[p] = 1'b0;
       for (int run = 0; run < RUNS; run++) begin
         next_job[run][p] = 0;
         outstanding[run][p] = 1'b0;
@@ -2332,10 +2628,14 @@ module tb_fair_sched;
     passes_revoked = 0;
     revocations = 0;
     joint_revocations = 0;
+    first_predictions = 0;
+    held_starts = 0;
+    pinned_limited = 0;
+    first_limited = 0;
     end_ambiguous = 0;
     end_seen_at = -1000;
     last_grant = -1000;
-    round_end = '0;
+    round_event = '0;
     end_events.sort() with (item.at);
     rule4_limited = 0;
     rule2_exact = 0;
@@ -2404,20 +2704,26 @@ module tb_fair_sched;
           job_end_valid[p] = 1'b0;
           predicted[p] = 1'b0;
           ending[p] = 1'b0;
+          start_held[p] = 1'b0;
           credit[p] = 0;
           if (waiting[p]) entry_of[p] = jobs[p][j].last_stamp + FORM;
           flushes++;
         end
       end
 
-      // at most one end round a cycle, and none of a patch being flushed
-      round_end = '0;
+      // at most one start or end round a cycle, and none of a patch being flushed
+      round_event = '0;
       foreach (end_events[k]) begin
         if (end_events[k].at <= cycle && !flush[end_events[k].patch]) begin
-          round_end.valid = 1'b1;
-          round_end.patch = patch_t'(end_events[k].patch);
-          round_end.stamp = stamp_t'(stamp_of(end_events[k].last_stamp));
-          see_end_round(cycle, end_events[k].patch, end_events[k].last_stamp);
+          round_event.start = end_events[k].start;
+          round_event.last_round = !end_events[k].start;
+          round_event.patch = patch_t'(end_events[k].patch);
+          round_event.stamp = stamp_t'(stamp_of(end_events[k].last_stamp));
+          if (end_events[k].start) begin
+            see_start_round(cycle, end_events[k].patch, end_events[k].last_stamp);
+          end else begin
+            see_end_round(cycle, end_events[k].patch, end_events[k].last_stamp);
+          end
           end_events.delete(k);
           break;
         end
@@ -2522,6 +2828,27 @@ module tb_fair_sched;
     held_engine_phase();
     for (int offset = -2; offset <= 6; offset++) passing_prediction_phase(offset);
     $display("passing prediction: placements from 2 cycles before to 6 cycles after it checked");
+    pinned_wrap_phase();
+    begin
+      int limited;
+      int with_period;
+      int without_period;
+      limited = 0;
+      first_job_phase(3, ROUND_PERIOD, 1'b1, limited);
+      first_job_phase(8, ROUND_PERIOD, 1'b1, limited);
+      first_job_phase(3, 0, 1'b0, limited);
+      first_job_phase(2, SPAN_LIMIT - 1, 1'b1, limited);
+      first_job_phase(2, SPAN_LIMIT, 1'b0, limited);
+      first_job_phase(3, SPAN_LIMIT / 2, 1'b0, limited);
+      if (limited != 3) $fatal(1, "first job: %0d of 3 placements limited", limited);
+      start_while_ending_phase(ROUND_PERIOD, with_period);
+      start_while_ending_phase(0, without_period);
+      if (with_period >= without_period)
+        $fatal(1, "start while ending: %0d extras with the held first job, %0d without", with_period,
+               without_period);
+      $display("first jobs: %0d of 3 placements limited at W 3 and 8 and a span of %0d, none with P_PERIOD 0 and spans of %0d and more; held start round: %0d extras where %0d without it",
+               limited, SPAN_LIMIT - 1, SPAN_LIMIT, with_period, without_period);
+    end
     for (int offset = 0; offset <= 9; offset++) guaranteed_change_phase(offset);
     $display("ITER change: sent iterations match the charge around a placement");
     begin
@@ -2548,7 +2875,9 @@ module tb_fair_sched;
              grants, extras_granted, rule2_exact, passed_exact);
     $display("%0d limited by rule 4, %0d revocations (%0d decisions with more than one), %0d flushes",
              rule4_limited, revocations, joint_revocations, flushes);
-    $display("%0d placements near an end round checked without rule 4", end_ambiguous);
+    $display("%0d placements near a start or end round checked without rule 4", end_ambiguous);
+    $display("%0d first jobs predicted, %0d of them from start rounds held behind a final job; rule 4 limited %0d placements at a first job and %0d at a passed prediction",
+             first_predictions, held_starts, first_limited, pinned_limited);
     $display("engine choice checked on %0d, %0d, %0d and %0d grants, %0d on a tie, %0d past a fuller engine",
              choice_grants[0], choice_grants[1], choice_grants[STALL_SCHEDULER],
              choice_grants[HALT_SCHEDULER], choice_ties, choice_by_occupancy);
