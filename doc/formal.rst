@@ -202,8 +202,8 @@ properties alone are not inductive.
    * - ``sched_wait`` only: an engine without a pending or stored job reports
        ``idle`` or ``ending`` once its reservation has opened
      - under the timetable a job has ended decoding when its engine opens
-   * - ``P_PERIOD`` is zero for every patch, no end round arrives, and no
-       patch is flushed
+   * - ``P_PERIOD`` is zero for every patch, no start or end round arrives,
+       and no patch is flushed
      - arrival prediction and flush are not covered by these proofs
    * - weights, ``P_OSD`` and otherwise the engine status are free
      - in ``sched_wait`` the deadline window leaves no room for an extra or
@@ -222,7 +222,7 @@ is placed with the extras computed for the earlier one. The request gap keeps
 the proofs away from that case.
 
 Both scheduler proofs leave out arrival prediction and flush. The wrapper
-drives the scheduler's period, end-round, flush and halt inputs with zero, so
+drives the scheduler's period, round-event, flush and halt inputs with zero, so
 ``P_PERIOD`` is zero for every patch, no prediction is ever live, and no
 timetable entry is cleared or extra revoked for a halted patch. From the
 scheduling chapter a prediction only narrows the extras that a placement may

@@ -127,7 +127,7 @@ scheduler, never behind a running job. Under the timetable every channel is
 empty when its engine opens (see Isolation), so the occupancy decides only
 when packets are held up. The scheduler's unit test (``make test-fair_sched``)
 therefore opens the engines with unequal channels in nine directed rounds, in
-which the occupancy decided 21, 19 and 22 of 36 grants on seeds 1 to 3.
+which the occupancy decided 20, 20 and 18 of 36 grants on seeds 1 to 3.
 
 An engine still decodes after it has opened only when its job was held up, as
 after a long hold of the frame port, when a stored job begins decoding long
@@ -285,56 +285,103 @@ patch after the guaranteed part must then revoke what was reserved.
 Arrival prediction
 ------------------
 
+Each patch has at most one prediction ``pi_p``, the time at which its next job
+is expected to enter. Rule 4 counts the predictions so that extras reserved
+now never hold an engine that such a job needs. A prediction is made when a
+regular job is placed and when a start or end round leaves the ingress.
+
 When a regular job of patch ``p`` is placed, the patch's next job is predicted
 at::
 
     pi_p = max(s + C_p * P_p + FORM, E_p)
 
 with ``s`` the stamp of the placed window's last round, ``C_p`` the committed
-rounds (``P_CTRL.C``) and ``P_p`` the round period (``P_PERIOD``). The
-prediction is live while ``pi_p`` lies in the future. It is dropped when the
-patch's next job is placed, when ``pi_p`` passes, and when the patch halts
-(see Halted patches). A final job,
-a patch with ``P_PERIOD`` zero, and a patch whose ``C_p * P_p`` is 32,496
-cycles or more leave no regular prediction. The last limit keeps ``s + C_p * P_p +
-FORM`` within half the stamp range of ``s``, so that a live prediction never
-reads as passed. A revocation that cuts
-``E_p`` moves ``pi_p`` with it.
+rounds (``P_CTRL.C``) and ``P_p`` the round period (``P_PERIOD``). A final
+job, a patch with ``P_PERIOD`` zero, and a patch whose ``C_p * P_p`` is 32,496
+cycles or more leave no regular prediction. The last limit keeps
+``s + C_p * P_p + FORM`` within half the stamp range of ``s``, so that a
+prediction still ahead never reads as passed.
+
+The first job of an experiment is predicted from its start round. When a
+round with ``start`` of a patch that is not halted leaves the ingress for the
+detector former, with stamp ``s0``, the first job is predicted at::
+
+    pi_p = max(s0 + (W_p - 1) * P_p + FORM, E_p)
+
+with ``W_p`` the window length (``P_CTRL.W``). ``P_PERIOD`` zero and a
+``(W_p - 1) * P_p`` of 32,496 cycles or more leave no first-job prediction,
+for the same reason as above. A start round that arrives while the patch is
+ending keeps the final job's prediction in place. Its stamp is held, and the
+placement of the final job predicts the new experiment's first job from it as
+above, with the ``E_p`` of that placement.
 
 Final jobs are predicted from the end-of-experiment round. When that round
-leaves the ingress for the detector former, with stamp ``s_end``, the patch is
-ending and its next job is predicted at::
+leaves the ingress, with stamp ``s_end``, the patch is ending and its next job
+is predicted at::
 
     pi_p = max(min(r_p, s_end + FORM), E_p)
 
-where ``r_p`` is the round part of a live regular prediction, which is kept
-when it is earlier, because the next job can still be a regular one. Every
-later regular placement of an ending patch predicts its next job the same way,
-whatever ``P_PERIOD`` is, so the prediction follows ``E_p`` up to the final
-job. The placement of the final job, a flush and a halt end the ending state.
-The prediction is live two cycles after the round leaves the ingress, which
-is within ``FORM`` of its stamp. Extras reserved after that never hold an
-engine the final job needs, and extras reserved before it are revoked if they
-must be.
+where ``r_p`` is the round part of a regular prediction, which is kept when it
+is earlier (a passed one always is), because the next job can still be a
+regular one. Every later regular placement of an ending patch predicts its
+next job the same way, whatever ``P_PERIOD`` is, so the prediction follows
+``E_p`` up to the final job. The placement of the final job, a flush and a
+halt end the ending state. A round that carries both ``start`` and ``end`` is
+an experiment of one round, and only its final job is predicted. The
+prediction of a start or end round is live two cycles after the round leaves
+the ingress, which is within ``FORM`` of its stamp. Extras reserved after that
+never hold an engine the job needs, and extras reserved before it are revoked
+if they must be.
+
+A prediction stays live until the patch's next job is placed, or until the
+patch halts or is flushed (see Halted patches). A revocation that cuts ``E_p``
+moves ``pi_p`` with it. When a round comes late, ``pi_p`` passes before the
+job enters. A passed prediction is taken as lying at the placement cycle, the
+earliest time that the pipeline takes as live, and it is marked as passed, so
+that it is not read as lying ahead again after half the stamp range. While a
+patch's round is late, no engine that its job could need is therefore
+reserved beyond guaranteed work. A patch that stops sending rounds in the
+middle of an experiment keeps its passed prediction until it is flushed,
+ended or halted, and in that time it can refuse the extras and the pass of
+other patches' jobs. That is the price of the deadline.
 
 Rule 4 considers the live predictions. They are ranked by time, ties by patch
-index, the earliest with rank 1. A prediction of rank
-``k`` at time ``pi`` is covered when at least ``k`` engines other than the one
-being assigned have ``R_e <= pi``. Every eligible engine has ``R_e <= pi``, so
-with ``n(pi)`` the number of engines whose reservation ends by ``pi``, the
-prediction is uncovered when ``k >= n(pi)``. An uncovered prediction needs the
-engine being assigned, so the job placed now may reserve extras only up to that
-time. The prediction of the patch being placed still counts in the ranks, but
-sets no limit to its own job.
+index, the earliest with rank 1, so the passed predictions take the first
+ranks. A prediction of rank ``k`` at time ``pi`` is covered when at least
+``k`` engines other than the one being assigned have ``R_e <= pi``. Every
+eligible engine has ``R_e <= pi``, so with ``n(pi)`` the number of engines
+whose reservation ends by ``pi``, the prediction is uncovered when
+``k >= n(pi)``. An uncovered prediction needs the engine being assigned, so
+the job placed now may reserve extras only up to that time, and an uncovered
+passed prediction leaves it no extras and no pass. The prediction of the
+patch being placed still counts in the ranks while it lies ahead, but sets no
+limit to its own job. A passed prediction of a patch whose job has entered is
+left out of the ranks, because that job is either the one being placed or
+refuses the extras under rule 3.
+
+Before its first start round after reset, enable or flush, a patch has no
+prediction, and at the load where the deadline is promised it needs none. A
+reservation placed at ``t`` ends by ``t + 2,046`` cycles at most, because
+rule 2 with ``t`` at least ``s + FORM + 7`` gives
+``R_e <= s + 2,400 - WIND_DOWN - M``. The first job enters no earlier than
+``s0 + (W - 1) * P + FORM``, which is 2,672 cycles or more after ``s0`` once
+every job commits at least four rounds (``W >= 5``) at one round per 600
+cycles. Every extra reserved before the start round (``t < s0``) has
+therefore ended when the first job enters. So has one placed before the first
+job's prediction reaches the placements, at most ``FORM + 9`` cycles after
+``s0``, because it ends by ``s0 + 2,327``.
 
 Revocation
 ----------
 
 A job that finds no eligible engine early enough to meet its deadline revokes
 the reserved extras of a running job. Rule 4 makes sure that a job whose
-arrival was predicted in time never needs it, so the revoking job is a final
-job whose end round was seen after extras were reserved, a job after a late
-round or the first job after a flush re-arms a patch.
+prediction was live before the extras were reserved never needs it, a late
+job included, because its passed prediction stays live. The revoking job is
+therefore a final job whose end round left the ingress after the extras were
+reserved, a job whose rounds come faster than its patch's ``P_PERIOD``, or,
+at a load above the one where the deadline is promised, the first job of an
+experiment.
 
 A waiting job is urgent when its spare time,
 ``deadline - t - charge(W, 0) - WIND_DOWN - M``, is at most ``REVOKE + M``,
@@ -406,11 +453,12 @@ reserved extras or pass, or one whose reservation ends within ``REVOKE + 1`` cyc
 keeps its reservation, because the engine would end it at about the same
 time.
 
-The halted patch's prediction is dropped in the cycle after ``patch_halt``
-rises and no new one is made until the patch's next placement after the
-flush. Stage 1 reads the predictions seven cycles ahead of the placement, so
-the dropped prediction still limits the extras of placements made up to 7
-cycles after the halt rises, and of none later.
+The halted patch's prediction and a held start round are dropped in the cycle
+after ``patch_halt`` rises, and no new prediction is made until the patch's
+next start round or placement after the flush. Stage 1 reads the predictions
+seven cycles ahead of the placement, so the dropped prediction still limits
+the extras of placements made up to 7 cycles after the halt rises, and of none
+later.
 
 Held engines
 ~~~~~~~~~~~~
@@ -427,20 +475,21 @@ Isolation
 
 Every decision of the scheduler (entry, placement order, engine, reserved
 extras, prediction and revocation) is computed from these inputs only: round
-arrival stamps through the requests' deadlines, the register settings
-(``ITER``, ``P_WEIGHT``, ``P_OSD``, ``P_CTRL.W`` and ``C``, ``P_PERIOD``, flush), the halt
-of a faulted or flushing patch, the stamp counter, and the timetable. The timetable (``R_e``, the guaranteed ends, the
-reserved extras, ``E_p``, the predictions and the credits) changes only at
-placements and revocations, which are themselves such decisions. By induction
-over the cycles, the sequence of decisions is a function of the stamps and
-registers alone.
+arrival stamps through the requests' deadlines and the start and end rounds,
+the register settings (``ITER``, ``P_WEIGHT``, ``P_OSD``, ``P_CTRL.W`` and
+``C``, ``P_PERIOD``, flush), the halt of a faulted or flushing patch, the
+stamp counter, and the timetable. The timetable (``R_e``, the guaranteed ends,
+the reserved extras, ``E_p``, the predictions and the credits) changes only at
+placements and revocations, which are themselves such decisions, and at start
+and end rounds. By induction over the cycles, the sequence of decisions is a
+function of the stamps and registers alone.
 
 Five signals of actual progress reach the scheduler: a raised request, the
 pending flags, the engines' ``stored`` flags, their ``idle`` and ``ending``
-flags, and the job-channel occupancies. The end rounds arrive as they leave
-the ingress, which depends on the rounds of every patch and on nothing an
-engine does. None of the progress signals changes a decision while the
-timetable holds:
+flags, and the job-channel occupancies. The start and end rounds arrive as
+they leave the ingress, which depends on the rounds of every patch and on
+nothing an engine does. None of the progress signals changes a decision while
+the timetable holds:
 
 * A job's rounds are stored before ``s + FORM``, and its patch's previous job is
   committed before ``E_p``, so the request is raised before the entry time.
@@ -478,16 +527,18 @@ than one 17-bit addition or comparison.
      - work
    * - 1
      - entry and urgent flags, pairwise deadline order of the requests, engine
-       end flags, live predictions, their pairwise order and the engines that
-       cover each
+       end flags, live and passed predictions, their pairwise order, the
+       engines that cover each and those that end by the placement cycle
    * - 2
-     - earliest-deadline choice from the order matrix, uncovered predictions,
-       revocation candidates, ``U - S`` and the candidates to revoke
+     - earliest-deadline choice from the order matrix, uncovered predictions
+       and whether a passed one is uncovered, revocation candidates, ``U - S``
+       and the candidates to revoke
    * - 3
      - spare time of the chosen job under rule 2, the first uncovered
        prediction, the patch's ``P_OSD``
    * - 4
-     - spare time under rule 4, refilled credit
+     - spare time under rule 4 (none under an uncovered passed prediction),
+       refilled credit
    * - 5
      - fits of ``X(W, x)`` and of ``X(W, x) + T_OSD(W)`` against both spare
        times, credit and headroom masks with and without the pass
@@ -499,21 +550,25 @@ than one 17-bit addition or comparison.
        cycle, the prediction of the chosen job, the comparison of its request
 
 The placement or revocation is decided in the cycle after stage 7, from the
-registered stages and the engines' eligibility in that cycle. Stage 7 adds
-the charges to the stamp of that cycle and compares the chosen job's request
-with its payload one cycle ahead, so the decision only selects between
-registered values. A request must therefore keep its payload while it is
-raised, which the scheduler asserts. The flags of
-stage 1 are therefore seven cycles old, so a job is placed no earlier than
-seven cycles after its entry, and the choice among waiting jobs is made from
-the jobs that had entered seven cycles before. Rule 3 looks at the jobs that
-had entered one cycle before the placement. Stage 1 takes a prediction as live
-only when it lies more than seven cycles after its stamp, so that it still
-lies in the future in the placement cycle. The spare times of stages 3 and 4
-are corrected for their age, so rules 2 and 4 hold exactly as written for the
-placement cycle ``t``, and so do the revocation conditions. The products
-``G * L_max(W)`` and ``C_p * P_p`` come from registers of their own,
-recomputed every cycle from the register settings.
+registered stages and the engines' eligibility in that cycle. Stage 7 adds the
+charges to the stamp of that cycle and compares the chosen job's request with
+its payload one cycle ahead, so the decision only selects between registered
+values. A request must therefore keep its payload while it is raised, which
+the scheduler asserts. The flags of stage 1 are therefore seven cycles old, so
+a job is placed no earlier than seven cycles after its entry, and the choice
+among waiting jobs is made from the jobs that had entered seven cycles before.
+Rule 3 looks at the jobs that had entered one cycle before the placement.
+Stage 1 takes a prediction as lying ahead only when it lies more than seven
+cycles after its stamp, so that it still lies in the future in the placement
+cycle. It takes any other prediction as passed, lying at the placement cycle,
+and counts the engines that end by its stamp plus seven as covering it. The
+spare times of stages 3 and 4 are corrected for their age, so rules 2 and 4
+hold exactly as written for the placement cycle ``t``, and so do the
+revocation conditions. The products ``G * L_max(W)``, ``C_p * P_p`` and ``(W_p
+- 1) * P_p`` come from registers of their own, recomputed every cycle from the
+register settings. The last takes two more registers, one for ``W_p - 1`` and
+one for its sum with ``FORM``, so a write of ``P_CTRL.W`` or ``P_PERIOD``
+reaches the first-job prediction up to three cycles later.
 
 ``ITER.guaranteed`` and ``ITER.maximum`` are registered once for each job and
 travel with it from stage 3, so its rule-2 and rule-4 spare times, its
@@ -543,11 +598,13 @@ registers.
    * - ``fbp_fair_sched_order``
      - stages 1 and 2
    * - ``fbp_fair_sched_choice``
-     - stages 3 to 7, the products ``G * L_max(W)`` and ``C_p * P_p``
+     - stages 3 to 7, the products ``G * L_max(W)``, ``C_p * P_p`` and
+       ``(W_p - 1) * P_p``
    * - ``fbp_fair_sched_timetable``
      - ``R_e``, guaranteed ends, reserved extras, pending flags, occupancies
-       and the drain pipes of the engines, ``E_p``, predictions, ending states,
-       credits and the round-robin pointer of the patches, eligibility and the
+       and the drain pipes of the engines, ``E_p``, predictions and their
+       passed flags, ending states, held start rounds, credits and the
+       round-robin pointer of the patches, eligibility and the
        engine choice, and the candidates of a halted patch's revocation
 
 In simulation ``fbp_fair_sched_order`` asserts that its order matrix is a
@@ -656,6 +713,24 @@ cycles, with two extras. The top-level tests ``aligned_final_flush`` (9x12
 profile) and ``full_aligned_final_flush`` (12x18 profile) of ``make test-top``
 run the case through the whole block. They were not run with seven-beat slices
 for this chapter.
+
+Staggered first windows
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The first windows of an experiment can come 75 cycles apart, patch by patch,
+with every experiment ending one round after its first window. With ``s`` the
+stamp of patch 0's last round of the first window, patch ``p``'s first job
+enters at ``s + 75 p + 272``. Every first job is predicted from its start
+round, seven rounds before its window's last round, so when the first jobs of
+patches 0 to 3 are placed alone at 279, 354, 429 and 504 cycles, the first job
+of patch 4, predicted at 572 cycles, is uncovered, and none of them reserves
+extras. The first jobs of patches 4 to 7 are placed without extras as those
+engines open (1,005 to 1,230 cycles). The final jobs of patches 0 to 3 enter
+at their ``E_p`` and are placed as the second wave's engines open (1,731 to
+1,956 cycles), so each of their records comes 1,707 cycles after the patch's
+last round. The final jobs of patches 4 to 7 follow from 2,205 cycles on, and
+the last of them, placed at 2,430 cycles with no job waiting, can take extras
+only within rule 2.
 
 Loads above the budget
 ----------------------
