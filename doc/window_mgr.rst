@@ -92,8 +92,7 @@ packet. A shorter window has fewer flits and ends earlier. The unit test
 ``window_mgr`` checks the figures of the table (``aligned_wave``). The
 top-level checker ``fbp_load_check`` checks the first flit against
 ``CHARGE_LOAD - MAX_JOB_FLITS + 1`` cycles and the last against
-``CHARGE_LOAD`` in every top-level run, for the jobs granted while the frame
-port has taken every record for ``2 * DEADLINE_CYCLES`` cycles.
+``CHARGE_LOAD`` for every job of every top-level run.
 
 A stream needs its own window, history and tag buffers and output register
 (about 3,700 flops), so the sender holds ``CFG.engines`` copies of them.

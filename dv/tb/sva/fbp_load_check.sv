@@ -10,10 +10,7 @@ module fbp_load_check
 
     input logic          [MAX_ENGINES-1:0] engine_valid_i,
     input logic          [MAX_ENGINES-1:0] engine_ready_i,
-    input fbp_job_flit_t [MAX_ENGINES-1:0] engine_flit_i,
-
-    input logic frame_valid_i,
-    input logic frame_ready_i
+    input fbp_job_flit_t [MAX_ENGINES-1:0] engine_flit_i
 );
 
   // The charge streams a packet of MAX_JOB_FLITS at one flit a cycle, so its first flit must
@@ -21,34 +18,18 @@ module fbp_load_check
   // CHARGE_LOAD.
   localparam int unsigned FirstFlitLimit = CHARGE_LOAD - MAX_JOB_FLITS + 1;
   localparam int unsigned LastFlitLimit = CHARGE_LOAD;
-  localparam int unsigned CalmCycles = 2 * DEADLINE_CYCLES;
   localparam int unsigned AgeW = 16;
 
-  // engines take packets as the timetable assumes only while the frame port takes every record
-  int unsigned calm_count;
-  logic calm;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      calm_count <= CalmCycles;
-    end else if (frame_valid_i && !frame_ready_i) begin
-      calm_count <= 0;
-    end else if (calm_count < CalmCycles) begin
-      calm_count <= calm_count + 1;
-    end
-  end
-
-  assign calm = calm_count >= CalmCycles;
+  // Every packet is checked whatever the frame port does, because the scheduler grants only an
+  // engine that holds no stored or decoding job, and no record passes the job network.
 
   // age counts from the grant cycle, saturating
   logic [CFG.engines-1:0] granted;
   logic [CFG.engines-1:0] arrive;
   logic [CFG.engines-1:0] first_arrive;
   logic [CFG.engines-1:0] last_arrive;
-  logic [CFG.engines-1:0] measured;
   logic [CFG.engines-1:0] pending_q;
   logic [CFG.engines-1:0] first_seen_q;
-  logic [CFG.engines-1:0] calm_since_grant_q;
   logic [CFG.engines-1:0][AgeW-1:0] age_q;
   int unsigned jobs_checked;
   int unsigned first_max;
@@ -60,29 +41,23 @@ module fbp_load_check
       arrive[e] = engine_valid_i[e] && engine_ready_i[e];
       first_arrive[e] = arrive[e] && pending_q[e] && !first_seen_q[e];
       last_arrive[e] = arrive[e] && pending_q[e] && engine_flit_i[e].last;
-      measured[e] = calm_since_grant_q[e] && calm;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_q          <= '0;
-      first_seen_q       <= '0;
-      calm_since_grant_q <= '0;
-      age_q              <= '0;
+      pending_q    <= '0;
+      first_seen_q <= '0;
+      age_q        <= '0;
     end else begin
       for (int e = 0; e < int'(CFG.engines); e++) begin
         if (granted[e]) begin
-          pending_q[e]          <= 1'b1;
-          first_seen_q[e]       <= 1'b0;
-          calm_since_grant_q[e] <= calm;
-          age_q[e]              <= AgeW'(1);
+          pending_q[e]    <= 1'b1;
+          first_seen_q[e] <= 1'b0;
+          age_q[e]        <= AgeW'(1);
         end else begin
           if (age_q[e] != '1) begin
             age_q[e] <= age_q[e] + 1'b1;
-          end
-          if (!calm) begin
-            calm_since_grant_q[e] <= 1'b0;
           end
           if (first_arrive[e]) begin
             first_seen_q[e] <= 1'b1;
@@ -95,7 +70,7 @@ module fbp_load_check
     end
   end
 
-  // figures for the log, over the packets measured
+  // figures for the log
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       jobs_checked <= 0;
@@ -103,10 +78,10 @@ module fbp_load_check
       last_max     <= 0;
     end else begin
       for (int e = 0; e < int'(CFG.engines); e++) begin
-        if (first_arrive[e] && measured[e] && 32'(age_q[e]) > first_max) begin
+        if (first_arrive[e] && 32'(age_q[e]) > first_max) begin
           first_max <= 32'(age_q[e]);
         end
-        if (last_arrive[e] && measured[e]) begin
+        if (last_arrive[e]) begin
           jobs_checked <= jobs_checked + 1;
           if (32'(age_q[e]) > last_max) begin
             last_max <= 32'(age_q[e]);
@@ -126,11 +101,11 @@ module fbp_load_check
 
     first_flit_in_charge_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        first_arrive[e] && measured[e] |-> 32'(age_q[e]) <= FirstFlitLimit);
+        first_arrive[e] |-> 32'(age_q[e]) <= FirstFlitLimit);
 
     last_flit_in_charge_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        last_arrive[e] && measured[e] |-> 32'(age_q[e]) <= LastFlitLimit);
+        last_arrive[e] |-> 32'(age_q[e]) <= LastFlitLimit);
   end
 
   final

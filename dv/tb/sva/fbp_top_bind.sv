@@ -28,7 +28,5 @@ bind fbp_top fbp_load_check #(
     .grant_i       (grant),
     .engine_valid_i(engine_job_valid),
     .engine_ready_i(engine_job_ready),
-    .engine_flit_i (engine_job_flit),
-    .frame_valid_i (frm_req.tvalid),
-    .frame_ready_i (frm_rsp.tready)
+    .engine_flit_i (engine_job_flit)
 );
