@@ -162,7 +162,7 @@ severity, the change made and the test or run that covers it.
    * - V2
      - After a long frame-port hold ended, the one packet sender could stall behind an engine still decoding its stored job, so other engines' packets started up to one job's decode late.
      - medium
-     - The scheduler places a job only on an engine that is idle or unloading, so no packet goes to an engine that still decodes, and the sender has one packet stream per engine (see V4), so a stream that waits holds only its own engine's packet. Under the timetable an engine has always ended decoding when it opens, so no decision changes. Deadlines and isolation are still promised only while the frame port takes every record when offered, the top-level assertion on job ends allows 4,800 cycles after a hold, and the load checker checks every packet.
+     - The scheduler places a job only on an engine that is idle or unloading, so no packet goes to an engine that still decodes, and the sender has one packet stream per engine (see V4), so a stream that waits holds only its own engine's packet. Under the timetable an engine has always ended decoding when it opens, so no decision changes. Deadlines and isolation are still promised only while the frame port takes every record when offered, the top-level assertion on job ends holds off after a hold for the time derived in the Scheduling chapter (Isolation), and the load checker checks every packet.
      - ``fair_sched`` unit test (held engine case: engines decoding past their reservations take no job for 300 cycles, and the released one takes the waiting job within two cycles of starting to unload), ``window_mgr`` unit test (``v2_held_engine``: one engine refuses its packet for 3,200 cycles while the other three packets leave on time), top-level test ``held_results``
    * - V3
      - While an engine reported ``stored`` past its reservation end, stage 1 still counted it as ending soon and as covering predictions, so rule 4 could grant extras it would otherwise refuse during a hold.

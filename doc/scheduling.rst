@@ -451,14 +451,41 @@ timetable holds:
   occupancy choice then always falls to the lowest eligible index, and no
   engine is held.
 
-The timetable holds whenever the frame port takes every record as it is
-offered. If records are held up, a commit can come after ``E_p`` and the patch
-is placed when its request rises. Its job still counts as waiting from its
-entry time, but the placements that follow can shift, so isolation is only
-promised with a ready frame port. The top level asserts both conditions: every
-formed round reaches the window manager within ``FORM - 2`` cycles of its
-stamp, and no patch still has a job outstanding after ``E_p`` unless the frame
-port held a record in the last 4,800 cycles or the patch is halted.
+The timetable holds while the frame port takes every record as it is offered
+and the rounds of each patch arrive at least ``FORM`` cycles apart. The
+forming allowance covers a round behind at most one round of each other patch
+in the detector former, which that spacing gives. The interface allows a
+patch's rounds closer together, and such rounds queue in the former, so a
+round can reach the window manager after ``s + FORM``. If records are held up,
+a commit can come after ``E_p``. In both cases the patch is placed when its
+request rises. Its job still counts as waiting from its entry time, but the
+placements that follow can shift, so isolation is only promised under that
+input. The records stay exact, and only their latency grows (see Loads above
+the budget).
+
+The top level asserts what the design guarantees under any input:
+
+* A round reaches the window manager within ``FORM - 2`` cycles of its stamp
+  when no round of its own patch and at most one round of each other patch
+  reached the window manager between its stamp and its own arrival
+  (``round_within_forming_a``). A round formed late moves only the rise of its
+  job's request, and the job's ``E_p`` is set from its own placement, so the
+  late round needs no allowance in the next check.
+* No patch still has a job outstanding after ``E_p``, unless the patch is
+  halted or the frame port held a record in the last
+  ``UNLOAD + 2 WIND_DOWN - LOAD`` cycles plus the build's longest charge,
+  2,501 cycles in the shipped configuration (``commit_by_job_end_a``). A held
+  record delays at most the job stored behind each engine's held result. That
+  result unloads within ``UNLOAD + WIND_DOWN`` of the end of the hold, and the
+  stored job then commits within the longest charge less its load, and
+  ``WIND_DOWN``. The longest charge is that of the largest window with the
+  pass and 32 iterations, three of them extras with a leg switch each
+  (``charge(8, 29, 3, 1)``).
+
+The testbench's load checker holds every job packet to ``LOAD`` from its grant
+(see Job load), whatever the frame port does, because the scheduler grants
+only an engine that holds no stored or decoding job and no record passes the
+job network.
 
 A noisy patch, a patch that swaps its profile and a patch that converges early
 therefore change only their own records and the time their own results take
@@ -668,6 +695,16 @@ faster than that build a backlog in the detector memory, and each later job
 of the experiment is placed longer after its last round than the one before.
 The deadline is only promised at the load of the interface chapter, so such a
 patch can deliver late records.
+
+Rounds of one patch that arrive closer together than ``FORM``, which the
+interface allows, load the detector former above its budget in the same way.
+Their rounds reach the window manager late, their requests rise after the
+entry time and their jobs are placed later than the timetable would place
+them. The records stay exact, and only their latency grows. The top-level test
+``round_bursts`` (``make test-top``) sends two rounds of every patch 45 cycles
+apart every 1,200 cycles at ``W = 2`` and ``C = 1``, so that sixteen rounds
+reach the former within 85 cycles. Every one of the 56 records matched the
+model, the latest 1,266 cycles after its last round.
 
 Patch 0 of the top-level test ``final_flush`` (``make test-top``) sends a round
 every 150 cycles. Its requests rise before ``E_p`` every time, so the frame port's backpressure

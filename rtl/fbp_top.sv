@@ -619,24 +619,74 @@ module fbp_top
     assert property (@(posedge clk_i) disable iff (!rst_n) sent_total <= granted_total);
   end
 
-  // the timetable holds while the frame port takes every record as it is offered
-  localparam int unsigned CalmCycles = 2 * DEADLINE_CYCLES;
+  // A round is formed within FORM - 2 cycles of its stamp while no round of its own patch and at
+  // most one round of each other patch reaches the window manager between its stamp and its own
+  // arrival there.
+  localparam int unsigned FormBound = FORM_ALLOWANCE - 2;
+
+  longint cycle_count;
+  longint arrival_last[P];
+  longint arrival_before[P];
+  longint stamp_cycle;
+  logic round_arrives;
+  logic round_spaced;
+  logic round_late;
+
+  assign round_arrives = det_valid && det_ready && (32'(det_round.patch) < P);
+  assign stamp_cycle = cycle_count - longint'(16'(stamp - det_round.stamp));
+  assign round_late = round_arrives && (16'(stamp - det_round.stamp) > 16'(FormBound));
+
+  always_comb begin
+    round_spaced = 1'b1;
+    for (int patch = 0; patch < P; patch++) begin
+      if (32'(det_round.patch) == patch) begin
+        if (arrival_last[patch] >= stamp_cycle) round_spaced = 1'b0;
+      end else if (arrival_before[patch] >= stamp_cycle) begin
+        round_spaced = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_count <= 0;
+      for (int patch = 0; patch < P; patch++) begin
+        arrival_last[patch]   <= -1;
+        arrival_before[patch] <= -1;
+      end
+    end else begin
+      cycle_count <= cycle_count + 1;
+      for (int patch = 0; patch < P; patch++) begin
+        if (round_arrives && (32'(det_round.patch) == patch)) begin
+          arrival_last[patch]   <= cycle_count;
+          arrival_before[patch] <= arrival_last[patch];
+        end
+      end
+    end
+  end
+
+  round_within_forming_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      round_arrives && round_spaced |-> !round_late);
+
+  // A held record delays at most the job stored behind each engine's held result. That result
+  // unloads within CHARGE_UNLOAD + WIND_DOWN of the hold's end, and the stored job then commits
+  // within the longest charge less its load, and WIND_DOWN.
+  localparam int unsigned LongestCharge =
+      charge(CFG.window_rounds, MAX_EXTRA - (RESTART_LEGS - 1), RESTART_LEGS - 1, 1);
+  localparam int unsigned CalmCycles =
+      CHARGE_UNLOAD + WIND_DOWN + LongestCharge - CHARGE_LOAD + WIND_DOWN;
   int unsigned frame_calm_count;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      frame_calm_count <= 0;
+      frame_calm_count <= CalmCycles;
     end else if (frm_req.tvalid && !frm_rsp.tready) begin
       frame_calm_count <= 0;
     end else if (frame_calm_count < CalmCycles) begin
       frame_calm_count <= frame_calm_count + 1;
     end
   end
-
-  round_within_forming_a :
-  assert property (@(posedge clk_i) disable iff (!rst_n)
-      det_valid && det_ready |->
-      16'(stamp - det_round.stamp) <= 16'(FORM_ALLOWANCE - 2));
 
   for (genvar patch = 0; patch < P; patch++) begin : g_timetable
     commit_by_job_end_a :
