@@ -19,8 +19,10 @@ RESTART_LEGS = 4
 LEG_SWITCH = 32
 # the engine's own switch from the last slot of a leg to the first slot of the next
 SWITCH_BASE = 23
-# an end round leaves the ingress 5 cycles after its stamp and predicts 2 cycles later
+# a start or end round leaves the ingress 5 cycles after its stamp and predicts 2 cycles later
 END_LIVE = 5 + 2
+# a product of a round period at or above this reads as passed within half the stamp range
+PREDICTION_LIMIT = 2 ** 15 - FORM
 # posterior banks, slot stride and the pass's limits R and M
 BANKS = 160
 SLOT_STRIDE = 289
@@ -75,6 +77,14 @@ def charge(window, guaranteed, extra, osd=False):
 
 
 @dataclass
+class Round:
+    patch: int
+    stamp: int
+    start: bool = False
+    end: bool = False
+
+
+@dataclass
 class TimedJob:
     patch: int
     stamp: int
@@ -92,10 +102,31 @@ class TimedJob:
     iterations: int = None
     # cycle at which the record is offered, from the actual engine time
     record: int = None
+    # the job's E_p, the latest cycle at which the timetable lets its record come
+    job_end: int = None
 
     @property
     def deadline(self):
         return self.stamp + DEADLINE
+
+
+def experiment_jobs(rounds, window, commit):
+    """Jobs of one patch's rounds as the window manager issues them, each stamped with its last
+    round. Rounds outside an experiment are dropped as an armed patch drops them."""
+    jobs, held, running = [], [], False
+    for round_ in rounds:
+        if round_.start:
+            held, running = [], True
+        if not running:
+            continue
+        held.append(round_)
+        if round_.end:
+            jobs.append(TimedJob(round_.patch, round_.stamp, len(held), len(held), True))
+            held, running = [], False
+        elif len(held) == window:
+            jobs.append(TimedJob(round_.patch, round_.stamp, window, commit, False))
+            held = held[commit:]
+    return jobs
 
 
 @dataclass
@@ -103,51 +134,86 @@ class Timetable:
     """The scheduler's decisions from stamps, registers and charges, one cycle at a time.
 
     The decision for a cycle sees the jobs that entered at least latency cycles earlier, and the
-    predictions made from end rounds at least latency cycles earlier. Decisions are SETTLE + 1
-    cycles apart or more, so a packet never waits for the window manager's shared reader and the
-    charge has no queue term. Record times use beats per round of the profile in the engine and a
-    fixed wind-down, so they are an estimate. The placements, extras and revocations follow the
-    scheduling chapter, except that a halted patch's revocation is taken in the cycle of the halt
-    and no engine is ever held.
+    predictions made from start and end rounds at least latency cycles earlier. Decisions are
+    SETTLE + 1 cycles apart or more, so a packet never waits for the window manager's shared
+    reader and the charge has no queue term. Record times use beats per round of the profile in
+    the engine and a fixed wind-down, so they are an estimate. The placements, extras and
+    revocations follow the scheduling chapter, except that a halted patch's revocation is taken in
+    the cycle of the halt and no engine is ever held.
     """
     engines: int
     guaranteed: int = 12
     maximum: int = 32
     weights: dict = field(default_factory=dict)
     periods: dict = field(default_factory=dict)
+    # P_CTRL.W and C by patch, for the first-job prediction and for play
+    windows: dict = field(default_factory=dict)
+    commits: dict = field(default_factory=dict)
     latency: int = 7
     beats: int = 4
     # restart legs 1 to 3 of the profile as (iterations, gamma)
     legs: list = field(default_factory=lambda: [(0, 0), (0, 0), (0, 0)])
     record_delay: int = 12
     predict: bool = True
+    # start rounds predict their first jobs, and a passed prediction stays until its job is placed
+    predict_starts: bool = True
+    keep_passed: bool = True
+    own_passed_ranks: bool = False
     # cycle from which a patch is halted (faulted or flushing), by patch
     halts: dict = field(default_factory=dict)
     # patches with the ordered-statistics pass, each with the most extras before the pass
     osd: dict = field(default_factory=dict)
 
-    def run(self, jobs, horizon=None):
+    def play(self, rounds, horizon=None):
+        """Jobs of every patch from its round arrivals, placed by run."""
+        by_patch = {}
+        for round_ in sorted(rounds, key=lambda r: r.stamp):
+            by_patch.setdefault(round_.patch, []).append(round_)
+        jobs = []
+        for patch, own in by_patch.items():
+            jobs += experiment_jobs(own, self.windows.get(patch, 8), self.commits.get(patch, 4))
+        starts = [(r.patch, r.stamp) for r in rounds if r.start and not r.end]
+        return self.run(jobs, horizon, starts)
+
+    def first_round(self, patch, start):
+        """Round part of a first-job prediction, None where the patch has none."""
+        span = (self.windows.get(patch, 8) - 1) * self.periods.get(patch, 600)
+        if not self.periods.get(patch, 600) or span >= PREDICTION_LIMIT:
+            return None
+        return start + span + FORM
+
+    def run(self, jobs, horizon=None, starts=()):
         queues = {}
         for job in sorted(jobs, key=lambda j: j.stamp):
             queues.setdefault(job.patch, []).append(job)
+        patches = set(queues) | {p for p, _ in starts}
+        for p in patches:
+            queues.setdefault(p, [])
         reserve = [0] * self.engines
         guaranteed_end = [0] * self.engines
         extras = [0] * self.engines
         passes = [False] * self.engines
         running = [None] * self.engines
-        job_end = {p: 0 for p in queues}
-        credit = {p: 0 for p in queues}
+        job_end = {p: 0 for p in patches}
+        credit = {p: 0 for p in patches}
         # round part of each live prediction, the prediction itself is max(round part, job end)
         rounds = {}
         # end round part of each ending patch
         ending = {}
-        # the first placement that sees an end round's prediction, latency cycles after it is live
-        end_rounds = sorted((job.stamp + END_LIVE + self.latency, job.patch, job.stamp + FORM)
-                            for job in jobs if job.final)
+        # stamp of a start round that came while its patch was ending
+        kept = {}
+        # start and end rounds by the first placement that sees them, latency cycles after they
+        # are live, an end round ahead of a start round seen in the same cycle
+        events = [(job.stamp + END_LIVE + self.latency, 0, job.patch, job.stamp)
+                  for job in jobs if job.final]
+        if self.predict_starts:
+            events += [(stamp + END_LIVE + self.latency, 1, p, stamp) for p, stamp in starts]
+        events.sort()
         heads = {p: 0 for p in queues}
-        horizon = horizon or max(j.stamp for j in jobs) + 20 * DEADLINE
+        horizon = horizon or max([j.stamp for j in jobs] + [stamp for _, stamp in starts]) + 20 * DEADLINE
         settle = 0
         last_patch = -1
+        self.made = []
 
         def halted(p, t):
             return p in self.halts and self.halts[p] <= t
@@ -161,8 +227,16 @@ class Timetable:
         def prediction(p):
             return max(rounds[p], job_end[p])
 
+        def alive(p, t):
+            return p in rounds and (self.keep_passed or prediction(p) > t)
+
+        def predict(p, t, round_part, kind):
+            rounds[p] = round_part
+            self.made.append((t, p, prediction(p), kind))
+
         def live(t):
-            return {p: prediction(p) for p in rounds if prediction(p) > t}
+            # a passed prediction reads as lying at the placement cycle, ahead of every later one
+            return {p: max(prediction(p), t) for p in rounds if alive(p, t)}
 
         def release(t):
             # a halted patch's job gives up its extras, but keeps its guaranteed iterations
@@ -174,7 +248,7 @@ class Timetable:
                 reserve[e] = max(t + REVOKE, guaranteed_end[e] + UNLOAD)
                 extras[e] = 0
                 passes[e] = False
-                job_end[job.patch] = reserve[e] + WIND_DOWN
+                job_end[job.patch] = job.job_end = reserve[e] + WIND_DOWN
                 job.revoked = t
                 self.finish(job)
                 return True
@@ -189,21 +263,29 @@ class Timetable:
                 job = head(p)
                 if job is not None and job.entry is None and job.stamp + FORM <= t and job_end[p] <= t:
                     job.entry = t
-            while end_rounds and end_rounds[0][0] <= t:
-                _, p, end_round = end_rounds.pop(0)
+            while events and events[0][0] <= t:
+                _, kind, p, stamp = events.pop(0)
                 if halted(p, t):
                     continue
-                # a live regular prediction stays when its round part is earlier
-                if not (p in rounds and prediction(p) > t and rounds[p] < end_round):
-                    rounds[p] = end_round
-                ending[p] = end_round
+                if kind == 0:
+                    # a live regular prediction stays when its round part is earlier
+                    if not (alive(p, t) and rounds[p] < stamp + FORM):
+                        predict(p, t, stamp + FORM, "final")
+                    ending[p] = stamp + FORM
+                elif p in ending:
+                    kept[p] = stamp
+                elif self.first_round(p, stamp) is not None:
+                    predict(p, t, self.first_round(p, stamp), "first")
             # a halted patch's prediction still limits the placements of the next latency cycles
             for p in list(rounds):
-                if prediction(p) <= t or halted(p, t - self.latency - 1):
+                if not alive(p, t) or halted(p, t - self.latency - 1):
                     del rounds[p]
             for p in list(ending):
                 if halted(p, t):
                     del ending[p]
+            for p in list(kept):
+                if halted(p, t):
+                    del kept[p]
             if settle:
                 settle -= 1
                 continue
@@ -214,7 +296,7 @@ class Timetable:
             waiting = [head(p) for p in queues if head(p) is not None and head(p).entry is not None
                        and head(p).entry + self.latency <= t]
             if not waiting:
-                if all(head(p) is None for p in queues) and \
+                if all(head(p) is None for p in queues) and not events and \
                         not any(running[e] and (extras[e] or passes[e]) and job_end[running[e].patch] > t
                                 for e in range(self.engines)):
                     break
@@ -236,18 +318,22 @@ class Timetable:
                 extras[engine] = extra
                 passes[engine] = osd
                 running[engine] = job
-                job_end[job.patch] = reserve[engine] + WIND_DOWN
+                job_end[job.patch] = job.job_end = reserve[engine] + WIND_DOWN
                 rounds.pop(job.patch, None)
                 period = self.periods.get(job.patch, 600)
                 if job.final:
                     ending.pop(job.patch, None)
+                    # a start round seen while ending predicts its first job from this placement
+                    if job.patch in kept and self.first_round(job.patch, kept[job.patch]) is not None:
+                        predict(job.patch, t, self.first_round(job.patch, kept[job.patch]), "first")
+                    kept.pop(job.patch, None)
                 elif job.patch in ending:
                     # an ending patch's next job is the earlier of a regular one and the final one
                     end_round = ending[job.patch]
                     regular = job.stamp + job.commit * period + FORM if period else end_round
-                    rounds[job.patch] = min(regular, end_round)
-                elif period and job.commit * period < 2 ** 15 - FORM:
-                    rounds[job.patch] = job.stamp + job.commit * period + FORM
+                    predict(job.patch, t, min(regular, end_round), "ending")
+                elif period and job.commit * period < PREDICTION_LIMIT:
+                    predict(job.patch, t, job.stamp + job.commit * period + FORM, "regular")
                 heads[job.patch] += 1
                 last_patch = job.patch
                 self.finish(job)
@@ -268,7 +354,7 @@ class Timetable:
                 extras[victim] = 0
                 passes[victim] = False
                 cut = running[victim]
-                job_end[cut.patch] = t + REVOKE + WIND_DOWN
+                job_end[cut.patch] = cut.job_end = t + REVOKE + WIND_DOWN
                 cut.revoked = t
                 self.finish(cut)
             settle = SETTLE
@@ -282,8 +368,10 @@ class Timetable:
         base = charge(job.window, self.guaranteed, 0)
         credit_now = min(CREDIT_CAP, credit[job.patch] + self.weights.get(job.patch, 0))
         spare = job.deadline - t - base - WIND_DOWN - MARGIN
-        # the placed patch's own prediction keeps its rank but sets no limit
-        ranked = sorted((time, p) for p, time in predicted.items() if time > t and self.predict)
+        # the placed patch's own prediction keeps its rank but sets no limit, and once passed it
+        # is the job being placed, which takes no rank unless own_passed_ranks is set
+        ranked = sorted((time, p) for p, time in predicted.items() if time >= t and self.predict
+                        and (p != job.patch or time > t or self.own_passed_ranks))
         for rank, (time, patch) in enumerate(ranked, 1):
             covering = sum(1 for r in reserve if r <= time)
             if rank >= covering and patch != job.patch:
