@@ -1,0 +1,179 @@
+import pathlib
+import sys
+import unittest
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+
+from fbp_model import timetable  # noqa: E402
+from test_outcomes import (CHAPTER_FORM, CHAPTER_MARGIN, CHAPTER_OVERLAP, CHAPTER_REVOKE,  # noqa: E402
+                           CHAPTER_WIND_DOWN, chapter_charge, chapter_extras)
+
+REPORT_WEIGHTS = [63, 63, 63, 63, 53, 63, 62, 48]
+OLD_RULE = dict(predict_starts=False, keep_passed=False)
+
+
+def first_window(weights, offsets, **options):
+    # rounds 0 to 8 of every patch, 600 cycles apart, so each experiment ends one round after its
+    # first window
+    rounds = [timetable.Round(p, 1000 + 600 * r + offsets[p], r == 0, r == 8)
+              for p in range(8) for r in range(9)]
+    table = timetable.Timetable(4, weights=dict(enumerate(weights)), **options)
+    return table.play(rounds)
+
+
+def latency(job):
+    return job.job_end - job.stamp
+
+
+def random_load(seed):
+    # half of the weights 63, each window aligned with the patch before or 75 cycles after it
+    rng = np.random.default_rng(seed)
+    weights = [int(w) for w in rng.integers(0, 63, 8)]
+    for p in rng.permutation(8)[:4]:
+        weights[p] = 63
+    offsets = [0] + [int(o) for o in np.cumsum(75 * rng.integers(0, 2, 7))]
+    return weights, offsets
+
+
+class FirstJobTest(unittest.TestCase):
+    def test_experiment_jobs_follow_the_window_manager(self):
+        rounds = [timetable.Round(0, 600 * r, r == 0, r == 8) for r in range(9)]
+        jobs = timetable.experiment_jobs(rounds, 8, 4)
+        self.assertEqual([(j.stamp, j.window, j.commit, j.final) for j in jobs],
+                         [(4200, 8, 4, False), (4800, 5, 5, True)])
+        # an experiment of exactly W rounds is one final job, and rounds outside one are dropped
+        rounds = [timetable.Round(0, 0)] + [timetable.Round(0, 600 * r, r == 1, r == 8) for r in range(1, 9)]
+        jobs = timetable.experiment_jobs(rounds, 8, 4)
+        self.assertEqual([(j.stamp, j.window, j.commit, j.final) for j in jobs], [(4800, 8, 8, True)])
+
+    def test_report_load_meets_every_deadline(self):
+        offsets = [75 * p for p in range(8)]
+        stamp = 1000 + 7 * 600
+
+        # without first-job predictions the first wave takes its extras and the second revokes
+        old = first_window(REPORT_WEIGHTS, offsets, **OLD_RULE)
+        first = [job for job in old if not job.final]
+        spare = 2400 - CHAPTER_FORM - 7 - chapter_charge(8, 12) - CHAPTER_WIND_DOWN - CHAPTER_MARGIN
+        self.assertEqual([job.placed for job in first[:4]], [stamp + 75 * p + CHAPTER_FORM + 7 for p in range(4)])
+        self.assertEqual([job.extra for job in first[:4]], [min(20, chapter_extras(spare, 8))] * 4)
+        urgent = [job.deadline - chapter_charge(8, 12) - CHAPTER_WIND_DOWN - CHAPTER_MARGIN - CHAPTER_REVOKE -
+                  CHAPTER_MARGIN for job in first[4:]]
+        self.assertEqual(sorted(job.revoked for job in first[:4]), urgent)
+        self.assertEqual([job.placed for job in first[4:]],
+                         [cycle + CHAPTER_REVOKE - CHAPTER_OVERLAP for cycle in urgent])
+        final = next(job for job in old if job.final and job.patch == 0)
+        self.assertGreater(latency(final), 2400)
+
+        new = first_window(REPORT_WEIGHTS, offsets)
+        self.assertTrue(all(job.revoked is None for job in new))
+        self.assertLessEqual(max(latency(job) for job in new), 2400)
+
+    def test_weight_63_meets_every_deadline(self):
+        for spacing in (0, 75):
+            jobs = first_window([63] * 8, [spacing * p for p in range(8)])
+            self.assertLessEqual(max(latency(job) for job in jobs), 2400, f"spacing {spacing}")
+            self.assertTrue(all(job.revoked is None for job in jobs))
+        old = first_window([63] * 8, [75 * p for p in range(8)], **OLD_RULE)
+        self.assertGreater(max(latency(job) for job in old), 2400)
+
+    def test_random_first_windows_meet_every_deadline(self):
+        late = 0
+        for seed in range(1, 9):
+            weights, offsets = random_load(seed)
+            jobs = first_window(weights, offsets)
+            self.assertLessEqual(max(latency(job) for job in jobs), 2400, f"seed {seed}")
+            old = first_window(weights, offsets, **OLD_RULE)
+            late += max(latency(job) for job in old) > 2400
+        self.assertGreaterEqual(late, 4)
+
+    def test_start_round_predicts_the_first_job(self):
+        rounds = [timetable.Round(0, 1000 + 600 * r, r == 0, r == 8) for r in range(9)]
+        table = timetable.Timetable(1, windows={0: 5})
+        table.play(rounds)
+        seen = 1000 + timetable.END_LIVE + table.latency
+        self.assertEqual(table.made[0], (seen, 0, 1000 + 4 * 600 + CHAPTER_FORM, "first"))
+
+        # P_PERIOD zero, or (W - 1) P at the stamp limit, makes no first-job prediction
+        for period, made in ((0, False), (8123, True), (8124, False)):
+            table = timetable.Timetable(1, periods={0: period}, windows={0: 5})
+            table.play(rounds)
+            self.assertEqual(any(kind == "first" for _, _, _, kind in table.made), made, f"period {period}")
+
+        # a round with start and end is predicted as a final job only
+        table = timetable.Timetable(1)
+        table.play([timetable.Round(0, 1000, True, True)])
+        self.assertEqual([kind for _, _, _, kind in table.made], ["final"])
+
+    def test_late_round_pins_its_prediction(self):
+        # patch 0's round 11 is 300 cycles late, and patch 1's job is placed 257 cycles after
+        # patch 0's prediction
+        rounds = [timetable.Round(0, 600 * r + (300 if r == 11 else 0), r == 0, r == 15) for r in range(16)]
+        rounds += [timetable.Round(1, 2650 + 600 * r, r == 0, r == 11) for r in range(12)]
+        predicted = 4200 + 4 * 600 + CHAPTER_FORM
+
+        table = timetable.Timetable(1, weights={0: 63, 1: 63})
+        jobs = table.play(rounds)
+        late, other = jobs[1], jobs[3]
+        self.assertIn((jobs[0].placed, 0, predicted, "regular"), table.made)
+        self.assertEqual(other.placed, other.stamp + CHAPTER_FORM + 7)
+        self.assertGreater(other.placed, predicted)
+        self.assertEqual(other.extra, 0)
+        self.assertIsNone(other.revoked)
+        self.assertEqual(late.placed, other.placed + chapter_charge(8, 12) - CHAPTER_OVERLAP)
+        self.assertLessEqual(latency(late), 2400)
+
+        # once the prediction passes, the old rule drops it and the late job must revoke
+        jobs = timetable.Timetable(1, weights={0: 63, 1: 63}, **OLD_RULE).play(rounds)
+        self.assertGreater(jobs[3].extra, 0)
+        self.assertIsNotNone(jobs[3].revoked)
+
+        # with a second engine free for the late job the placement keeps its extras
+        jobs = timetable.Timetable(2, weights={0: 63, 1: 63}).play(rounds)
+        self.assertEqual(jobs[3].extra, 20)
+        self.assertEqual(jobs[1].placed, jobs[1].stamp + CHAPTER_FORM + 7)
+
+    def test_start_round_while_ending(self):
+        # the final job waits for the engine behind the first job's extras while the next
+        # experiment starts
+        def rounds(start):
+            first = [timetable.Round(0, 600 * r, r == 0, r == 8) for r in range(9)]
+            return first + [timetable.Round(0, start + 600 * r, r == 0, r == 8) for r in range(9)]
+
+        table = timetable.Timetable(1, weights={0: 63})
+        jobs = table.play(rounds(4900))
+        final = jobs[1]
+        self.assertTrue(final.final)
+        self.assertGreater(final.placed, 4900 + timetable.END_LIVE + table.latency)
+        firsts = [entry for entry in table.made if entry[3] == "first"]
+        self.assertEqual(firsts[1], (final.placed, 0, 4900 + 7 * 600 + CHAPTER_FORM, "first"))
+        ending = [entry for entry in table.made if 4800 < entry[0] < final.placed]
+        self.assertEqual([entry[3] for entry in ending], ["final"])
+
+        # with a short period the first job is predicted at the final job's E_p
+        table = timetable.Timetable(1, weights={0: 63}, periods={0: 100})
+        jobs = table.play(rounds(4900))
+        self.assertIn((jobs[1].placed, 0, jobs[1].job_end, "first"), table.made)
+
+        # a start after the final placement predicts at once
+        table = timetable.Timetable(1, weights={0: 63})
+        jobs = table.play(rounds(7000))
+        self.assertLess(jobs[1].placed, 7000)
+        self.assertIn((7000 + timetable.END_LIVE + table.latency, 0, 7000 + 7 * 600 + CHAPTER_FORM, "first"),
+                      table.made)
+
+    def test_placed_job_takes_no_rank(self):
+        # the passed prediction of the patch being placed is that job itself, and counting it in
+        # the ranks would refuse the pass at full load
+        def placed(**options):
+            jobs = [timetable.TimedJob(p, 300 * p + 2400 * k, 8, 4, False) for k in range(6) for p in range(8)]
+            timetable.Timetable(4, weights={p: timetable.osd_credit(8) for p in range(8)},
+                                osd={p: 0 for p in range(8)}, **options).run(jobs)
+            return sum(job.osd for job in jobs)
+        self.assertEqual(placed(), 48)
+        self.assertLess(placed(own_passed_ranks=True), 48)
+
+
+if __name__ == "__main__":
+    unittest.main()
