@@ -137,31 +137,42 @@ class FirstJobTest(unittest.TestCase):
     def test_start_round_while_ending(self):
         # the final job waits for the engine behind the first job's extras while the next
         # experiment starts
-        def rounds(start):
+        def rounds(start, length=9):
             first = [timetable.Round(0, 600 * r, r == 0, r == 8) for r in range(9)]
-            return first + [timetable.Round(0, start + 600 * r, r == 0, r == 8) for r in range(9)]
+            return first + [timetable.Round(0, start + 600 * r, r == 0, r == length - 1) for r in range(length)]
 
         table = timetable.Timetable(1, weights={0: 63})
-        jobs = table.play(rounds(4900))
+        jobs = table.play(rounds(5400))
         final = jobs[1]
         self.assertTrue(final.final)
-        self.assertGreater(final.placed, 4900 + timetable.END_LIVE + table.latency)
+        self.assertGreater(final.placed, 5400 + timetable.END_LIVE + table.latency)
         firsts = [entry for entry in table.made if entry[3] == "first"]
-        self.assertEqual(firsts[1], (final.placed, 0, 4900 + 7 * 600 + CHAPTER_FORM, "first"))
+        self.assertEqual(firsts[1], (final.placed, 0, 5400 + 7 * 600 + CHAPTER_FORM, "first"))
         ending = [entry for entry in table.made if 4800 < entry[0] < final.placed]
         self.assertEqual([entry[3] for entry in ending], ["final"])
 
         # with a short period the first job is predicted at the final job's E_p
         table = timetable.Timetable(1, weights={0: 63}, periods={0: 100})
-        jobs = table.play(rounds(4900))
+        jobs = table.play(rounds(5400))
         self.assertIn((jobs[1].placed, 0, jobs[1].job_end, "first"), table.made)
 
         # a start after the final placement predicts at once
         table = timetable.Timetable(1, weights={0: 63})
-        jobs = table.play(rounds(7000))
-        self.assertLess(jobs[1].placed, 7000)
-        self.assertIn((7000 + timetable.END_LIVE + table.latency, 0, 7000 + 7 * 600 + CHAPTER_FORM, "first"),
+        jobs = table.play(rounds(7200))
+        self.assertLess(jobs[1].placed, 7200)
+        self.assertIn((7200 + timetable.END_LIVE + table.latency, 0, 7200 + 7 * 600 + CHAPTER_FORM, "first"),
                       table.made)
+
+        # an experiment that also ends while the patch is ending has its final job predicted
+        # from the final placement before it
+        for length in (1, 2):
+            table = timetable.Timetable(1, weights={0: 63})
+            jobs = table.play(rounds(5400, length))
+            end = 5400 + 600 * (length - 1)
+            self.assertGreater(jobs[1].placed, end + timetable.END_LIVE + table.latency)
+            self.assertIn((jobs[1].placed, 0, max(end + CHAPTER_FORM, jobs[1].job_end), "final"), table.made)
+            self.assertEqual(jobs[2].entry, jobs[1].job_end)
+            self.assertLessEqual(latency(jobs[2]), 2400)
 
     def test_placed_job_takes_no_rank(self):
         # the passed prediction of the patch being placed is that job itself, and counting it in

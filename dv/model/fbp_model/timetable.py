@@ -200,14 +200,17 @@ class Timetable:
         rounds = {}
         # end round part of each ending patch
         ending = {}
-        # stamp of a start round that came while its patch was ending
+        # stamp of a start round, and end round part of an end round, of an experiment that
+        # began while its patch was ending
         kept = {}
+        kept_end = {}
         # start and end rounds by the first placement that sees them, latency cycles after they
-        # are live, an end round ahead of a start round seen in the same cycle
-        events = [(job.stamp + END_LIVE + self.latency, 0, job.patch, job.stamp)
+        # are live, an end round ahead of a start round seen in the same cycle, and a final job
+        # of one round marking a round with both flags
+        events = [(job.stamp + END_LIVE + self.latency, 0, job.patch, job.stamp, job.window == 1)
                   for job in jobs if job.final]
         if self.predict_starts:
-            events += [(stamp + END_LIVE + self.latency, 1, p, stamp) for p, stamp in starts]
+            events += [(stamp + END_LIVE + self.latency, 1, p, stamp, False) for p, stamp in starts]
         events.sort()
         heads = {p: 0 for p in queues}
         horizon = horizon or max([j.stamp for j in jobs] + [stamp for _, stamp in starts]) + 20 * DEADLINE
@@ -264,10 +267,12 @@ class Timetable:
                 if job is not None and job.entry is None and job.stamp + FORM <= t and job_end[p] <= t:
                     job.entry = t
             while events and events[0][0] <= t:
-                _, kind, p, stamp = events.pop(0)
+                _, kind, p, stamp, single = events.pop(0)
                 if halted(p, t):
                     continue
-                if kind == 0:
+                if kind == 0 and p in ending and (single or p in kept) and self.predict_starts:
+                    kept_end[p] = stamp + FORM
+                elif kind == 0:
                     # a live regular prediction stays when its round part is earlier
                     if not (alive(p, t) and rounds[p] < stamp + FORM):
                         predict(p, t, stamp + FORM, "final")
@@ -283,9 +288,10 @@ class Timetable:
             for p in list(ending):
                 if halted(p, t):
                     del ending[p]
-            for p in list(kept):
+            for p in list(kept) + list(kept_end):
                 if halted(p, t):
-                    del kept[p]
+                    kept.pop(p, None)
+                    kept_end.pop(p, None)
             if settle:
                 settle -= 1
                 continue
@@ -323,10 +329,13 @@ class Timetable:
                 period = self.periods.get(job.patch, 600)
                 if job.final:
                     ending.pop(job.patch, None)
-                    # a start round seen while ending predicts its first job from this placement
-                    if job.patch in kept and self.first_round(job.patch, kept[job.patch]) is not None:
-                        predict(job.patch, t, self.first_round(job.patch, kept[job.patch]), "first")
-                    kept.pop(job.patch, None)
+                    # an experiment that began while ending is predicted from this placement
+                    first = self.first_round(job.patch, kept.pop(job.patch)) if job.patch in kept else None
+                    if job.patch in kept_end:
+                        ending[job.patch] = kept_end.pop(job.patch)
+                        predict(job.patch, t, min(ending[job.patch], first or ending[job.patch]), "final")
+                    elif first is not None:
+                        predict(job.patch, t, first, "first")
                 elif job.patch in ending:
                     # an ending patch's next job is the earlier of a regular one and the final one
                     end_round = ending[job.patch]
