@@ -174,6 +174,19 @@ class FirstJobTest(unittest.TestCase):
             self.assertEqual(jobs[2].entry, jobs[1].job_end)
             self.assertLessEqual(latency(jobs[2]), 2400)
 
+    def test_final_job_after_its_own_extras(self):
+        # patch 4 reserves extras on its first window before its end round comes, so its final
+        # job enters at its own E_p, just after four other patches' first windows took every
+        # engine with guaranteed work that has nothing to revoke
+        rounds = [timetable.Round(4, 600 * r, r == 0, r == 8) for r in range(9)]
+        for k in range(4):
+            rounds += [timetable.Round(k, 1993 + 9 * k + 600 * r, r == 0, r == 15) for r in range(16)]
+        jobs = timetable.Timetable(4, weights={4: 20}).play(rounds)
+        first, final = [job for job in jobs if job.patch == 4]
+        self.assertEqual(first.extra, 20)
+        self.assertEqual(final.entry, first.job_end)
+        self.assertLessEqual(latency(final), 2400)
+
     def test_placed_job_takes_no_rank(self):
         # the passed prediction of the patch being placed is that job itself, and counting it in
         # the ranks would refuse the pass at full load
