@@ -11,7 +11,7 @@ from test_outcomes import (CHAPTER_FORM, CHAPTER_MARGIN, CHAPTER_OVERLAP, CHAPTE
                            CHAPTER_WIND_DOWN, chapter_charge, chapter_extras)
 
 REPORT_WEIGHTS = [63, 63, 63, 63, 53, 63, 62, 48]
-OLD_RULE = dict(predict_starts=False, keep_passed=False)
+OLD_RULE = dict(predict_starts=False, keep_passed=False, revoke_own_extras=False)
 
 
 def first_window(weights, offsets, **options):
@@ -135,20 +135,22 @@ class FirstJobTest(unittest.TestCase):
         self.assertEqual(jobs[1].placed, jobs[1].stamp + CHAPTER_FORM + 7)
 
     def test_start_round_while_ending(self):
-        # the final job waits for the engine behind the first job's extras while the next
-        # experiment starts
+        # the final job waits for the engine behind patch 1's job, placed just before it enters,
+        # while the next experiment starts
         def rounds(start, length=9):
             first = [timetable.Round(0, 600 * r, r == 0, r == 8) for r in range(9)]
-            return first + [timetable.Round(0, start + 600 * r, r == 0, r == length - 1) for r in range(length)]
+            other = [timetable.Round(1, 828 + 600 * r, r == 0, r == 7) for r in range(8)]
+            return first + other + [timetable.Round(0, start + 600 * r, r == 0, r == length - 1)
+                                    for r in range(length)]
 
         table = timetable.Timetable(1, weights={0: 63})
         jobs = table.play(rounds(5400))
         final = jobs[1]
         self.assertTrue(final.final)
         self.assertGreater(final.placed, 5400 + timetable.END_LIVE + table.latency)
-        firsts = [entry for entry in table.made if entry[3] == "first"]
+        firsts = [entry for entry in table.made if entry[1] == 0 and entry[3] == "first"]
         self.assertEqual(firsts[1], (final.placed, 0, 5400 + 7 * 600 + CHAPTER_FORM, "first"))
-        ending = [entry for entry in table.made if 4800 < entry[0] < final.placed]
+        ending = [entry for entry in table.made if entry[1] == 0 and 4800 < entry[0] < final.placed]
         self.assertEqual([entry[3] for entry in ending], ["final"])
 
         # with a short period the first job is predicted at the final job's E_p

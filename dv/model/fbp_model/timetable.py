@@ -20,7 +20,8 @@ LEG_SWITCH = 32
 # the engine's own switch from the last slot of a leg to the first slot of the next
 SWITCH_BASE = 23
 # a start or end round leaves the ingress 5 cycles after its stamp and predicts 2 cycles later
-END_LIVE = 5 + 2
+INGRESS = 5
+END_LIVE = INGRESS + 2
 # a product of a round period at or above this reads as passed within half the stamp range
 PREDICTION_LIMIT = 2 ** 15 - FORM
 # posterior banks, slot stride and the pass's limits R and M
@@ -139,7 +140,8 @@ class Timetable:
     reader and the charge has no queue term. Record times use beats per round of the profile in
     the engine and a fixed wind-down, so they are an estimate. The placements, extras and
     revocations follow the scheduling chapter, except that a halted patch's revocation is taken in
-    the cycle of the halt and no engine is ever held.
+    the cycle of the halt and no engine is ever held. An end round's revocation of its own patch's
+    extras is flagged one cycle after the round leaves the ingress, as the chapter times a halt.
     """
     engines: int
     guaranteed: int = 12
@@ -158,6 +160,8 @@ class Timetable:
     # start rounds predict their first jobs, and a passed prediction stays until its job is placed
     predict_starts: bool = True
     keep_passed: bool = True
+    # an end round revokes its own patch's extras when they hold the final job back
+    revoke_own_extras: bool = True
     own_passed_ranks: bool = False
     # cycle from which a patch is halted (faulted or flushing), by patch
     halts: dict = field(default_factory=dict)
@@ -212,6 +216,12 @@ class Timetable:
         if self.predict_starts:
             events += [(stamp + END_LIVE + self.latency, 1, p, stamp, False) for p, stamp in starts]
         events.sort()
+        # end rounds by the cycle their revocation flags are registered
+        ends = sorted((job.stamp + INGRESS + 1, job.patch, job.stamp) for job in jobs if job.final) \
+            if self.revoke_own_extras else []
+        # end round part of each flagged patch, and each patch's last placed job
+        flagged = {}
+        last = {}
         heads = {p: 0 for p in queues}
         horizon = horizon or max([j.stamp for j in jobs] + [stamp for _, stamp in starts]) + 20 * DEADLINE
         settle = 0
@@ -241,12 +251,17 @@ class Timetable:
             # a passed prediction reads as lying at the placement cycle, ahead of every later one
             return {p: max(prediction(p), t) for p in rounds if alive(p, t)}
 
+        def held_back(job):
+            p = job.patch
+            return p in flagged and last.get(p) is job and job_end[p] > flagged[p]
+
         def release(t):
-            # a halted patch's job gives up its extras, but keeps its guaranteed iterations
+            # a halted patch's job gives up its extras, but keeps its guaranteed iterations, and so
+            # does a job whose extras would hold its own patch's final job back
             for e in range(self.engines):
                 job = running[e]
-                if job is None or not (extras[e] or passes[e]) or not halted(job.patch, t) or \
-                        reserve[e] <= t + REVOKE:
+                if job is None or not (extras[e] or passes[e]) or reserve[e] <= t + REVOKE or \
+                        not (halted(job.patch, t) or held_back(job)):
                     continue
                 reserve[e] = max(t + REVOKE, guaranteed_end[e] + UNLOAD)
                 extras[e] = 0
@@ -254,7 +269,9 @@ class Timetable:
                 job_end[job.patch] = job.job_end = reserve[e] + WIND_DOWN
                 job.revoked = t
                 self.finish(job)
+                flagged.pop(job.patch, None)
                 return True
+            flagged.clear()
             return False
 
         def urgent(job, t):
@@ -266,6 +283,10 @@ class Timetable:
                 job = head(p)
                 if job is not None and job.entry is None and job.stamp + FORM <= t and job_end[p] <= t:
                     job.entry = t
+            while ends and ends[0][0] <= t:
+                _, p, stamp = ends.pop(0)
+                if not halted(p, t):
+                    flagged[p] = stamp + FORM
             while events and events[0][0] <= t:
                 _, kind, p, stamp, single = events.pop(0)
                 if halted(p, t):
@@ -324,6 +345,7 @@ class Timetable:
                 extras[engine] = extra
                 passes[engine] = osd
                 running[engine] = job
+                last[job.patch] = job
                 job_end[job.patch] = job.job_end = reserve[engine] + WIND_DOWN
                 rounds.pop(job.patch, None)
                 period = self.periods.get(job.patch, 600)
