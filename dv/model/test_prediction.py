@@ -7,8 +7,9 @@ import numpy as np
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
 from fbp_model import timetable  # noqa: E402
-from test_outcomes import (CHAPTER_FORM, CHAPTER_MARGIN, CHAPTER_OVERLAP, CHAPTER_REVOKE,  # noqa: E402
-                           CHAPTER_WIND_DOWN, chapter_charge, chapter_extras)
+from test_outcomes import (CHAPTER_FORM, CHAPTER_LOAD, CHAPTER_MARGIN, CHAPTER_OVERLAP,  # noqa: E402
+                           CHAPTER_REVOKE, CHAPTER_UNLOAD, CHAPTER_WIND_DOWN, chapter_charge,
+                           chapter_extras, chapter_slots)
 
 REPORT_WEIGHTS = [63, 63, 63, 63, 53, 63, 62, 48]
 OLD_RULE = dict(predict_starts=False, keep_passed=False, revoke_own_extras=False)
@@ -188,6 +189,47 @@ class FirstJobTest(unittest.TestCase):
         self.assertEqual(first.extra, 20)
         self.assertEqual(final.entry, first.job_end)
         self.assertLessEqual(latency(final), 2400)
+
+        # the end round's revocation is flagged a cycle after the round leaves the ingress and
+        # cuts the reservation to the guaranteed part
+        revoked = 4800 + 5 + 1
+        guaranteed_end = first.placed + CHAPTER_LOAD + 12 * chapter_slots(8) + timetable.PIPE_DEPTH
+        self.assertEqual(first.revoked, revoked)
+        self.assertEqual(first.job_end, max(revoked + CHAPTER_REVOKE, guaranteed_end + CHAPTER_UNLOAD) +
+                         CHAPTER_WIND_DOWN)
+        self.assertEqual(first.iterations, 12)
+
+        # without it the final job enters at the uncut job end and is late
+        jobs = timetable.Timetable(4, weights={4: 20}, revoke_own_extras=False).play(rounds)
+        first, final = [job for job in jobs if job.patch == 4]
+        self.assertIsNone(first.revoked)
+        self.assertEqual(final.entry, first.job_end)
+        self.assertGreater(latency(final), 2400)
+
+    def test_end_round_cuts_own_extras_to_its_final_job(self):
+        # one window of four rounds with extras, then an end round at a chosen stamp
+        def first(end):
+            rounds = [timetable.Round(0, 600 * r, r == 0) for r in range(4)] + [timetable.Round(0, end, end=True)]
+            table = timetable.Timetable(1, weights={0: 20}, windows={0: 4}, commits={0: 2})
+            return table.play(rounds)
+
+        kept = first(100000)[0]
+        self.assertEqual(kept.extra, 20)
+        self.assertIsNone(kept.revoked)
+        guaranteed_end = kept.placed + CHAPTER_LOAD + 12 * chapter_slots(4) + timetable.PIPE_DEPTH
+
+        # in the guaranteed part the cut keeps it, later the cut is REVOKE after the decision
+        for end in (2400, 2700):
+            cut, final = first(end)
+            self.assertEqual(cut.revoked, end + 5 + 1)
+            self.assertEqual(cut.job_end, max(end + 6 + CHAPTER_REVOKE, guaranteed_end + CHAPTER_UNLOAD) +
+                             CHAPTER_WIND_DOWN, f"end {end}")
+            self.assertEqual(final.entry, max(cut.job_end, end + CHAPTER_FORM))
+
+        # a job end that the final job waits for anyway is kept
+        last = kept.job_end - CHAPTER_FORM
+        self.assertIsNone(first(last)[0].revoked)
+        self.assertEqual(first(last - 1)[0].revoked, last - 1 + 6)
 
     def test_placed_job_takes_no_rank(self):
         # the passed prediction of the patch being placed is that job itself, and counting it in
