@@ -38,6 +38,25 @@ def random_load(seed):
     return weights, offsets
 
 
+def continuous_load(seed, aligned):
+    # 40 rounds a patch at 600 cycles in back-to-back experiments of 4 to 24 rounds, so every job
+    # commits four rounds or more, with half of the weights 63 and windows on a 75-cycle grid or
+    # anywhere in the period
+    rng = np.random.default_rng(seed)
+    weights = {p: int(rng.choice([63, int(rng.integers(0, 64))])) for p in range(8)}
+    rounds = []
+    for p in range(8):
+        stamp = 1000 + (75 * int(rng.integers(0, 8)) if aligned else int(rng.integers(0, 600)))
+        left = 40
+        while left > 0:
+            length = int(rng.integers(4, 25))
+            for r in range(length):
+                rounds.append(timetable.Round(p, stamp, r == 0, r == length - 1))
+                stamp += 600
+            left -= length
+    return weights, rounds
+
+
 class FirstJobTest(unittest.TestCase):
     def test_experiment_jobs_follow_the_window_manager(self):
         rounds = [timetable.Round(0, 600 * r, r == 0, r == 8) for r in range(9)]
@@ -208,9 +227,9 @@ class FirstJobTest(unittest.TestCase):
 
     def test_end_round_cuts_own_extras_to_its_final_job(self):
         # one window of four rounds with extras, then an end round at a chosen stamp
-        def first(end):
+        def first(end, weight=20, osd=None):
             rounds = [timetable.Round(0, 600 * r, r == 0) for r in range(4)] + [timetable.Round(0, end, end=True)]
-            table = timetable.Timetable(1, weights={0: 20}, windows={0: 4}, commits={0: 2})
+            table = timetable.Timetable(1, weights={0: weight}, osd=osd or {}, windows={0: 4}, commits={0: 2})
             return table.play(rounds)
 
         kept = first(100000)[0]
@@ -230,6 +249,22 @@ class FirstJobTest(unittest.TestCase):
         last = kept.job_end - CHAPTER_FORM
         self.assertIsNone(first(last)[0].revoked)
         self.assertEqual(first(last - 1)[0].revoked, last - 1 + 6)
+
+        # a reserved pass alone is cut the same way
+        self.assertTrue(first(100000, timetable.osd_credit(4), {0: 0})[0].osd)
+        cut = first(2400, timetable.osd_credit(4), {0: 0})[0]
+        self.assertEqual((cut.extra, cut.osd, cut.revoked), (0, True, 2406))
+        self.assertEqual(cut.job_end, guaranteed_end + CHAPTER_UNLOAD + CHAPTER_WIND_DOWN)
+
+    def test_continuous_load_meets_every_deadline(self):
+        # seeds of the stress runs whose final jobs were late before the end round cut its own
+        # patch's extras
+        for seed, aligned in ((29, True), (60, True), (37, False), (138, False)):
+            weights, rounds = continuous_load(seed, aligned)
+            jobs = timetable.Timetable(4, weights=weights).play(rounds)
+            self.assertLessEqual(max(latency(job) for job in jobs), 2400, f"seed {seed}")
+            jobs = timetable.Timetable(4, weights=weights, revoke_own_extras=False).play(rounds)
+            self.assertGreater(max(latency(job) for job in jobs), 2400, f"seed {seed}")
 
     def test_placed_job_takes_no_rank(self):
         # the passed prediction of the patch being placed is that job itself, and counting it in
