@@ -266,6 +266,14 @@ class FirstJobTest(unittest.TestCase):
             jobs = timetable.Timetable(4, weights=weights, revoke_own_extras=False).play(rounds)
             self.assertGreater(max(latency(job) for job in jobs), 2400, f"seed {seed}")
 
+    def test_continuous_load_after_a_long_wait(self):
+        # the last regular job is placed after its own end round is seen, with extras up to its
+        # own deadline, so its final job enters late and finds every engine with guaranteed work
+        for seed, aligned in ((604, True), (253, False)):
+            weights, rounds = continuous_load(seed, aligned)
+            jobs = timetable.Timetable(4, weights=weights).play(rounds)
+            self.assertLessEqual(max(latency(job) for job in jobs), 2400, f"seed {seed}")
+
     def test_placed_job_takes_no_rank(self):
         # the passed prediction of the patch being placed is that job itself, and counting it in
         # the ranks would refuse the pass at full load
