@@ -397,8 +397,10 @@ A packet that would be accepted is instead dropped, and the patch faulted
 with cause ``SHARE``, when the patch's ingress share already holds two rounds
 at its first beat. A round holds its place in the patch's share until the
 detector former has taken its last beat, at least seven cycles after its own
-last beat, so one patch's packets must start at least ten cycles apart.
-Closer packets of one patch can fault it with ``SHARE``.
+last beat, and longer while other patches' rounds are ahead of it, because
+the former takes the patches' rounds in turn. In the shipped configuration a
+packet never faults ``SHARE`` when it starts at least 385 cycles after the
+patch's packet two before it, whatever the other patches send.
 
 A malformed packet (``tlast`` before the fifth beat, a sixth beat without
 ``tlast``, or ``tuser`` bits 21:0 changing inside the packet) is dropped up to
@@ -507,8 +509,8 @@ A record is late when its ``latency`` exceeds 2,400 cycles. A late record is
 delivered with ``late`` set, counted in ``LATE`` and raises the ``late``
 interrupt cause. The block is sized so that no record is late at full load
 (every patch of the shipped configuration receiving one round per
-microsecond, ``ITER`` at its reset value, any syndrome density) with the frame
-consumer always ready.
+microsecond and committing at least four rounds a job, ``ITER`` at its reset
+value, any syndrome density) with the frame consumer always ready.
 
 Profile port
 ------------
@@ -590,9 +592,9 @@ address bits 31:22 or 2:0 are not zero, when a word it covers lies outside the
 table (``index`` at or beyond the word count), when the phase field does not
 fit the table, when the table kind is 6, or when the slot is in use. A slot is
 in use while any patch selects it (the active or the pending selection) or any
-stored round, job or result was formed from it. A successful write to any
-table of a slot returns the slot to ``LOADING`` and makes it unselectable
-until it is activated again.
+round formed from it is not yet committed or flushed (see Requests that meet).
+A successful write to any table of a slot returns the slot to ``LOADING`` and
+makes it unselectable until it is activated again.
 
 .. list-table::
    :header-rows: 1
@@ -1176,7 +1178,7 @@ described under Faults and flush.
    * - a write of 1 to an ``IRQ_STATUS`` bit and a new event of that cause in the same cycle
      - the bit stays set and reads 1 in the next cycle, and ``irq_o`` stays high without a low cycle while the cause is enabled. A fault or late event falls in the cycle before ``FAULTS`` or ``LATE`` reads the new count, and a store event in the first cycle in which ``STORE_STATUS`` reads the failed slot as ``LOADING``
    * - a profile burst, or an activate write, to a slot that no patch selects while stored rounds, queued jobs or results of a patch were formed from it
-     - the burst gets ``SLVERR`` and writes nothing, and the slot stays ``ACTIVE``. The rounds are decoded and their observables taken with the slot's tables as they were before the burst. The slot is free a few cycles after the last such round is committed or flushed
+     - the burst gets ``SLVERR`` and writes nothing, and the slot stays ``ACTIVE``. The rounds are decoded and their observables taken with the slot's tables as they were before the burst. The slot is free for a burst whose address is accepted from the cycle in which the record of the last such round is first offered, whether or not the record has been taken, or from the first cycle after the flush that removes the round ends
 
 Faults and flush
 ----------------
@@ -1229,6 +1231,6 @@ flush or fault of one patch changes any state of another.
    * - job not converged within its iterations
      - record with ``failed`` and the last completed iteration's decision, ``FAILURES`` counted
    * - detector memory of the patch full (16 rounds stored)
-     - round dropped, patch faulted with cause ``DET_FULL``
+     - the round, accepted and counted by the ingress, is dropped by the detector memory, and the patch is faulted with cause ``DET_FULL``
    * - result with a stale epoch, or for a faulted or flushing patch
      - result discarded, ``STALE`` counted
