@@ -188,12 +188,13 @@ class TimetableTest(unittest.TestCase):
         timetable.Timetable(1, maximum=18, weights={0: 63}, halts={0: 100 + CHAPTER_FORM + 200}).run(early)
         self.assertEqual(early[0].extra, plain[0].extra)
         self.assertEqual(early[1].placed, early[0].placed + chapter_charge(8, 12) - CHAPTER_OVERLAP)
-        # halted after it, the engine opens REVOKE - LOAD_OVERLAP cycles after the revocation
+        # halted after it, the flags are registered a cycle later and the engine opens
+        # REVOKE - LOAD_OVERLAP cycles after the revocation
         late_halt = plain[0].placed + chapter_charge(8, 12) + 100
         late = jobs()
         timetable.Timetable(1, maximum=18, weights={0: 63}, halts={0: late_halt}).run(late)
-        self.assertEqual(late[0].revoked, late_halt)
-        self.assertEqual(late[1].placed, late_halt + CHAPTER_REVOKE - CHAPTER_OVERLAP)
+        self.assertEqual(late[0].revoked, late_halt + 1)
+        self.assertEqual(late[1].placed, late_halt + 1 + CHAPTER_REVOKE - CHAPTER_OVERLAP)
 
     def test_full_load_gets_the_pass(self):
         # one job entering every 300 cycles at W = 8: rule 4 leaves 1,200 cycles an engine
@@ -248,9 +249,9 @@ class TimetableTest(unittest.TestCase):
         # revoked 796 cycles into decoding, iteration 13 ends at 12 * 56 + 31 + 56 = 759 and 14 at 815
         placed = 100 + CHAPTER_FORM + 7
         jobs = [timetable.TimedJob(0, 100, 8, 4, False)]
-        halt = placed + CHAPTER_LOAD + 796
+        halt = placed + CHAPTER_LOAD + 795
         timetable.Timetable(1, maximum=18, weights={0: 63}, beats=7, legs=legs, halts={0: halt}).run(jobs)
-        self.assertEqual((jobs[0].placed, jobs[0].revoked, jobs[0].iterations), (placed, halt, 13))
+        self.assertEqual((jobs[0].placed, jobs[0].revoked, jobs[0].iterations), (placed, halt + 1, 13))
         self.assertEqual(jobs[0].record, placed + ended + 13 * 56 + 31)
 
     def test_joint_revocation(self):

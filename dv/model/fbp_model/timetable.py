@@ -139,9 +139,9 @@ class Timetable:
     SETTLE + 1 cycles apart or more, so a packet never waits for the window manager's shared
     reader and the charge has no queue term. Record times use beats per round of the profile in
     the engine and a fixed wind-down, so they are an estimate. The placements, extras and
-    revocations follow the scheduling chapter, except that a halted patch's revocation is taken in
-    the cycle of the halt and no engine is ever held. An end round's revocation of its own patch's
-    extras is flagged one cycle after the round leaves the ingress, as the chapter times a halt.
+    revocations follow the scheduling chapter, except that no engine is ever held. A halted patch's
+    revocation is flagged one cycle after the halt, and an end round's revocation of its own patch's
+    extras one cycle after the round leaves the ingress.
     """
     engines: int
     guaranteed: int = 12
@@ -261,7 +261,7 @@ class Timetable:
             for e in range(self.engines):
                 job = running[e]
                 if job is None or not (extras[e] or passes[e]) or reserve[e] <= t + REVOKE or \
-                        not (halted(job.patch, t) or held_back(job)):
+                        not (halted(job.patch, t - 1) or held_back(job)):
                     continue
                 reserve[e] = max(t + REVOKE, guaranteed_end[e] + UNLOAD)
                 extras[e] = 0
