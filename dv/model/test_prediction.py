@@ -283,7 +283,23 @@ class FirstJobTest(unittest.TestCase):
                                 osd={p: 0 for p in range(8)}, **options).run(jobs)
             return sum(job.osd for job in jobs)
         self.assertEqual(placed(), 48)
-        self.assertLess(placed(own_passed_ranks=True), 48)
+        self.assertLess(placed(own_prediction_ranks=True), 48)
+
+        # patch 0's rounds come faster than its P_PERIOD of 1,000, so its own prediction still lies
+        # ahead of its second job, and ranking it would leave patch 1's prediction uncovered
+        def second(**options):
+            jobs = [timetable.TimedJob(0, 1000, 8, 4, False), timetable.TimedJob(1, 2700, 8, 4, False),
+                    timetable.TimedJob(0, 3400, 8, 4, False)]
+            table = timetable.Timetable(2, weights={0: 63}, periods={0: 1000}, **options)
+            table.run(jobs)
+            self.assertIn((jobs[0].placed, 0, 1000 + 4 * 1000 + CHAPTER_FORM, "regular"), table.made)
+            self.assertIn((jobs[1].placed, 1, 2700 + 4 * 600 + CHAPTER_FORM, "regular"), table.made)
+            return jobs[2]
+        job = second()
+        self.assertEqual(job.placed, 3400 + CHAPTER_FORM + 7)
+        self.assertEqual(job.extra, 20)
+        spare = 2700 + 4 * 600 + CHAPTER_FORM - job.placed - chapter_charge(8, 12) - CHAPTER_MARGIN
+        self.assertEqual(second(own_prediction_ranks=True).extra, chapter_extras(spare, 8))
 
 
 if __name__ == "__main__":

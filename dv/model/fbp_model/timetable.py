@@ -162,7 +162,7 @@ class Timetable:
     keep_passed: bool = True
     # an end round revokes its own patch's extras when they hold the final job back
     revoke_own_extras: bool = True
-    own_passed_ranks: bool = False
+    own_prediction_ranks: bool = False
     # cycle from which a patch is halted (faulted or flushing), by patch
     halts: dict = field(default_factory=dict)
     # patches with the ordered-statistics pass, each with the most extras before the pass
@@ -399,10 +399,9 @@ class Timetable:
         base = charge(job.window, self.guaranteed, 0)
         credit_now = min(CREDIT_CAP, credit[job.patch] + self.weights.get(job.patch, 0))
         spare = job.deadline - t - base - WIND_DOWN - MARGIN
-        # the placed patch's own prediction keeps its rank but sets no limit, and once passed it
-        # is the job being placed, which takes no rank unless own_passed_ranks is set
+        # the placed patch's own prediction is that of the job being placed and takes no rank
         ranked = sorted((time, p) for p, time in predicted.items() if time >= t and self.predict
-                        and (p != job.patch or time > t or self.own_passed_ranks))
+                        and (p != job.patch or self.own_prediction_ranks))
         for rank, (time, patch) in enumerate(ranked, 1):
             covering = sum(1 for r in reserve if r <= time)
             if rank >= covering and patch != job.patch:
