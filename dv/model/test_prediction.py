@@ -267,12 +267,45 @@ class FirstJobTest(unittest.TestCase):
             self.assertGreater(max(latency(job) for job in jobs), 2400, f"seed {seed}")
 
     def test_continuous_load_after_a_long_wait(self):
-        # the last regular job is placed after its own end round is seen, with extras up to its
-        # own deadline, so its final job enters late and finds every engine with guaranteed work
-        for seed, aligned in ((604, True), (253, False)):
+        # the last regular job is placed after its own end round is seen, so without the limit of
+        # its own final job it takes extras up to its deadline, and the final job enters late and
+        # finds every engine with guaranteed work
+        for seed, aligned in ((604, True), (253, False), (234, True), (360, True), (360, False)):
             weights, rounds = continuous_load(seed, aligned)
             jobs = timetable.Timetable(4, weights=weights).play(rounds)
             self.assertLessEqual(max(latency(job) for job in jobs), 2400, f"seed {seed}")
+            jobs = timetable.Timetable(4, weights=weights, limit_to_own_end=False).play(rounds)
+            self.assertGreater(max(latency(job) for job in jobs), 2400, f"seed {seed}")
+
+    def test_regular_job_leaves_its_final_job_free(self):
+        # a window of two rounds at G = 2 placed at 1,279, after its own end round is seen, so
+        # one extra fits exactly when the end round comes 25 cycles before the placement
+        def placed(before, **options):
+            jobs = [timetable.TimedJob(0, 1000, 2, 1, False), timetable.TimedJob(0, 1279 - before, 2, 2, True)]
+            timetable.Timetable(1, guaranteed=2, weights={0: 63}, **options).run(jobs)
+            return jobs
+
+        regular, final = placed(25)
+        self.assertEqual(regular.placed, 1000 + CHAPTER_FORM + 7)
+        self.assertGreaterEqual(regular.placed, final.stamp + timetable.END_LIVE + 7)
+        self.assertEqual(regular.extra, 1)
+        self.assertEqual(regular.placed + chapter_charge(2, 3, 1) + CHAPTER_WIND_DOWN + CHAPTER_MARGIN,
+                         final.stamp + CHAPTER_FORM)
+        self.assertEqual(regular.job_end + CHAPTER_MARGIN, final.stamp + CHAPTER_FORM)
+        self.assertEqual(final.entry, final.stamp + CHAPTER_FORM)
+
+        # a cycle later the extra would hold the final job back
+        regular, final = placed(26)
+        self.assertEqual(regular.extra, 0)
+        self.assertEqual(final.entry, final.stamp + CHAPTER_FORM)
+
+        # without the limit the job takes every extra its credit allows, and the final job enters
+        # at its job end
+        regular, final = placed(26, limit_to_own_end=False)
+        self.assertEqual(regular.extra, 30)
+        self.assertIsNone(regular.revoked)
+        self.assertEqual(final.entry, regular.job_end)
+        self.assertGreater(final.entry, final.stamp + CHAPTER_FORM)
 
     def test_placed_job_takes_no_rank(self):
         # the passed prediction of the patch being placed is that job itself, and counting it in

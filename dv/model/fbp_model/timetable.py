@@ -162,6 +162,8 @@ class Timetable:
     keep_passed: bool = True
     # an end round revokes its own patch's extras when they hold the final job back
     revoke_own_extras: bool = True
+    # a regular job placed after its own end round is seen ends before the final job enters
+    limit_to_own_end: bool = True
     own_prediction_ranks: bool = False
     # cycle from which a patch is halted (faulted or flushing), by patch
     halts: dict = field(default_factory=dict)
@@ -336,7 +338,8 @@ class Timetable:
                 engine = eligible[0]
                 entered = sum(1 for p in queues if head(p) is not None and head(p).entry is not None
                               and head(p).entry < t)
-                extra, osd = self.extra(job, t, engine, reserve, credit, live(t), entered > 1)
+                own_end = ending.get(job.patch) if not job.final and self.limit_to_own_end else None
+                extra, osd = self.extra(job, t, engine, reserve, credit, live(t), entered > 1, own_end)
                 spent = extra + (osd_credit(job.window) if osd else 0)
                 credit[job.patch] = min(CREDIT_CAP, credit[job.patch] + self.weights.get(job.patch, 0)) - spent
                 job.placed, job.engine, job.extra, job.osd = t, engine, extra, osd
@@ -391,14 +394,17 @@ class Timetable:
             settle = SETTLE
         return jobs
 
-    def extra(self, job, t, engine, reserve, credit, predicted, others_waiting):
+    def extra(self, job, t, engine, reserve, credit, predicted, others_waiting, own_end=None):
         """Extras and pass of a placement: the pass when it fits with no extras, then the most
-        extras that still fit beside it, or extras alone when the pass does not fit."""
+        extras that still fit beside it, or extras alone when the pass does not fit. An own_end,
+        the end round part of the placed patch, must stay free of the job and its wind-down."""
         if others_waiting:
             return 0, False
         base = charge(job.window, self.guaranteed, 0)
         credit_now = min(CREDIT_CAP, credit[job.patch] + self.weights.get(job.patch, 0))
         spare = job.deadline - t - base - WIND_DOWN - MARGIN
+        if own_end is not None:
+            spare = min(spare, own_end - WIND_DOWN - t - base - MARGIN)
         # the placed patch's own prediction is that of the job being placed and takes no rank
         ranked = sorted((time, p) for p, time in predicted.items() if time >= t and self.predict
                         and (p != job.patch or self.own_prediction_ranks))
