@@ -315,13 +315,15 @@ task automatic start_revoke_scenario(int unsigned allowed0);
   load_scenario("gated_wake_revoke");
   u_source.allowed[0] = allowed0;
   enable_patches();
-  for (int p = 0; p < 2; p++) set_period(p, 600);
+  set_period(0, 600);
+  set_unpredicted_period(1, 600);
   u_source.begin_stream(0, RevokeLead0);
   u_source.begin_stream(1, RevokeLead1);
 endtask
 
 // Patches 0 to 3 reserve extras on every engine, each of which wakes from its long stretch off
-// for them, and the unpredicted final jobs of patches 4 to 7 revoke those extras.
+// for them, and the final jobs of patches 4 to 7, unpredicted with P_PERIOD zero, revoke those
+// extras.
 task automatic final_job_revocation();
   int unsigned revokes = 0;
   start_gate_watch();
@@ -329,7 +331,8 @@ task automatic final_job_revocation();
   u_consumer.ready_percent = 100;
   load_scenario("revocation_final_jobs");
   enable_patches();
-  for (int p = 0; p < 8; p++) set_period(p, 600);
+  for (int p = 0; p < 4; p++) set_period(p, 600);
+  for (int p = 4; p < 8; p++) set_unpredicted_period(p, 600);
   for (int p = 0; p < 4; p++) u_source.begin_stream(p, 50 + 20 * p);
   for (int p = 4; p < 8; p++) u_source.begin_stream(p, 400 + 10 * (p - 4));
   wait_streams(60000);
@@ -342,7 +345,8 @@ task automatic final_job_revocation();
 endtask
 
 // One engine. Patch 0 never converges and its first job reserves extras on the engine, which has
-// been gated since reset. Software flushes patch 0 so that the write takes effect in the cycle in
+// been gated since reset, because patch 1's P_PERIOD is zero and its final job is not predicted
+// before its end round. Software flushes patch 0 so that the write takes effect in the cycle in
 // which the job's first flit reaches the engine, and the halted job's extras are revoked while
 // the gate comes up. The offset of that flit from the grant is measured in a first run.
 task automatic flush_while_waking();

@@ -74,10 +74,10 @@ function automatic longint window_stamp(int p, int unsigned experiment, int unsi
   return u_sb.arrival[p][key];
 endfunction
 
-// One engine, period 600, the scenario of fault_revocation. Software flushes patch 0 while its
-// first job holds extras and runs its guaranteed iterations, and patch 1's first job waits for
-// the engine. The halted patch's extras are revoked, but its guaranteed part still ends the
-// reservation, so patch 1 is placed once both have passed.
+// One engine, period 600, the scenario of fault_revocation with patch 1's P_PERIOD zero.
+// Software flushes patch 0 while its first job holds extras and runs its guaranteed iterations,
+// and patch 1's first job waits for the engine. The halted patch's extras are revoked, but its
+// guaranteed part still ends the reservation, so patch 1 is placed once both have passed.
 task automatic test_flush_revocation();
   int unsigned Period = 600;
   int unsigned Lead0 = 50;
@@ -103,7 +103,8 @@ task automatic test_flush_revocation();
   u_consumer.ready_percent = 100;
   load_scenario("fault_revocation");
   enable_patches();
-  for (int p = 0; p < 2; p++) set_period(p, Period);
+  set_period(0, Period);
+  set_unpredicted_period(1, Period);
   u_source.begin_stream(0, Lead0);
   u_source.begin_stream(1, Lead1);
   wait_streams(60000);
@@ -116,7 +117,8 @@ task automatic test_flush_revocation();
   u_consumer.ready_percent = 100;
   load_scenario("fault_revocation");
   enable_patches();
-  for (int p = 0; p < 2; p++) set_period(p, Period);
+  set_period(0, Period);
+  set_unpredicted_period(1, Period);
   u_source.begin_stream(0, Lead0);
   u_source.begin_stream(1, Lead1);
   wait_sent(0, 9);

@@ -728,6 +728,12 @@ task automatic set_period(int p, int unsigned period);
   u_source.period[p] = period;
 endtask
 
+// rounds every period cycles with P_PERIOD zero, so no job of the patch is predicted
+task automatic set_unpredicted_period(int p, int unsigned period);
+  reg_write(patch_reg(p, P_PERIOD), 0);
+  u_source.period[p] = period;
+endtask
+
 // One engine, period 750. Patch 0 never converges at the largest weight and its windows end
 // 150 cycles before patch 1's and 530 before patch 2's, one window step after both started.
 // When patch 0's job is placed, patch 1's next job is predicted 150 cycles after it enters,
@@ -771,16 +777,17 @@ endtask
 // Patches 0 to 3 never converge at the largest weight, their windows 20 cycles apart, so
 // each job is placed alone with no prediction standing and reserves the 20 extras that ITER
 // allows, one fewer than rule 2 would. Patches 4 to 7 run one experiment of eight rounds, whose
-// only job is final. They end 350 to 380 cycles after patch 0's window, after patches 0 to 3
-// are placed, so their final jobs are predicted too late to hold back those extras. They find
-// every engine reserved until about 2,260 cycles after the stamps and must revoke to meet their
-// deadlines.
+// only job is final. Their P_PERIOD is zero, so their start rounds predict nothing, and they end
+// 350 to 380 cycles after patch 0's window, after patches 0 to 3 are placed, so their final jobs
+// are predicted too late to hold back those extras. They find every engine reserved until about
+// 2,260 cycles after the stamps and must revoke to meet their deadlines.
 task automatic test_revocation_final_jobs();
   bring_up(1);
   u_consumer.ready_percent = 100;
   load_scenario("revocation_final_jobs");
   enable_patches();
-  for (int p = 0; p < 8; p++) set_period(p, 600);
+  for (int p = 0; p < 4; p++) set_period(p, 600);
+  for (int p = 4; p < 8; p++) set_unpredicted_period(p, 600);
   for (int p = 0; p < 4; p++) u_source.begin_stream(p, 50 + 20 * p);
   for (int p = 4; p < 8; p++) u_source.begin_stream(p, 400 + 10 * (p - 4));
   wait_streams(60000);
@@ -796,7 +803,8 @@ task automatic test_revocation_final_jobs();
 endtask
 
 // One engine, period 600. Patch 0's first job holds extras when a missing round faults the patch
-// during its guaranteed part, while patch 1's first job waits for the engine.
+// during its guaranteed part, while patch 1's first job waits for the engine. Patch 1's P_PERIOD
+// is zero, so none of its jobs is predicted and patch 0's first job reserves extras.
 task automatic test_fault_revocation();
   int unsigned Period = 600;
   int unsigned Lead0 = 50;
@@ -815,7 +823,8 @@ task automatic test_fault_revocation();
   u_consumer.ready_percent = 100;
   load_scenario("fault_revocation");
   enable_patches();
-  for (int p = 0; p < 2; p++) set_period(p, Period);
+  set_period(0, Period);
+  set_unpredicted_period(1, Period);
   u_source.begin_stream(0, Lead0);
   u_source.begin_stream(1, Lead1);
   wait_streams(60000);
@@ -828,7 +837,8 @@ task automatic test_fault_revocation();
   u_consumer.ready_percent = 100;
   load_scenario("fault_revocation");
   enable_patches();
-  for (int p = 0; p < 2; p++) set_period(p, Period);
+  set_period(0, Period);
+  set_unpredicted_period(1, Period);
   u_source.begin_stream(0, Lead0);
   u_source.begin_stream(1, Lead1);
   while (u_source.sent[0] < 8) @(negedge clk_i);
