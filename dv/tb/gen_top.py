@@ -235,6 +235,7 @@ def scenarios():
     s.update(gating())
     s.update(round_bursts())
     s.update(first_job_extras())
+    s.update(own_extras())
     return s
 
 
@@ -377,6 +378,23 @@ def first_job_extras():
     """Eight patches at the largest weight with one window and an end round, random syndromes that never converge."""
     return {"first_job_extras": {p: dict(window=8, commit=4, weight=WEIGHT_MAX, runs=[
         dict(start=0x2600 + 0x40 * p, rounds=9, window=8, commit=4, fill="dense")]) for p in range(8)}}
+
+
+def own_extras():
+    """Patch 4 with a weight and one window before its end round, beside patches 0 to 3 without one.
+
+    Patch 4's random syndromes never converge. The tests time the rounds so that its job holds
+    extras before its end round or is placed after it, and the jobs of patches 0 to 3 take every
+    engine before its final job enters.
+    """
+    scenarios = {}
+    for name, start, weight in (("own_extras_before_end", 0x2800, 20), ("own_extras_after_end", 0x2A00, WEIGHT_MAX)):
+        scenario = {k: dict(window=8, commit=4, weight=0, runs=[dict(start=start + 0x40 * k, rounds=16, window=8,
+                                                                     commit=4)]) for k in range(4)}
+        scenario[4] = dict(window=8, commit=4, weight=weight, runs=[dict(start=start + 0x100, rounds=9, window=8,
+                                                                         commit=4, fill="dense")])
+        scenarios[name] = scenario
+    return scenarios
 
 
 def worst_case():

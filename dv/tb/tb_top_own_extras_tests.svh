@@ -1,0 +1,176 @@
+// an ending patch's own extras against its final job
+
+// Patch 4 is the one patch with a weight, and its random syndromes never converge. Patches 0 to 3
+// send 16 rounds each at one round per 600 cycles, their windows 9 cycles apart, so their first
+// or second jobs take every engine with guaranteed work just before patch 4's final job enters at
+// its own job end, and no engine holds extras that it could revoke.
+localparam int unsigned OwnExtrasPatch = 4;
+localparam int unsigned OwnExtrasQuiet = 4;
+localparam int unsigned OwnExtrasSpacing = 9;
+localparam int unsigned OwnExtrasLead = 50;
+
+// a round leaves the ingress 5 cycles after its stamp, and its prediction is live 2 cycles later
+localparam int unsigned IngressCycles = 5;
+localparam int unsigned IngressLive = 2;
+localparam int unsigned StageOneAhead = 7;
+
+// revoke pulses on every engine's sideband
+bit revoke_watch_started = 0;
+int unsigned revoke_pulses = 0;
+longint first_revoke = -1;
+
+task automatic watch_revokes();
+`ifdef FBP_TB_NETLIST
+  $fatal(1, "the own-extras tests read the engines' revoke pulses, which a netlist does not keep");
+`endif
+  revoke_pulses = 0;
+  first_revoke  = -1;
+  if (revoke_watch_started) return;
+  revoke_watch_started = 1;
+  fork
+    forever begin
+      @(negedge clk_i);
+      #1;
+      if (!rst_ni) continue;
+      for (int e = 0; e < int'(CFG.engines); e++) begin
+        if (!gate_revoke[e]) continue;
+        revoke_pulses++;
+        if (first_revoke < 0) first_revoke = cycle;
+        $display("[%0d] own extras: revoke on engine %0d", cycle, e);
+      end
+    end
+  join_none
+endtask
+
+// Patch 4's round 0 goes out at the lead plus first_round, and patch k's at the lead plus
+// quiet_round and k times the spacing. P_PERIOD and ITER keep their reset values.
+task automatic run_own_extras(string name, int unsigned first_round, int unsigned quiet_round);
+  if (CFG.engines != 4 || CFG.patches < 5) $fatal(1, "the own-extras tests need the default build");
+  bring_up(1);
+  u_consumer.ready_percent = 100;
+  watch_revokes();
+  watch_job_packets(OwnExtrasPatch);
+  load_scenario(name);
+  enable_patches();
+  foreach (setting[p]) if (setting[p].used) u_source.period[p] = PERIOD_DEFAULT;
+  u_source.begin_stream(OwnExtrasPatch, OwnExtrasLead + first_round);
+  for (int k = 0; k < int'(OwnExtrasQuiet); k++)
+    u_source.begin_stream(k, OwnExtrasLead + quiet_round + OwnExtrasSpacing * k);
+  wait_streams(60000);
+  job_watch = 0;
+  check_all_patches();
+
+  foreach (setting[p]) begin
+    if (!setting[p].used) continue;
+    foreach (u_sb.observed[p][k]) begin
+      observed_t o = u_sb.observed[p][k];
+      if (p == OwnExtrasPatch) $display("own extras: patch %0d record %0d: %s", p, k, record_text(o.data));
+      if (p == OwnExtrasPatch && !o.data[26])
+        tb_error($sformatf("own extras: a record of patch %0d converged: %s", p, record_text(o.data)));
+      if (o.latency > DEADLINE_CYCLES || o.data[27])
+        tb_error($sformatf("own extras: latency %0d above the deadline: %s", o.latency, record_text(o.data)));
+    end
+  end
+  if (u_sb.observed[OwnExtrasPatch].size() != 2)
+    $fatal(1, "own extras: patch %0d has %0d records, not its regular and its final one", OwnExtrasPatch,
+           u_sb.observed[OwnExtrasPatch].size());
+  $display("own extras: %0d records, largest latency %0d cycles, %0d revoke pulses", u_sb.latency_records,
+           u_sb.latency_max, revoke_pulses);
+endtask
+
+function automatic longint own_end_stamp(int unsigned end_round);
+  longint stamp = window_stamp(OwnExtrasPatch, 0, end_round);
+  $display("own extras: patch %0d's first job granted %0d cycles after its end round's stamp", OwnExtrasPatch,
+           job_grant_cycle - stamp);
+  return stamp;
+endfunction
+
+// Patch 4 at weight 20 sends rounds 0 to 8 at 600 r, and patches 0 to 3 at weight 0 start at
+// 1,993 + 9 k. Patch 4's first job is placed 279 cycles after its window with the 20 extras that
+// ITER allows, because the first jobs of patches 0 to 3 are predicted only from 6,465 on. Its end
+// round must revoke those extras, so its final job enters from the cut job end rather than at
+// 6,523, when patches 0 to 3 hold every engine. The revoke comes while the guaranteed iterations
+// run, so the first record reports exactly G.
+task automatic test_own_extras_before_end();
+  longint end_stamp;
+  longint latest;
+  longint guaranteed_done;
+  int unsigned beats = 0;
+  logic [63:0] data;
+
+  run_own_extras("own_extras_before_end", 0, 1993);
+  end_stamp = own_end_stamp(16'h2908);
+  if (job_grants == 0 || job_grant_cycle >= end_stamp)
+    $fatal(1, "own extras: patch %0d's first job was not placed before its end round", OwnExtrasPatch);
+
+  // the halted patch's path: flags a cycle after the round leaves the ingress, the decision within
+  // a settling time, the pulse a cycle later, and the testbench's allowance for the stamp
+  latest = end_stamp + IngressCycles + 1 + HaltRevoke + 1 + HaltAllowance;
+  if (revoke_pulses == 0)
+    tb_error($sformatf("own extras: no revoke pulse, expected one within %0d cycles of the end round",
+                       latest - end_stamp));
+  else if (revoke_pulses != 1 || first_revoke < end_stamp || first_revoke > latest)
+    tb_error($sformatf("own extras: %0d revoke pulses, the first %0d cycles after the end round, expected one within %0d",
+                       revoke_pulses, first_revoke - end_stamp, latest - end_stamp));
+
+  // iteration G ends no earlier than G passes over the window's beats after the last flit
+  for (int s = 0; s < 8; s++) beats += image_word(0, s % ProfilePhases, 1, 0)[55:48];
+  if (beats < PIPE_DEPTH) beats = PIPE_DEPTH;
+  guaranteed_done = job_last_flit + Guaranteed * beats;
+  if (first_revoke >= 0 && first_revoke >= guaranteed_done)
+    $fatal(1, "own extras: the revoke came %0d cycles after iteration %0d could end", first_revoke - guaranteed_done,
+           Guaranteed);
+  data = u_sb.observed[OwnExtrasPatch][0].data;
+  if (data[35:30] != Guaranteed)
+    tb_error($sformatf("own extras: patch %0d's first record ran %0d iterations, expected %0d: %s", OwnExtrasPatch,
+                       data[35:30], Guaranteed, record_text(data)));
+  report_latency(1);
+endtask
+
+// Patch 4 at weight 63 sends rounds 0 to 8 at 360 + 600 r, and patches 0 to 3 at weight 0 start
+// at 9 k. Patches 0 to 3 take every engine with their first jobs, so patch 4's first job, its only
+// regular one, waits and is placed 45 cycles after its end round's stamp, as the first engine
+// opens. Rules 1 to 4 would give it 14 extras, a job end 2,353 cycles after its window, and its
+// final job would find every engine taken by the second jobs of patches 0 to 3. Its own end round
+// limits it to s_end + FORM - WIND_DOWN, which leaves no room for an extra, so nothing is reserved
+// for any patch to revoke and the first record reports exactly G.
+task automatic test_own_extras_after_end();
+  longint end_stamp;
+  logic [63:0] data;
+
+  run_own_extras("own_extras_after_end", 360, 0);
+  end_stamp = own_end_stamp(16'h2B08);
+  if (job_grants == 0 || job_grant_cycle < end_stamp + IngressCycles + IngressLive + StageOneAhead)
+    $fatal(1, "own extras: patch %0d's first job was granted %0d cycles after its end round, before the round was seen",
+           OwnExtrasPatch, job_grant_cycle - end_stamp);
+  if (revoke_pulses != 0)
+    tb_error($sformatf("own extras: %0d revoke pulses, the first %0d cycles after patch %0d's end round",
+                       revoke_pulses, first_revoke - end_stamp, OwnExtrasPatch));
+  data = u_sb.observed[OwnExtrasPatch][0].data;
+  if (data[35:30] != Guaranteed)
+    tb_error($sformatf("own extras: patch %0d's regular record ran %0d iterations, expected %0d: %s",
+                       OwnExtrasPatch, data[35:30], Guaranteed, record_text(data)));
+  report_latency(1);
+endtask
+
+// The rounds of own_extras_after_end with patch 4 from 395 cycles, so its regular job is granted
+// 10 cycles after its end round's stamp. The end round has then left the ingress and the flags of
+// its own revocation are registered, but the placement still works from stage 1's view of seven
+// cycles before, in which the patch was not yet ending, so the job can reserve the 14 extras. The
+// final record must still meet its deadline.
+task automatic test_own_extras_end_unseen();
+  longint end_stamp;
+
+  run_own_extras("own_extras_after_end", 395, 0);
+  end_stamp = own_end_stamp(16'h2B08);
+  if (job_grants == 0 || job_grant_cycle <= end_stamp + IngressCycles + 1 ||
+      job_grant_cycle >= end_stamp + IngressCycles + IngressLive + StageOneAhead)
+    $fatal(1, "own extras: patch %0d's first job was granted %0d cycles after its end round, outside %0d to %0d",
+           OwnExtrasPatch, job_grant_cycle - end_stamp, IngressCycles + 2,
+           IngressCycles + IngressLive + StageOneAhead - 1);
+  report_latency(1);
+endtask
+
+`TB_TOP_TEST(own_extras_before_end)
+`TB_TOP_TEST(own_extras_after_end)
+`TB_TOP_TEST(own_extras_end_unseen)
