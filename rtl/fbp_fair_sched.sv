@@ -72,6 +72,8 @@ module fbp_fair_sched
   stamp_t [PATCHES-1:0] first_lead;
   logic [PATCHES-1:0] first_predict;
   logic [PATCHES-1:0][CREDIT_W-1:0] credit;
+  logic [PATCHES-1:0] ending;
+  stamp_t [PATCHES-1:0] end_round;
 
   logic grant;
   logic revoke;
@@ -198,6 +200,8 @@ module fbp_fair_sched
       .credit_i           (credit),
       .predicted_before_i (predicted_before),
       .request_i          (request_i),
+      .ending_i           (ending),
+      .end_round_i        (end_round),
       .chosen_valid_i     (chosen_valid),
       .chosen_i           (chosen),
       .chosen_patch_i     (chosen_patch),
@@ -291,6 +295,8 @@ module fbp_fair_sched
       .prediction_passed_o    (prediction_passed),
       .prediction_o           (prediction),
       .credit_o               (credit),
+      .ending_o               (ending),
+      .end_round_o            (end_round),
       .halted_found_o         (halted_found),
       .halted_engine_o        (halted_engine),
       .halted_late_o          (halted_late),
@@ -308,7 +314,8 @@ module fbp_fair_sched
 
   assign staged_current = staged_match && |(staged_chosen & request_valid & ~granted);
 
-  // a halted patch's revocation goes first, so that it follows the halt within a settling time
+  // A halted patch's revocation goes first, so that it follows the halt within a settling time,
+  // and so does that of an ending patch's job which holds back its own final job.
   assign grant = settled && !halted_found && staged_valid && staged_current && engine_found;
   assign revoke = settled && !halted_found && staged_valid && staged_current && !engine_found &&
       urgent && revoke_need && (revoke_mask != '0);
@@ -331,7 +338,8 @@ module fbp_fair_sched
     end
   end
 
-  // The engine still runs a halted job's guaranteed iterations, so the cut never ends before them.
+  // The engine still runs the guaranteed iterations of a job cut on this path, so the cut never
+  // ends before them.
   assign halted_revoke = settled && halted_found;
   assign cut = revoke || halted_revoke;
   assign cut_mask = halted_revoke ? ENGINES'(1) << halted_engine : revoke_mask;
@@ -512,6 +520,90 @@ module fbp_fair_sched
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       grant && ((grant_extra != '0) || grant_osd) |->
       distance_t'(staged_deadline - grant_reserved) >= distance_t'(WIND_DOWN + MARGIN));
+
+  // An ending patch's regular job placed with extras or the pass leaves its final job's entry
+  // free, once its end round is five cycles old and so has reached stage 3.
+  logic [PATCHES-1:0] ending_seen_q;
+  stamp_t [PATCHES-1:0] end_round_seen_q;
+  logic [PATCHES-1:0][2:0] end_age_q;
+  logic [PATCHES-1:0][2:0] end_age;
+
+  always_comb begin
+    for (int patch = 0; patch < PATCHES; patch++) begin
+      end_age[patch] = (!ending[patch] || !ending_seen_q[patch] ||
+                        (end_round_seen_q[patch] != end_round[patch])) ? '0 : end_age_q[patch];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ending_seen_q    <= '0;
+      end_round_seen_q <= '0;
+      end_age_q        <= '0;
+    end else begin
+      ending_seen_q    <= ending;
+      end_round_seen_q <= end_round;
+      for (int patch = 0; patch < PATCHES; patch++) begin
+        end_age_q[patch] <= !ending[patch] ? '0 :
+            (end_age[patch] == 3'd7) ? 3'd7 : end_age[patch] + 1'b1;
+      end
+    end
+  end
+
+  own_final_free_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant && !staged_final && ending[staged_patch] && (end_age[staged_patch] >= 3'd5) &&
+      ((grant_extra != '0) || grant_osd) |->
+      distance_t'(end_round[staged_patch] - grant_job_end) >= distance_t'(MARGIN));
+
+  // An ending patch whose job end lies after its end round's entry gives up the extras and the
+  // pass of its job within one revocation's settling time for every engine.
+  localparam int unsigned RELEASE_BOUND = 2 + (SETTLE + 1) * ENGINES;
+
+  patch_index_t engine_patch_seen_q[ENGINES];
+  logic [ENGINES-1:0] held_back;
+  logic [ENGINES-1:0][7:0] held_back_q;
+
+  always_comb begin
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      stamp_t left;
+      logic   late;
+      late = 1'b0;
+      for (int patch = 0; patch < PATCHES; patch++) begin
+        if ((engine_patch_seen_q[engine] == patch_index_t'(patch)) && ending[patch] &&
+            !job_end_passed[patch] && (job_end[patch] == reserved[engine] + stamp_t'(WIND_DOWN)) &&
+            (distance_t'(job_end[patch] - end_round[patch]) > 0)) begin
+          late = 1'b1;
+        end
+      end
+      left = reserved[engine] - stamp_i;
+      held_back[engine] = late && !ended[engine] && has_extra[engine] && !left[STAMP_W-1] &&
+          (left > stamp_t'(REVOKE_CYCLES + 1));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_back_q <= '0;
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        engine_patch_seen_q[engine] <= '0;
+      end
+    end else begin
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        if (grant && (engine_pick == engine_index_t'(engine))) begin
+          engine_patch_seen_q[engine] <= staged_patch;
+        end
+        held_back_q[engine] <= !held_back[engine] ? '0 :
+            (held_back_q[engine] == 8'hff) ? 8'hff : held_back_q[engine] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_release_check
+    own_extras_released_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        32'(held_back_q[engine]) <= RELEASE_BOUND);
+  end
 
   extra_within_headroom_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

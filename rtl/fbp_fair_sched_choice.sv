@@ -25,6 +25,8 @@ module fbp_fair_sched_choice
     input logic             [PATCHES-1:0][CREDIT_W-1:0] credit_i,
     input logic             [PATCHES-1:0][ PATCHES-1:0] predicted_before_i,
     input fbp_job_request_t [PATCHES-1:0]               request_i,
+    input logic             [PATCHES-1:0]               ending_i,
+    input stamp_t           [PATCHES-1:0]               end_round_i,
 
     input logic                        chosen_valid_i,
     input logic    [      PATCHES-1:0] chosen_i,
@@ -225,10 +227,35 @@ module fbp_fair_sched_choice
     iter_t                osd_extras;
   } job_t;
 
+  // An ending patch's regular job must also leave its final job's entry free, so its limit is
+  // the earlier of the first uncovered prediction and the end round's entry less WIND_DOWN.
+  stamp_t uncovered_limit;
+  logic   own_limited;
+  stamp_t own_round;
+  logic   own_first;
+
+  always_comb begin
+    uncovered_limit = '0;
+    for (int patch = 0; patch < PATCHES; patch++) begin
+      if (earliest[patch]) begin
+        uncovered_limit = prediction_i[patch];
+      end
+    end
+    own_limited = 1'b0;
+    own_round = '0;
+    if (32'(chosen_patch_i) < PATCHES) begin
+      own_limited = chosen_valid_i && !chosen_final_i && ending_i[chosen_patch_i];
+      own_round = end_round_i[chosen_patch_i];
+    end
+    own_first = own_limited && (!(|earliest) ||
+        (distance_t'(own_round - stamp_t'(WIND_DOWN) - uncovered_limit) < 0));
+  end
+
   job_t   c_job_q;
   room_t  c_rule2_q;
   logic   c_limited_q;
   stamp_t c_limit_q;
+  logic   c_own_q;
   logic   c_pinned_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -237,6 +264,7 @@ module fbp_fair_sched_choice
       c_rule2_q   <= '0;
       c_limited_q <= 1'b0;
       c_limit_q   <= '0;
+      c_own_q     <= 1'b0;
       c_pinned_q  <= 1'b0;
     end else begin
       c_job_q.valid           <= chosen_valid_i;
@@ -261,14 +289,10 @@ module fbp_fair_sched_choice
             room_t'(guaranteed_time_q[chosen_window_i]) - room_t'(RULE2_BASE);
       end
 
-      c_limited_q <= |earliest;
+      c_limited_q <= (|earliest) || own_limited;
       c_pinned_q  <= pinned_uncovered_i;
-      c_limit_q   <= '0;
-      for (int patch = 0; patch < PATCHES; patch++) begin
-        if (earliest[patch]) begin
-          c_limit_q <= prediction_i[patch];
-        end
-      end
+      c_own_q     <= own_first;
+      c_limit_q   <= own_first ? own_round : uncovered_limit;
     end
   end
 
@@ -304,7 +328,8 @@ module fbp_fair_sched_choice
         d_rule4_q <= {1'b1, (ROOM_W - 1)'(0)};
       end else begin
         d_rule4_q <= room_t'(distance_t'(c_limit_q - stamp_i)) -
-            room_t'(c_job_q.guaranteed_time) - room_t'(RULE4_BASE - 1);
+            room_t'(c_job_q.guaranteed_time) -
+            room_t'(c_own_q ? RULE4_BASE - 1 + WIND_DOWN : RULE4_BASE - 1);
       end
       d_available_q <= (refilled > (CREDIT_W + 1)'(MAX_EXTRA)) ? CREDIT_W'(MAX_EXTRA) :
           CREDIT_W'(refilled);

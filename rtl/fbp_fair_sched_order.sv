@@ -160,11 +160,12 @@ module fbp_fair_sched_order
             stamp_i, urgent_from_q[patch]
         ));
         // Live in the placement cycle, seven cycles after this stamp. A prediction that lies no
-        // later than that cycle is pinned to it, unless its job has entered, which then either is
-        // the job placed or refuses the extras under rule 3.
+        // later than that cycle is pinned to it. The prediction of a patch whose job has entered
+        // takes no rank, passed or not, because that job either is the one placed or refuses the
+        // extras under rule 3.
         ahead_live = !prediction_passed_i[patch] && !ahead[STAMP_W-1] &&
             (ahead > stamp_t'(FLAG_AGE));
-        live_q[patch] <= predicted_i[patch] && ahead_live;
+        live_q[patch] <= predicted_i[patch] && ahead_live && !entering;
         pinned_q[patch] <= predicted_i[patch] && !ahead_live && !entering;
         for (int other = 0; other < PATCHES; other++) begin
           // An overdue job goes ahead of one that is not, and two overdue jobs keep the order

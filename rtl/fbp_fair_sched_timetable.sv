@@ -61,6 +61,8 @@ module fbp_fair_sched_timetable
     output logic   [       PATCHES-1:0]                  prediction_passed_o,
     output stamp_t [       PATCHES-1:0]                  prediction_o,
     output logic   [       PATCHES-1:0][   CREDIT_W-1:0] credit_o,
+    output logic   [       PATCHES-1:0]                  ending_o,
+    output stamp_t [       PATCHES-1:0]                  end_round_o,
 
     output logic                        halted_found_o,
     output logic   [ENGINE_INDEX_W-1:0] halted_engine_o,
@@ -169,52 +171,25 @@ module fbp_fair_sched_timetable
     end
   end
 
-  // jobs of halted patches, taken one cycle ahead of their revocation
-  logic halted_found;
-  engine_index_t halted_engine;
-  stamp_t halted_floor;
-  logic halted_found_q;
-  engine_index_t halted_engine_q;
-  logic halted_late_q;
-  stamp_t halted_floor_q;
-  stamp_t halted_job_end_q;
+  // start and end rounds of the patches that are not halted, a round with both ends an experiment
+  logic [PATCHES-1:0] end_seen;
+  logic [PATCHES-1:0] start_seen;
+  logic [PATCHES-1:0] start_waits;
+  stamp_t end_round;
+  stamp_t start_round[PATCHES];
+
+  assign end_round = round_event_i.stamp + stamp_t'(FORM_ALLOWANCE);
 
   always_comb begin
-    halted_found  = 1'b0;
-    halted_engine = '0;
-    halted_floor  = '0;
-    for (int engine = ENGINES - 1; engine >= 0; engine--) begin
-      stamp_t left;
-      logic   patch_halted;
-      left = reserved_q[engine] - stamp_i;
-      patch_halted = 1'b0;
-      for (int patch = 0; patch < PATCHES; patch++) begin
-        if ((engine_patch_q[engine] == patch_index_t'(patch)) && halt_i[patch]) begin
-          patch_halted = 1'b1;
-        end
-      end
-      if (!ended_q[engine] && has_extra_q[engine] && patch_halted && !left[STAMP_W-1] &&
-          (left > stamp_t'(REVOKE_CYCLES + 1))) begin
-        halted_found  = 1'b1;
-        halted_engine = engine_index_t'(engine);
-        halted_floor  = guaranteed_end_q[engine] + stamp_t'(CHARGE_UNLOAD);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      halted_found_q  <= 1'b0;
-      halted_engine_q <= '0;
-      halted_late_q    <= 1'b0;
-      halted_floor_q   <= '0;
-      halted_job_end_q <= '0;
-    end else begin
-      halted_found_q   <= halted_found;
-      halted_engine_q  <= halted_engine;
-      halted_late_q    <= reached(stamp_i + stamp_t'(REVOKE_CYCLES + 1), halted_floor);
-      halted_floor_q   <= halted_floor;
-      halted_job_end_q <= halted_floor + stamp_t'(WIND_DOWN);
+    for (int patch = 0; patch < PATCHES; patch++) begin
+      logic event_patch;
+      event_patch = (32'(round_event_i.patch) == patch) && !halt_i[patch];
+      end_seen[patch] = round_event_i.last_round && event_patch;
+      start_seen[patch] = round_event_i.start && !round_event_i.last_round && event_patch;
+      start_round[patch] = round_event_i.stamp + first_lead_i[patch];
+      // the old experiment's final job keeps its prediction until it is placed
+      start_waits[patch] = ending_q[patch] &&
+          !(grant_i && grant_chosen_i[patch] && grant_final_i);
     end
   end
 
@@ -238,25 +213,93 @@ module fbp_fair_sched_timetable
     end
   end
 
-  // start and end rounds of the patches that are not halted, a round with both ends an experiment
-  logic [PATCHES-1:0] end_seen;
-  logic [PATCHES-1:0] start_seen;
-  logic [PATCHES-1:0] start_waits;
-  stamp_t end_round;
-  stamp_t start_round[PATCHES];
-
-  assign end_round = round_event_i.stamp + stamp_t'(FORM_ALLOWANCE);
+  // Ending patches whose job end lies after the final job's entry from the end round, taken
+  // from the round itself in the cycle it leaves the ingress.
+  logic [PATCHES-1:0] end_late;
 
   always_comb begin
     for (int patch = 0; patch < PATCHES; patch++) begin
-      logic event_patch;
-      event_patch = (32'(round_event_i.patch) == patch) && !halt_i[patch];
-      end_seen[patch] = round_event_i.last_round && event_patch;
-      start_seen[patch] = round_event_i.start && !round_event_i.last_round && event_patch;
-      start_round[patch] = round_event_i.stamp + first_lead_i[patch];
-      // the old experiment's final job keeps its prediction until it is placed
-      start_waits[patch] = ending_q[patch] &&
-          !(grant_i && grant_chosen_i[patch] && grant_final_i);
+      logic late_kept;
+      logic late_now;
+      late_kept = distance_t'(job_end_q[patch] - end_round_q[patch]) > 0;
+      late_now = distance_t'(job_end_q[patch] - round_event_i.stamp -
+                             stamp_t'(FORM_ALLOWANCE)) > 0;
+      end_late[patch] = !job_end_passed_q[patch] &&
+          (end_seen[patch] ? late_now : (ending_q[patch] && late_kept));
+    end
+  end
+
+  // Jobs of halted patches, and the last jobs of ending patches that hold back their final job,
+  // taken one cycle ahead of their revocation.
+  logic halted_found;
+  engine_index_t halted_engine;
+  stamp_t halted_floor;
+  logic halted_found_q;
+  engine_index_t halted_engine_q;
+  logic halted_late_q;
+  stamp_t halted_floor_q;
+  stamp_t halted_job_end_q;
+
+  // The cut of every engine is taken beside the search, so that the search adds only a select.
+  stamp_t [ENGINES-1:0] floor;
+  stamp_t [ENGINES-1:0] floor_job_end;
+  logic   [ENGINES-1:0] floor_passed;
+  logic   halted_late;
+  stamp_t halted_job_end;
+
+  always_comb begin
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      floor[engine] = guaranteed_end_q[engine] + stamp_t'(CHARGE_UNLOAD);
+      floor_job_end[engine] = guaranteed_end_q[engine] + stamp_t'(CHARGE_UNLOAD + WIND_DOWN);
+      floor_passed[engine] = reached(stamp_i + stamp_t'(REVOKE_CYCLES + 1 - CHARGE_UNLOAD),
+                                     guaranteed_end_q[engine]);
+    end
+  end
+
+  always_comb begin
+    halted_found   = 1'b0;
+    halted_engine  = '0;
+    halted_floor   = '0;
+    halted_late    = 1'b0;
+    halted_job_end = '0;
+    for (int engine = ENGINES - 1; engine >= 0; engine--) begin
+      stamp_t left;
+      logic   patch_halted;
+      logic   patch_late;
+      left = reserved_q[engine] - stamp_i;
+      patch_halted = 1'b0;
+      patch_late = 1'b0;
+      for (int patch = 0; patch < PATCHES; patch++) begin
+        if (engine_patch_q[engine] == patch_index_t'(patch)) begin
+          patch_halted = halt_i[patch];
+          patch_late = end_late[patch];
+        end
+      end
+      if (!ended_q[engine] && has_extra_q[engine] &&
+          (patch_halted || (patch_late && owns_end_q[engine])) && !left[STAMP_W-1] &&
+          (left > stamp_t'(REVOKE_CYCLES + 1))) begin
+        halted_found  = 1'b1;
+        halted_engine = engine_index_t'(engine);
+        halted_floor   = floor[engine];
+        halted_late    = floor_passed[engine];
+        halted_job_end = floor_job_end[engine];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      halted_found_q  <= 1'b0;
+      halted_engine_q <= '0;
+      halted_late_q    <= 1'b0;
+      halted_floor_q   <= '0;
+      halted_job_end_q <= '0;
+    end else begin
+      halted_found_q   <= halted_found;
+      halted_engine_q  <= halted_engine;
+      halted_late_q    <= halted_late;
+      halted_floor_q   <= halted_floor;
+      halted_job_end_q <= halted_job_end;
     end
   end
 
@@ -479,6 +522,7 @@ module fbp_fair_sched_timetable
   assign predicted_o      = predicted_q;
   assign prediction_passed_o = prediction_passed_q;
   assign prediction_o     = prediction_q;
+  assign ending_o         = ending_q;
 
   assign halted_found_o   = halted_found_q;
   assign halted_engine_o  = halted_engine_q;
@@ -488,7 +532,8 @@ module fbp_fair_sched_timetable
 
   always_comb begin
     for (int patch = 0; patch < PATCHES; patch++) begin
-      credit_o[patch] = credit_q[patch];
+      credit_o[patch]    = credit_q[patch];
+      end_round_o[patch] = end_round_q[patch];
     end
   end
 

@@ -152,6 +152,7 @@ module fbp_fair_sched_check
   // timetable in cycles since each placement, with the charge of the scheduling chapter
   count_t elapsed_q[E];
   count_t charge_q[E];
+  count_t base_q[E];
   count_t length_q[E];
   count_t pass_q[E];
   logic [E-1:0] started_q;
@@ -166,6 +167,7 @@ module fbp_fair_sched_check
       for (int engine = 0; engine < E; engine++) begin
         elapsed_q[engine] <= '1;
         charge_q[engine]  <= '0;
+        base_q[engine]    <= '0;
         length_q[engine]  <= '0;
         pass_q[engine]    <= '0;
       end
@@ -182,6 +184,7 @@ module fbp_fair_sched_check
           length_q[engine]  <= length;
           pass_q[engine]    <= pass_length(request_i[grant_index].window);
           charge_q[engine]  <= count_t'(FIXED_CHARGE) + count_t'(charged_guaranteed) * length;
+          base_q[engine]    <= count_t'(FIXED_CHARGE) + count_t'(charged_guaranteed) * length;
         end else begin
           if (elapsed_q[engine] != '1) begin
             elapsed_q[engine] <= elapsed_q[engine] + 1'b1;
@@ -191,7 +194,9 @@ module fbp_fair_sched_check
                 count_t'(leg_switch_time(32'(engine_o[engine].extra))) +
                 (engine_o[engine].osd ? pass_q[engine] : '0);
           end else if (engine_o[engine].revoke) begin
-            charge_q[engine] <= elapsed_q[engine] + count_t'(REVOKE_CYCLES - 1);
+            // a cut never ends before the guaranteed part and the unload, the charge without extras
+            charge_q[engine] <= (elapsed_q[engine] + count_t'(REVOKE_CYCLES - 1) > base_q[engine]) ?
+                elapsed_q[engine] + count_t'(REVOKE_CYCLES - 1) : base_q[engine];
           end
         end
 
@@ -253,11 +258,24 @@ module fbp_fair_sched_check
   stamp_t job_end_q[P];
   logic [P-1:0] job_end_passed_q;
   logic [P-1:0] entered_q;
+  stamp_t base_end_q[E];
+  stamp_t cut_end[E];
+
+  // a revoked reservation ends REVOKE cycles after the decision, or at its charge without extras
+  always_comb begin
+    for (int engine = 0; engine < E; engine++) begin
+      cut_end[engine] = stamp_i - 1'b1 + stamp_t'(REVOKE_CYCLES);
+      if (distance_t'(base_end_q[engine] - cut_end[engine]) > 0) begin
+        cut_end[engine] = base_end_q[engine];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int engine = 0; engine < E; engine++) begin
         end_stamp_q[engine]    <= '0;
+        base_end_q[engine]     <= '0;
         engine_patch_q[engine] <= '0;
       end
       for (int patch = 0; patch < P; patch++) begin
@@ -270,6 +288,8 @@ module fbp_fair_sched_check
         if (grant_engine[engine]) begin
           end_stamp_q[engine] <= stamp_i + stamp_t'(FIXED_CHARGE) + stamp_t'(charged_guaranteed) *
               stamp_t'(iteration_length(request_i[grant_index].window));
+          base_end_q[engine] <= stamp_i + stamp_t'(FIXED_CHARGE) + stamp_t'(charged_guaranteed) *
+              stamp_t'(iteration_length(request_i[grant_index].window));
           engine_patch_q[engine] <= grant_index;
         end else if (started_q[engine]) begin
           end_stamp_q[engine] <= end_stamp_q[engine] +
@@ -277,16 +297,19 @@ module fbp_fair_sched_check
               stamp_t'(leg_switch_time(32'(engine_o[engine].extra))) +
               (engine_o[engine].osd ? stamp_t'(pass_q[engine]) : '0);
         end else if (engine_o[engine].revoke) begin
-          end_stamp_q[engine] <= stamp_i - 1'b1 + stamp_t'(REVOKE_CYCLES);
+          end_stamp_q[engine] <= cut_end[engine];
         end
       end
       for (int patch = 0; patch < P; patch++) begin
         logic cut;
+        stamp_t cut_job_end;
         cut = 1'b0;
+        cut_job_end = '0;
         for (int engine = 0; engine < E; engine++) begin
           if (engine_o[engine].revoke && (32'(engine_patch_q[engine]) == patch) &&
               (job_end_q[patch] == end_stamp_q[engine] + stamp_t'(WIND_DOWN))) begin
             cut = 1'b1;
+            cut_job_end = cut_end[engine] + stamp_t'(WIND_DOWN);
           end
         end
         if (grant_patch[patch]) begin
@@ -304,7 +327,7 @@ module fbp_fair_sched_check
             end
           end
           if (cut && !job_end_passed_q[patch]) begin
-            job_end_q[patch] <= stamp_i - 1'b1 + stamp_t'(REVOKE_CYCLES + WIND_DOWN);
+            job_end_q[patch] <= cut_job_end;
           end else if (stamp_reached(stamp_i, job_end_q[patch])) begin
             job_end_passed_q[patch] <= 1'b1;
           end

@@ -226,6 +226,7 @@ module tb_fair_sched;
   bit waiting[P];
   bit ending[P];
   int end_round[P];
+  int engine_of_patch[P];
   bit start_held[P];
   int start_round[P];
   bit first_kind[P];
@@ -250,6 +251,7 @@ module tb_fair_sched;
   int held_starts;
   int pinned_limited;
   int first_limited;
+  int own_limited;
 
   function automatic int prediction(int p);
     return job_end_valid[p] ? later(prediction_round[p], job_end[p]) : prediction_round[p];
@@ -267,10 +269,11 @@ module tb_fair_sched;
 
   // The first uncovered prediction of another patch at cycle t, NEVER if none. A prediction at
   // or before t stays live and lies at t, ahead of every later one. That of the placed patch is
-  // its own job.
+  // its own job and takes no rank. A regular job of an ending patch must also leave its final
+  // job's entry free, so its limit is WIND_DOWN before the end round's entry at the latest.
   int limit_patch;
 
-  function automatic int rule4_limit(int t, int placed);
+  function automatic int rule4_limit(int t, int placed, bit regular_job);
     int limit;
     int pinned;
     int free_now;
@@ -285,22 +288,62 @@ module tb_fair_sched;
       int pi;
       int rank;
       int covered;
-      if (!predicted[p] || prediction(p) <= t) continue;
+      if (p == placed || !predicted[p] || prediction(p) <= t) continue;
       pi   = prediction(p);
       rank = 1 + pinned;
       for (int q = 0; q < P; q++) begin
-        if (q == p || !predicted[q] || prediction(q) <= t) continue;
+        if (q == p || q == placed || !predicted[q] || prediction(q) <= t) continue;
         if (prediction(q) < pi || (prediction(q) == pi && q < p)) rank++;
       end
       covered = 0;
       for (int e = 0; e < E; e++) if (reserved_end[e] <= pi) covered++;
-      if (rank >= covered && p != placed && pi < limit) begin
+      if (rank >= covered && pi < limit) begin
         limit = pi;
         limit_patch = p;
       end
     end
+    if (regular_job && ending[placed] && end_round[placed] - int'(WIND_DOWN) < limit) begin
+      limit = end_round[placed] - int'(WIND_DOWN);
+      limit_patch = placed;
+    end
     return limit;
   endfunction
+
+  // An engine whose job is the last of an ending patch and ends after the final job's entry from
+  // the end round gives up its extras and pass, as a halted patch's job does.
+  function automatic bit holds_back_final(int t, int e);
+    for (int p = 0; p < P; p++) begin
+      if (ending[p] && job_end_valid[p] && engine_of_patch[p] == e &&
+          job_end[p] == reserved_end[e] + int'(WIND_DOWN) && job_end[p] > end_round[p] &&
+          (extras_of[e] != 0 || osd_of[e]) && reserved_end[e] > t + REVOKE)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // the revocation of such an engine keeps the guaranteed part of its job
+  localparam int OWN_RELEASE = 9 * E + 3;
+
+  int own_revocations;
+  int own_in_guaranteed;
+  int held_back_since[E];
+
+  task automatic own_revoke(int t, int e);
+    int cut;
+    cut = later(t + REVOKE, guaranteed_end[e] + int'(CHARGE_UNLOAD));
+    if (cut + int'(WIND_DOWN) > t + REVOKE + int'(WIND_DOWN)) own_in_guaranteed++;
+    for (int p = 0; p < P; p++) begin
+      if (job_end_valid[p] && job_end[p] == reserved_end[e] + int'(WIND_DOWN)) begin
+        job_end[p] = cut + int'(WIND_DOWN);
+        if (waiting[p]) entry_of[p] = entry(p, next_job[0][p]);
+      end
+    end
+    reserved_end[e] = cut;
+    if (osd_of[e]) passes_revoked++;
+    extras_of[e] = 0;
+    osd_of[e] = 1'b0;
+    own_revocations++;
+  endtask
 
   // a prediction passed within the pipeline's seven stages before the placement
   function automatic bit prediction_passed(int t);
@@ -385,7 +428,7 @@ module tb_fair_sched;
     headroom = (maximum > guaranteed) ? int'(maximum) - int'(guaranteed) : 0;
     others = 1'b0;
     for (int q = 0; q < P; q++) if (q != p && waiting[q] && entry_of[q] <= t - 1) others = 1'b1;
-    limit = rule4_limit(t, p);
+    limit = rule4_limit(t, p, !jobs[p][j].final_job);
     if (x + (o ? pass_credit(w) : 0) > credit[p])
       $fatal(1, "patch %0d got %0d extras and pass %0d with credit %0d", p, x, o, credit[p]);
     if (x > headroom) $fatal(1, "patch %0d got %0d extras with headroom %0d", p, x, headroom);
@@ -433,6 +476,7 @@ module tb_fair_sched;
     if (!others && limit != NEVER && x < cap) begin
       rule4_limited++;
       if (limit == t) pinned_limited++;
+      else if (limit_patch == p) own_limited++;
       else if (first_kind[limit_patch]) first_limited++;
     end
 
@@ -449,6 +493,7 @@ module tb_fair_sched;
     osd_of[e] = o;
     job_end[p] = reserved_end[e] + int'(WIND_DOWN);
     job_end_valid[p] = 1'b1;
+    engine_of_patch[p] = e;
 
     // an ending patch's next job is predicted at the earlier of the two round parts
     regular = !jobs[p][j].final_job && period[p] != 0;
@@ -1048,6 +1093,7 @@ module tb_fair_sched;
   int phase_store_until[E];
   int phase_starts[E];
   int phase_extra;
+  bit phase_osd;
 
   function automatic fbp_job_request_t phase_job(int entry_cycle);
     fbp_job_request_t job;
@@ -1178,6 +1224,7 @@ module tb_fair_sched;
     phase_drive();
     if (!control[0][engine].start) $fatal(1, "cycle %0d: %s: no sideband start", cycle, phase);
     phase_extra = int'(control[0][engine].extra);
+    phase_osd = control[0][engine].osd;
     grant_seen = grant;
     phase_clock();
   endtask
@@ -1752,6 +1799,219 @@ module tb_fair_sched;
     first_extra = phase_extra;
     if (trace) $display("%s: final job placed at %0d, next job %0d cycles before the first job with %0d extras",
                         phase, final_placed, predicted_at - placed_at, phase_extra);
+  endtask
+
+  // Patch 0 is placed alone with extras, or with the pass and no extras, and ends its experiment
+  // afterwards. The engine's timetable of that placement is kept for the end round.
+  localparam int OWN_LATENCY = 7;
+
+  int own_placed;
+  int own_reserved;
+  int own_job_end;
+  int own_guaranteed_end;
+
+  task automatic own_place(string phase, bit pass_only);
+    int entry_cycle;
+    int patch;
+    int engine;
+    int expected;
+
+    phase_reset();
+    guaranteed = iter_t'(4);
+    maximum = iter_t'(36);
+    for (int p = 0; p < P; p++) begin
+      weight[p] = iter_t'((p == 0) ? 30 : 0);
+      commit[p] = window_t'(1);
+      window_rounds[p] = window_t'(2);
+      period[p] = '0;
+    end
+    osd_enable = '0;
+    osd_extras = '0;
+    osd_enable[0] = pass_only;
+    phase_idle = '0;
+    phase_take = '1;
+
+    entry_cycle = cycle;
+    phase_request[0] = timed_job(entry_cycle - FORM + int'(DEADLINE_CYCLES), 2, 1'b0);
+    phase_request[0].valid = 1'b1;
+    phase_wait_grant(phase, cycle + FIRST_PLACEMENT, patch, engine);
+    own_placed = cycle - 2;
+    expected = pass_only ? 0 : expected_alone(own_placed, entry_cycle - FORM +
+                                              int'(DEADLINE_CYCLES), NEVER);
+    if (patch != 0 || engine != 0 || phase_extra != expected || phase_osd != pass_only)
+      $fatal(1, "%s: patch %0d on engine %0d with %0d extras and pass %0d, expected %0d and %0d",
+             phase, patch, engine, phase_extra, phase_osd, expected, pass_only);
+    own_reserved = own_placed + charge_with(2, phase_extra, phase_osd);
+    own_job_end = own_reserved + int'(WIND_DOWN);
+    own_guaranteed_end = own_placed + int'(CHARGE_LOAD) + int'(guaranteed) * slots(2) +
+        int'(PIPE_DEPTH);
+  endtask
+
+  // Patch 0's end round leaves the ingress at event_at with stamp end_stamp. While the job end
+  // lies after the final job's entry, the job gives up what it reserved, down to its guaranteed
+  // part, in the decision in the next cycle, unless its reservation ends within REVOKE + 1 cycles
+  // of that decision. The job end then follows the cut.
+  task automatic own_end_round(string phase, int event_at, int end_stamp, inout int revoked);
+    int decided_at;
+    int revoked_at;
+    int expected_end;
+    bit expect_cut;
+
+    decided_at = event_at + 1;
+    expect_cut = own_job_end > end_stamp + FORM && own_reserved > decided_at + REVOKE;
+    expected_end = expect_cut ? later(decided_at + REVOKE, own_guaranteed_end +
+                                      int'(CHARGE_UNLOAD)) + int'(WIND_DOWN) : own_job_end;
+    if (event_at <= cycle) $fatal(1, "%s: end round at %0d already passed", phase, event_at);
+    while (cycle < event_at) phase_quiet(phase);
+    revoked_at = -1;
+    round_cycle(phase, 1'b0, 0, end_stamp);
+    while (!due[0][0]) begin
+      if (cycle > own_job_end + 2) $fatal(1, "cycle %0d: %s: no job end", cycle, phase);
+      free_cycle(phase);
+      if (free_patch >= 0) $fatal(1, "cycle %0d: %s: placement of patch %0d", cycle, phase, free_patch);
+      if (free_revoked != '0) begin
+        if (free_revoked != E'(1) || revoked_at >= 0)
+          $fatal(1, "cycle %0d: %s: revocation %b", cycle, phase, free_revoked);
+        revoked_at = cycle - 1;
+      end
+    end
+    if ((revoked_at >= 0) != expect_cut || (expect_cut && revoked_at != decided_at + 1) ||
+        cycle < expected_end || cycle > expected_end + 2) begin
+      $fatal(1, "%s: placed at %0d, reserved to %0d, guaranteed to %0d, job end %0d; end round at %0d stamped %0d: revoke at %0d, job end at %0d, expected %0s and job end %0d",
+             phase, own_placed, own_reserved, own_guaranteed_end, own_job_end, event_at, end_stamp,
+             revoked_at, cycle, expect_cut ? $sformatf("a revoke at %0d", decided_at + 1) : "none",
+             expected_end);
+    end
+    if (expect_cut) revoked++;
+    if (trace) $display("%s: end round at %0d, %0s, job end %0d cycles after the final entry", phase,
+                        event_at - own_placed, expect_cut ? "revoked" : "kept",
+                        expected_end - end_stamp - FORM);
+    osd_enable = '0;
+  endtask
+
+  // the end round while the patch's own job holds extras or the pass
+  task automatic own_extras_phases();
+    int revoked;
+    revoked = 0;
+    // within the guaranteed part and after it, stamped as the ingress does
+    own_place("own extras in the guaranteed part", 1'b0);
+    own_end_round("own extras in the guaranteed part", own_placed + 30, own_placed + 25, revoked);
+    if (own_job_end <= own_placed + 25 + FORM || own_placed + 31 + REVOKE >= own_guaranteed_end +
+        int'(CHARGE_UNLOAD))
+      $fatal(1, "own extras: the first end round does not fall in the guaranteed part");
+    own_place("own extras after the guaranteed part", 1'b0);
+    own_end_round("own extras after the guaranteed part", own_placed + 300, own_placed + 295,
+                  revoked);
+    // the job end at the final job's entry and one cycle after it
+    own_place("own extras, job end at the final entry", 1'b0);
+    own_end_round("own extras, job end at the final entry", own_job_end - FORM + 5,
+                  own_job_end - FORM, revoked);
+    own_place("own extras, job end after the final entry", 1'b0);
+    own_end_round("own extras, job end after the final entry", own_job_end - FORM + 4,
+                  own_job_end - FORM - 1, revoked);
+    // a reserved pass and no extras
+    own_place("own pass", 1'b1);
+    own_end_round("own pass", own_placed + 150, own_placed + 145, revoked);
+    // reservations that end within REVOKE + 1 cycles of the decision and one cycle later
+    own_place("own extras ending at the decision", 1'b0);
+    own_end_round("own extras ending at the decision", own_reserved - REVOKE - 1,
+                  own_reserved - REVOKE - 301, revoked);
+    own_place("own extras ending after the decision", 1'b0);
+    own_end_round("own extras ending after the decision", own_reserved - REVOKE - 2,
+                  own_reserved - REVOKE - 302, revoked);
+    if (revoked != 5) $fatal(1, "own extras: %0d of 5 end rounds revoked", revoked);
+    $display("own extras: 5 of 7 end rounds revoked, in and after the guaranteed part, one cycle past the final entry, the pass alone and one cycle past REVOKE + 1");
+  endtask
+
+  // Patch 0's end round is seen first, and its regular job is then placed alone. Its extras and
+  // pass must leave the final job's entry free: limit is the end round's entry less WIND_DOWN.
+  task automatic own_limit_phase(string phase, bit pass_on, int room, int lead,
+                                 output int placed_extra, output bit placed_osd);
+    int entry_cycle;
+    int event_at;
+    int expected_at;
+    int limit;
+    int end_stamp;
+    int patch;
+    int engine;
+    int placed_at;
+    int expected;
+    bit expected_osd;
+
+    phase_reset();
+    guaranteed = iter_t'(4);
+    maximum = iter_t'(36);
+    for (int p = 0; p < P; p++) begin
+      weight[p] = iter_t'((p == 0) ? 30 : 0);
+      commit[p] = window_t'(1);
+      window_rounds[p] = window_t'(2);
+      period[p] = '0;
+    end
+    osd_enable = '0;
+    osd_extras = '0;
+    osd_enable[0] = pass_on;
+    phase_idle = '0;
+    phase_take = '1;
+
+    // the round leaves the ingress lead cycles before the entry, the job is placed 7 cycles after
+    event_at = cycle + 20;
+    entry_cycle = event_at + lead;
+    expected_at = entry_cycle + OWN_LATENCY;
+    limit = expected_at + charge(2, 0) + MARGIN + room;
+    end_stamp = limit + int'(WIND_DOWN) - FORM;
+    while (cycle < event_at) phase_quiet(phase);
+    round_cycle(phase, 1'b0, 0, end_stamp);
+    while (cycle < entry_cycle) phase_quiet(phase);
+    phase_request[0] = timed_job(entry_cycle - FORM + int'(DEADLINE_CYCLES), 2, 1'b0);
+    phase_request[0].valid = 1'b1;
+    phase_wait_grant(phase, cycle + FIRST_PLACEMENT, patch, engine);
+    placed_at = cycle - 2;
+    placed_extra = phase_extra;
+    placed_osd = phase_osd;
+    if (patch != 0 || placed_at != expected_at)
+      $fatal(1, "%s: patch %0d placed at %0d, expected at %0d", phase, patch, placed_at,
+             expected_at);
+
+    // the pass when it fits alone, otherwise the most extras that fit
+    expected_osd = pass_on && room >= pass_cycles(2, 1'b1);
+    expected = expected_osd ? 0 :
+        expected_alone(placed_at, entry_cycle - FORM + int'(DEADLINE_CYCLES), limit);
+    if (placed_extra != expected || placed_osd != expected_osd) begin
+      $fatal(1, "%s: placed at %0d with %0d extras and pass %0d, the end round stamped %0d gives %0d and %0d",
+             phase, placed_at, placed_extra, placed_osd, end_stamp, expected, expected_osd);
+    end
+
+    // the job then keeps what it reserved
+    repeat (30) begin
+      free_cycle(phase);
+      if (free_revoked != '0) $fatal(1, "cycle %0d: %s: revocation %b", cycle, phase, free_revoked);
+    end
+    if (trace) $display("%s: room %0d, %0d extras and pass %0d", phase, room, placed_extra,
+                        placed_osd);
+    osd_enable = '0;
+  endtask
+
+  // at the edge of an extra and of the pass, and with the end round stamped as the ingress does
+  task automatic own_limit_phases();
+    int extra;
+    bit osd;
+    int unlimited;
+    own_limit_phase("own limit, one cycle short", 1'b0, extra_cycles(2, 6) - 1, 40, extra, osd);
+    if (extra != 5) $fatal(1, "own limit: %0d extras one cycle short of six", extra);
+    own_limit_phase("own limit, exact", 1'b0, extra_cycles(2, 6), 40, extra, osd);
+    if (extra != 6) $fatal(1, "own limit: %0d extras where six fit exactly", extra);
+    own_limit_phase("own limit, pass one cycle short", 1'b1, pass_cycles(2, 1'b1) - 1, 40, extra,
+                    osd);
+    own_limit_phase("own limit, pass", 1'b1, pass_cycles(2, 1'b1), 40, extra, osd);
+    if (!osd) $fatal(1, "own limit: no pass where it fits exactly");
+    // stamped five cycles before it leaves the ingress, 40 cycles before the entry
+    own_limit_phase("own limit, stamped by the ingress", 1'b0,
+                    -(OWN_LATENCY + charge(2, 0) + MARGIN + int'(WIND_DOWN) - FORM + 45), 40, extra,
+                    osd);
+    unlimited = expected_alone(cycle, cycle + 2000, NEVER);
+    if (extra != 0 || unlimited == 0)
+      $fatal(1, "own limit: %0d extras after the end round, %0d without it", extra, unlimited);
+    $display("own limit: 5, 6, 10 and the pass at the edges of the final entry, none after an end round 45 cycles before the placement");
   endtask
 
   // ITER.guaranteed rises from 4 to 5 a few cycles after a job enters, around its placement
@@ -2605,7 +2865,11 @@ module tb_fair_sched;
         data_ready[run][p] = jobs[p][0].last_stamp + ((run == 0) ? 10 : FORM - 3);
       end
     end
+    own_revocations = 0;
+    own_in_guaranteed = 0;
+    for (int p = 0; p < P; p++) engine_of_patch[p] = -1;
     for (int e = 0; e < E; e++) begin
+      held_back_since[e] = -1;
       reserved_end[e] = 0;
       guaranteed_end[e] = 0;
       extras_of[e] = 0;
@@ -2632,6 +2896,7 @@ module tb_fair_sched;
     held_starts = 0;
     pinned_limited = 0;
     first_limited = 0;
+    own_limited = 0;
     end_ambiguous = 0;
     end_seen_at = -1000;
     last_grant = -1000;
@@ -2765,10 +3030,29 @@ module tb_fair_sched;
         end
       end
 
+      // A single revocation of an engine that holds back its own patch's final job is that
+      // patch's, and every other one is made for waiting jobs. Such an engine must give up its
+      // extras within a settling time for each engine.
       begin
         bit [E-1:0] revoked;
+        int own;
         for (int e = 0; e < E; e++) revoked[e] = control[0][e].revoke;
-        if (revoked != '0) check_revokes(cycle - 1, revoked);
+        own = -1;
+        if ($onehot(revoked)) begin
+          for (int e = 0; e < E; e++) if (revoked[e] && holds_back_final(cycle - 1, e)) own = e;
+        end
+        if (own >= 0) own_revoke(cycle - 1, own);
+        else if (revoked != '0) check_revokes(cycle - 1, revoked);
+        for (int e = 0; e < E; e++) begin
+          if (!holds_back_final(cycle, e)) begin
+            held_back_since[e] = -1;
+          end else if (held_back_since[e] < 0) begin
+            held_back_since[e] = cycle;
+          end else if (cycle - held_back_since[e] > OWN_RELEASE) begin
+            $fatal(1, "cycle %0d: engine %0d keeps extras past its patch's final entry since %0d",
+                   cycle, e, held_back_since[e]);
+          end
+        end
       end
       check_tags();
 
@@ -2849,6 +3133,8 @@ module tb_fair_sched;
       $display("first jobs: %0d of 3 placements limited at W 3 and 8 and a span of %0d, none with P_PERIOD 0 and spans of %0d and more; held start round: %0d extras where %0d without it",
                limited, SPAN_LIMIT - 1, SPAN_LIMIT, with_period, without_period);
     end
+    own_extras_phases();
+    own_limit_phases();
     for (int offset = 0; offset <= 9; offset++) guaranteed_change_phase(offset);
     $display("ITER change: sent iterations match the charge around a placement");
     begin
@@ -2878,6 +3164,9 @@ module tb_fair_sched;
     $display("%0d placements near a start or end round checked without rule 4", end_ambiguous);
     $display("%0d first jobs predicted, %0d of them from start rounds held behind a final job; rule 4 limited %0d placements at a first job and %0d at a passed prediction",
              first_predictions, held_starts, first_limited, pinned_limited);
+    $display("%0d own extras revoked at an end round, %0d of them in the guaranteed part; %0d placements limited by their own final entry",
+             own_revocations, own_in_guaranteed, own_limited);
+    if (own_revocations == 0) $fatal(1, "no end round revoked the extras of its own patch");
     $display("engine choice checked on %0d, %0d, %0d and %0d grants, %0d on a tie, %0d past a fuller engine",
              choice_grants[0], choice_grants[1], choice_grants[STALL_SCHEDULER],
              choice_grants[HALT_SCHEDULER], choice_ties, choice_by_occupancy);
