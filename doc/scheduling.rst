@@ -183,8 +183,12 @@ the largest value for which all of the following hold.
    margin ``M = 8`` cycles.
 #. No other job is waiting at ``t``.
 #. ``t + charge(W, x) + M`` is no later than the first uncovered prediction
-   (see Arrival prediction). Without an uncovered prediction this rule sets no
-   limit.
+   (see Arrival prediction). For a regular job of a patch whose end round has
+   been seen, the limit is the earlier of that prediction and
+   ``s_end + FORM - WIND_DOWN``, so that
+   ``t + charge(W, x) + WIND_DOWN + M <= s_end + FORM`` and the job ends
+   before its own final job enters. Without an uncovered prediction and
+   without that end round this rule sets no limit.
 
 The credit falls by ``x`` at placement. The engine is told ``x`` on its
 sideband together with ``G`` and runs extra iterations only while its job has
@@ -321,9 +325,9 @@ is predicted at::
 
     pi_p = max(min(r_p, s_end + FORM), E_p)
 
-where ``r_p`` is the round part of a regular prediction, which is kept when it
-is earlier (a passed one always is), because the next job can still be a
-regular one. Every later regular placement of an ending patch predicts its
+where ``r_p`` is the round part of a regular or first-job prediction, which
+is kept when it is earlier (a passed one always is), because the next job can
+still be a regular one. Every later regular placement of an ending patch predicts its
 next job the same way, whatever ``P_PERIOD`` is, so the prediction follows
 ``E_p`` up to the final job. The placement of the final job, a flush and a
 halt end the ending state. A round that carries both ``start`` and ``end`` is
@@ -347,17 +351,18 @@ other patches' jobs. That is the price of the deadline.
 
 Rule 4 considers the live predictions. They are ranked by time, ties by patch
 index, the earliest with rank 1, so the passed predictions take the first
-ranks. A prediction of rank ``k`` at time ``pi`` is covered when at least
+ranks. A passed prediction is taken as lying at the placement cycle ``t``. A prediction of rank ``k`` at time ``pi`` is covered when at least
 ``k`` engines other than the one being assigned have ``R_e <= pi``. Every
 eligible engine has ``R_e <= pi``, so with ``n(pi)`` the number of engines
 whose reservation ends by ``pi``, the prediction is uncovered when
 ``k >= n(pi)``. An uncovered prediction needs the engine being assigned, so
 the job placed now may reserve extras only up to that time, and an uncovered
-passed prediction leaves it no extras and no pass. The prediction of the
-patch being placed still counts in the ranks while it lies ahead, but sets no
-limit to its own job. A passed prediction of a patch whose job has entered is
-left out of the ranks, because that job is either the one being placed or
-refuses the extras under rule 3.
+passed prediction leaves it no extras and no pass. The prediction of a patch
+whose job has entered, passed or not, takes no rank and sets no limit,
+because that job is either the one being placed or refuses the extras under
+rule 3. Only the final job's entry from the patch's own end round limits its
+own regular job (rule 4), and every other prediction of the placed patch
+sets no limit to it.
 
 Before its first start round after reset, enable or flush, a patch has no
 prediction, and at the load where the deadline is promised it needs none. A
@@ -459,6 +464,39 @@ next start round or placement after the flush. Stage 1 reads the predictions
 seven cycles ahead of the placement, so the dropped prediction still limits
 the extras of placements made up to 7 cycles after the halt rises, and of none
 later.
+
+Ending patches
+~~~~~~~~~~~~~~
+
+A patch's final job enters at its own ``E_p``, so extras reserved by the
+patch's last regular job can hold back its own final job. When the patch's
+end round leaves the ingress (stamp ``s_end``) while the patch's last placed
+job holds reserved extras or a reserved pass and its ``E_p`` lies after
+``s_end + FORM``, those extras and the pass are revoked as a halted patch's
+are. The condition is a level: an engine is such a candidate while its job is
+the last placed job of an ending patch whose ``E_p`` lies after
+``s_end + FORM``, has reserved extras or the pass, and ``R_e > t + REVOKE``.
+It therefore also takes a regular job placed too soon after the end round for
+rule 4 to see it.
+
+The decision takes the halted patch's path. The candidate flags are registered
+in the cycle after the end round leaves the ingress, the revocation takes
+precedence over a placement and over a waiting job's revocation, and it is
+made in the first settled cycle, 1 to 9 cycles after the round. ``R_e`` is cut
+to ``max(t + REVOKE, g_e + UNLOAD)``, and a reservation that ends within
+``REVOKE + 1`` cycles is kept. ``E_p`` follows the cut, and the final job's
+prediction follows ``E_p``. The patch's credit is not returned. With rule 4's
+limit for the regular jobs placed after the end round, an ending patch's own
+regular job never moves its ``E_p`` past its final job's entry from its
+rounds.
+
+The scheduler's unit test (``make test-fair_sched``) sends the end round while
+the patch's own job holds extras within and after the guaranteed part, with
+``E_p`` at ``s_end + FORM`` and one cycle after it, with the pass alone, and
+with ``R_e`` ``REVOKE`` and ``REVOKE + 1`` cycles after the decision, and
+places a regular job after its end round at the edges of the sixth extra and
+of the pass. On seeds 1 to 3 five of the seven rounds revoked, each decided in the
+cycle after the round, and the placements got 5, 6 and 10 extras and the pass.
 
 Held engines
 ~~~~~~~~~~~~
@@ -562,7 +600,8 @@ than one 17-bit addition or comparison.
        and the candidates to revoke
    * - 3
      - spare time of the chosen job under rule 2, the first uncovered
-       prediction, the patch's ``P_OSD``
+       prediction or the end round's limit of an ending patch's regular job,
+       whichever is earlier, the patch's ``P_OSD``
    * - 4
      - spare time under rule 4 (none under an uncovered passed prediction),
        refilled credit
@@ -632,7 +671,8 @@ registers.
        and the drain pipes of the engines, ``E_p``, predictions and their
        passed flags, ending states, held start rounds, credits and the
        round-robin pointer of the patches, eligibility and the
-       engine choice, and the candidates of a halted patch's revocation
+       engine choice, and the candidates of a halted or ending patch's
+       revocation
 
 In simulation ``fbp_fair_sched_order`` asserts that its order matrix is a
 strict order over the requests it was taken from (irreflexive, antisymmetric
