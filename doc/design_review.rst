@@ -249,3 +249,59 @@ severity, the change made and the test or run that covers it.
      - low
      - A candidate flag is kept beside the rank in each bank entry.
      - ``osd`` unit test (rank writes checked with their keep flags, windows of 127, 128 and 129 candidates). The test runs at the default message width only.
+
+Arrival prediction of first jobs and late rounds
+------------------------------------------------
+
+The amended arrival prediction (first jobs predicted from their start round,
+passed predictions kept and taken as lying at the placement cycle) was
+reviewed before it was built, by playing the scheduling chapter's rules cycle
+by cycle in a timetable script. The script gives the placements, revocations
+and the final record of the aligned final flush exactly as the chapter does,
+and the report's input under the current rule as the report gives them. Under
+the amended rule the report's input and its aligned and 75-cycle variants at
+weights of 63 give no late job, and neither do windows aligned, 75 and 300
+cycles apart and at random offsets with experiments ending one round after a
+window, random weights and rounds that arrive up to 589 cycles late with the
+rounds after them shifted as well. The bound of 2,046 cycles and the 2,672
+cycles of the first job's entry hold as written, and the argument also covers
+reservations made after the start round until its prediction is live. Patches
+of W 2 to 4 beside patches of W 8 gave no late job, although the argument of
+the first job after reset does not cover them. A start round in ``ENDING``,
+credits at the cap and one engine behave as the amendment states. The findings
+below held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - AA1
+     - Shipped build, W 8, C 4, ``P_WEIGHT`` 63, ``ITER`` and ``P_PERIOD`` at reset. Patch 0 sends rounds 0 to 8 at ``T + 600 r`` (``end`` on 8), patches 1 to 7 the same from ``T + 1,780``, and ``s`` is patch 0's round 7. At ``s + 279`` patch 0's first job takes engine 0 with 16 extras, limited by rule 4 to the first jobs predicted at ``s + 2,052``, so ``R_0 = s + 2,032`` and ``E_0 = s + 2,099``. The end round at ``s + 600`` predicts the final job at ``E_0``, but the patch's own prediction sets no limit to its own job. Patches 1 to 4 enter at ``s + 2,052`` and take engines 0 to 3 at ``s + 2,059`` to ``2,086`` without extras. The final job (deadline ``s + 3,000``) enters at ``s + 2,099``, has nothing to revoke and is placed at ``s + 2,785``, and its job end is 361 cycles past the deadline. The current rule fails the same way. Random cases with later starts fail alike by up to 601 cycles.
+     - high
+     - A regular placement also leaves the patch's own next job, taken as a final job of ``W - C + 1`` rounds whose end round follows one round period later, its deadline after the longest wait for an engine: ``t + charge(W, x) + 2 WIND_DOWN + 7 + charge(W, 0) - LOAD_OVERLAP + charge(W - C + 1, 0) + M <= s + P + 2,400``. At W 8, C 4 this is ``t + charge(8, x) <= s + 1,616``, which allows 8 extras at ``s + 279``, keeps the pass (1,149 cycles) and leaves the five extras a job of the staggered full load gets. With this rule the script gave no late job in any case above.
+     - (to be named)
+   * - AA2
+     - Windows 300 cycles apart at full load, W 8, C 4, weights of 63. A job enters at its patch's prediction ``pi`` and is placed at ``pi + 7``, so under the amended rule its own prediction is passed and ranks first. The predictions at ``t + 293``, ``t + 593`` and ``t + 893`` move to ranks 2 to 4, and the last is uncovered. Every job gets one extra instead of five, and a patch with ``P_OSD.enable`` set is refused the pass on every job (``1,149 + 8 > 893``), against the chapter's figure of the pass on every job at that load.
+     - medium
+     - A prediction is dropped when its patch's job enters, since rule 3 then holds an engine for it. A passed prediction then stands only for a job whose round is late.
+     - (to be named)
+   * - AA3
+     - Stamps are 16 bits and compared by the sign of their difference. A patch stops sending in mid-experiment with its prediction ``pi`` passed. From ``pi + 32,768`` the prediction reads as lying 32,768 cycles ahead, ranks last and no longer refuses other patches' extras, and if the round comes then its job meets extras reserved over it, which item 2 of the amendment excludes.
+     - medium
+     - A passed flag per prediction, set when its time is reached and kept until the prediction is dropped, as for passed entries and reservation ends.
+     - (to be named)
+   * - AA4
+     - The report's input with ``P_PERIOD`` 0 (the register's value for an unknown period) or 1,000 on every patch gives no first-job prediction in time. The script then gives the current rule's placements exactly, with revocations at ``s + 1,802`` to ``2,027``, patch 0's final job placed at ``s + 2,547`` and job ends of final jobs up to 297 cycles past their deadlines.
+     - medium
+     - The interface chapter's deadline promise states that ``P_PERIOD`` of every patch is nonzero and no larger than its round period. The Deadline section then matches what the rule can hold.
+     - (to be named)
+   * - AA5
+     - A pinned prediction of rank 1 lies at the placement cycle ``t``. Engine 0 is unloading with ``R_0 = t + 20`` and is assigned as the lowest eligible index, and engine 1 is idle. By the definition one engine other than engine 0 ends by ``t``, so the prediction is covered and extras may be reserved. By the shortcut ``k >= n(pi)`` with ``n(t) = 1`` it is uncovered and no extras are reserved. The shortcut rests on every eligible engine having ``R_e <= pi``, which fails for every ``pi`` within ``LOAD_OVERLAP`` of ``t``, so for every pinned prediction.
+     - low
+     - The chapter gives coverage once, by the definition (engines other than the one being assigned), and the unit test checks placements on an unloading engine with a pinned prediction.
+     - (to be named)
