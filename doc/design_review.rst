@@ -281,7 +281,7 @@ below held.
      - fix
      - covered by
    * - AA1
-     - Shipped build, W 8, C 4, ``P_WEIGHT`` 63, ``ITER`` and ``P_PERIOD`` at reset. Patch 0 sends rounds 0 to 8 at ``T + 600 r`` (``end`` on 8), patches 1 to 7 the same from ``T + 1,780``, and ``s`` is patch 0's round 7. At ``s + 279`` patch 0's first job takes engine 0 with 16 extras, limited by rule 4 to the first jobs predicted at ``s + 2,052``, so ``R_0 = s + 2,032`` and ``E_0 = s + 2,099``. The end round at ``s + 600`` predicts the final job at ``E_0``, but the patch's own prediction sets no limit to its own job. Patches 1 to 4 enter at ``s + 2,052`` and take engines 0 to 3 at ``s + 2,059`` to ``2,086`` without extras. The final job (deadline ``s + 3,000``) enters at ``s + 2,099``, has nothing to revoke and is placed at ``s + 2,785``, and its job end is 361 cycles past the deadline. The current rule fails the same way. Random cases with later starts fail alike by up to 601 cycles.
+     - Shipped build, W 8, C 4, ``P_WEIGHT`` 63, ``ITER`` and ``P_PERIOD`` at reset. Patch 0 sends rounds 0 to 8 at ``T + 600 r`` (``end`` on 8), patches 1 to 7 the same from ``T + 1,780``, and ``s`` is patch 0's round 7. At ``s + 279`` patch 0's first job takes engine 0 with 16 extras, limited by rule 4 to the first jobs predicted at ``s + 2,052``, so ``R_0 = s + 2,032`` and ``E_0 = s + 2,099``. The end round at ``s + 600`` predicts the final job at ``E_0``, but the patch's own prediction sets no limit to its own job. Patches 1 to 4 enter at ``s + 2,052`` and take engines 0 to 3 at ``s + 2,059`` to ``2,086`` without extras. The final job (deadline ``s + 3,000``) enters at ``s + 2,099``, has nothing to revoke and is placed at ``s + 2,785``, and its job end is 361 cycles past the deadline. The current rule fails the same way. Started at other offsets from 0 to 2,995 cycles in steps of 5, patches 1 to 7 give such a late final job at 70 offsets, by up to 601 cycles.
      - high
      - A regular placement also leaves the patch's own next job, taken as a final job of ``W - C + 1`` rounds whose end round follows one round period later, its deadline after the longest wait for an engine: ``t + charge(W, x) + 2 WIND_DOWN + 7 + charge(W, 0) - LOAD_OVERLAP + charge(W - C + 1, 0) + M <= s + P + 2,400``. At W 8, C 4 this is ``t + charge(8, x) <= s + 1,616``, which allows 8 extras at ``s + 279``, keeps the pass (1,149 cycles) and leaves the five extras a job of the staggered full load gets. With this rule the script gave no late job in any case above.
      - (to be named)
