@@ -283,25 +283,25 @@ below held.
    * - AA1
      - Shipped build, W 8, C 4, ``P_WEIGHT`` 63, ``ITER`` and ``P_PERIOD`` at reset. Patch 0 sends rounds 0 to 8 at ``T + 600 r`` (``end`` on 8), patches 1 to 7 the same from ``T + 1,780``, and ``s`` is patch 0's round 7. At ``s + 279`` patch 0's first job takes engine 0 with 16 extras, limited by rule 4 to the first jobs predicted at ``s + 2,052``, so ``R_0 = s + 2,032`` and ``E_0 = s + 2,099``. The end round at ``s + 600`` predicts the final job at ``E_0``, but the patch's own prediction sets no limit to its own job. Patches 1 to 4 enter at ``s + 2,052`` and take engines 0 to 3 at ``s + 2,059`` to ``2,086`` without extras. The final job (deadline ``s + 3,000``) enters at ``s + 2,099``, has nothing to revoke and is placed at ``s + 2,785``, and its job end is 361 cycles past the deadline. The current rule fails the same way. Started at other offsets from 0 to 2,995 cycles in steps of 5, patches 1 to 7 give such a late final job at 70 offsets, by up to 601 cycles.
      - high
-     - A regular placement also leaves the patch's own next job, taken as a final job of ``W - C + 1`` rounds whose end round follows one round period later, its deadline after the longest wait for an engine: ``t + charge(W, x) + 2 WIND_DOWN + 7 + charge(W, 0) - LOAD_OVERLAP + charge(W - C + 1, 0) + M <= s + P + 2,400``. At W 8, C 4 this is ``t + charge(8, x) <= s + 1,616``, which allows 8 extras at ``s + 279``, keeps the pass (1,149 cycles) and leaves the five extras a job of the staggered full load gets. With this rule the script gave no late job in any case above.
-     - (to be named)
+     - The proposed rule was not taken, because it would cost extras on every placement. The end round of a patch revokes its own job's reserved extras and pass when they put its job end after ``s_end + FORM``, and a regular job placed after its end round must end by ``s_end + FORM - WIND_DOWN - M`` (Scheduling chapter, Halted patches and Extra iterations). In this case the cut follows the end round at ``s + 600`` and the final job enters long before the other patches' first jobs.
+     - ``own_extras_before_end``, ``own_extras_after_end`` and ``own_extras_end_unseen`` (``make test-top``), the scheduler's unit test (``make test-fair_sched``), ``test_final_job_after_its_own_extras``, ``test_continuous_load_meets_every_deadline`` and ``test_continuous_load_after_a_long_wait`` (``make test-model``)
    * - AA2
      - Windows 300 cycles apart at full load, W 8, C 4, weights of 63. A job enters at its patch's prediction ``pi`` and is placed at ``pi + 7``, so under the amended rule its own prediction is passed and ranks first. The predictions at ``t + 293``, ``t + 593`` and ``t + 893`` move to ranks 2 to 4, and the last is uncovered. Every job gets one extra instead of five, and a patch with ``P_OSD.enable`` set is refused the pass on every job (``1,149 + 8 > 893``), against the chapter's figure of the pass on every job at that load.
      - medium
-     - A prediction is dropped when its patch's job enters, since rule 3 then holds an engine for it. A passed prediction then stands only for a job whose round is late.
-     - (to be named)
+     - The prediction of the job being placed, and that of a patch whose job has entered, take no rank in rule 4 (Scheduling chapter, Arrival prediction). The prediction itself stays until the placement, so a job that has not entered still holds its engine.
+     - ``test_placed_job_takes_no_rank`` (``make test-model``), ``first_job_extras_staggered`` (``make test-top``)
    * - AA3
      - Stamps are 16 bits and compared by the sign of their difference. A patch stops sending in mid-experiment with its prediction ``pi`` passed. From ``pi + 32,768`` the prediction reads as lying 32,768 cycles ahead, ranks last and no longer refuses other patches' extras, and if the round comes then its job meets extras reserved over it, which item 2 of the amendment excludes.
      - medium
-     - A passed flag per prediction, set when its time is reached and kept until the prediction is dropped, as for passed entries and reservation ends.
-     - (to be named)
+     - Built as proposed: a passed prediction is marked, and the mark stays until the prediction is dropped.
+     - the scheduler's unit test, its long pinned-prediction phase (``make test-fair_sched``)
    * - AA4
      - The report's input with ``P_PERIOD`` 0 (the register's value for an unknown period) or 1,000 on every patch gives no first-job prediction in time. The script then gives the current rule's placements exactly, with revocations at ``s + 1,802`` to ``2,027``, patch 0's final job placed at ``s + 2,547`` and job ends of final jobs up to 297 cycles past their deadlines.
      - medium
-     - The interface chapter's deadline promise states that ``P_PERIOD`` of every patch is nonzero and no larger than its round period. The Deadline section then matches what the rule can hold.
-     - (to be named)
+     - The interface chapter's Deadline paragraph states that every patch's ``P_PERIOD`` is set to its round period. A patch with ``P_PERIOD`` 0 is unpredicted by design, which the revocation tests use.
+     - no test: a condition of the promise. ``revocation_final_jobs`` and ``fault_revocation`` (``make test-top``) run patches with ``P_PERIOD`` 0 on purpose
    * - AA5
      - A pinned prediction of rank 1 lies at the placement cycle ``t``. Engine 0 is unloading with ``R_0 = t + 20`` and is assigned as the lowest eligible index, and engine 1 is idle. By the definition one engine other than engine 0 ends by ``t``, so the prediction is covered and extras may be reserved. By the shortcut ``k >= n(pi)`` with ``n(t) = 1`` it is uncovered and no extras are reserved. The shortcut rests on every eligible engine having ``R_e <= pi``, which fails for every ``pi`` within ``LOAD_OVERLAP`` of ``t``, so for every pinned prediction.
      - low
-     - The chapter gives coverage once, by the definition (engines other than the one being assigned), and the unit test checks placements on an unloading engine with a pinned prediction.
-     - (to be named)
+     - Not changed. The shortcut refuses extras one engine early for a prediction within ``LOAD_OVERLAP`` of ``t`` and never admits them late, so the deadline is kept, and the case is listed in the known issues.
+     - no test

@@ -509,8 +509,9 @@ A record is late when its ``latency`` exceeds 2,400 cycles. A late record is
 delivered with ``late`` set, counted in ``LATE`` and raises the ``late``
 interrupt cause. The block is sized so that no record is late at full load
 (every patch of the shipped configuration receiving one round per
-microsecond and committing at least four rounds a job, ``ITER`` at its reset
-value, any syndrome density) with the frame consumer always ready.
+microsecond and committing at least four rounds a job, ``P_PERIOD`` set to
+that period, ``ITER`` at its reset value, any syndrome density) with the frame
+consumer always ready.
 
 Profile port
 ------------
