@@ -349,36 +349,42 @@ The block is far past 40,000 cells, so it is laid out unit by unit from
 the core and walker at 32 lanes and a 2-round window (`dv/lint/fbp_bp_engine_small.sv`,
 `dv/lint/fbp_graph_walker_small.sv`), because their full size is far past
 what one layout run takes here. Cells include the buffers that layout adds
-and no fill, and area is that of the cells and macros. The units changed in
-this release (`fbp_fair_sched`, `fbp_bp_bank`, `fbp_conv_ctrl`, the two
-reduced engine builds, `fbp_sched_store`, `fbp_csr`, `fbp_commit`,
-`fbp_window_mgr` and `fbp_bp_check_tree`), and `fbp_det_former`, which
-gained assertions only and gave the same figures, were laid out on the release
-tree's RTL. The ingress and the three subnetworks, which did not change, were
-laid out on the tree before it.
+and no fill, and area is that of the cells and macros. Every row was laid out
+on this tree, with `rst_ni` timed as the synchronous input that it is inside
+the top (design chapter, Reset), and every row's corner slacks rest on the
+parasitics extracted from its routed layout (`6_final.spef`), which the
+layout check requires. Recovery and removal are the worst slacks of the
+reset's paths to the asynchronous clears, at WC and BC.
 
-| unit | cells | area (um2) | router DRC | routed nets | WC setup | WC hold | BC setup | BC hold | routed netlist against RTL |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `fbp_syn_ingress` | 9,050 and 1 macro | 1,388.4 | 0 | 8,772 of 8,772 | +123.1 ps | +36.2 ps | +646.7 ps | +4.0 ps | equal |
-| `fbp_fair_sched` | 19,130 | 2,547.9 | 0 | 20,196 of 20,196 | +163.8 ps | +27.0 ps | +520.7 ps | +8.5 ps | equal |
-| `fbp_csr` | 18,232 | 2,361.3 | 0 | 17,971 of 17,971 | +146.9 ps | +24.9 ps | +499.2 ps | +8.9 ps | equal |
-| `fbp_window_mgr` | 114,147 and 9 macros | 16,236.9 | 0 | 111,481 of 111,481 | +232.4 ps | +36.8 ps | +704.1 ps | +6.1 ps | equal |
-| `fbp_conv_ctrl` | 21,554 | 2,585.7 | 0 | 21,115 of 21,115 | +637.7 ps | +22.1 ps | +730.6 ps | +9.2 ps | equal |
-| `fbp_bp_check_tree` | 103,908 | 12,759.5 | 0 | 102,232 of 102,232 | +168.5 ps | +56.4 ps | +668.2 ps | +8.3 ps | equal |
-| `fbp_bp_engine`, 32 lanes, 40 banks, W 2 | 229,453 | 28,696.7 | 0 | 238,868 of 238,868 | +165.8 ps | +45.9 ps | +679.3 ps | +5.1 ps | equal |
-| `fbp_graph_walker`, 32 lanes, W 2 | 230,620 and 64 macros | 45,822.1 | 0 | 225,100 of 225,100 | +295.3 ps | +29.7 ps | +757.8 ps | +2.9 ps | equal |
-| `fbp_det_former` | 126,430 and 65 macros | 37,871.1 | 0 | 124,550 of 124,550 | +99.9 ps | +58.9 ps | +506.0 ps | +7.7 ps | equal |
-| `fbp_sched_store` | 61,325 and 138 macros | 43,713.3 | 0 | 53,047 of 53,047 | +53.1 ps | +50.3 ps | +638.2 ps | +5.2 ps | equal |
-| `fbp_commit` | 84,776 | 10,562.2 | 0 | 82,876 of 82,876 | +179.3 ps | +29.8 ps | +511.2 ps | +8.7 ps | equal |
-| `fbp_eb_job_net` | 22,478 | 2,782.7 | 0 | 22,218 of 22,218 | +735.5 ps | +31.9 ps | +780.7 ps | +9.0 ps | equal |
-| `fbp_eb_result_net` | 23,103 | 2,960.8 | 0 | 22,811 of 22,811 | +605.6 ps | +26.2 ps | +877.1 ps | +7.2 ps | equal |
-| `fbp_eb_table_net` | 24,247 | 3,106.6 | 0 | 23,321 of 23,321 | +808.6 ps | +18.8 ps | +970.7 ps | +8.6 ps | equal |
-| `fbp_bp_bank` | 1,650 | 196.5 | 0 | 1,763 of 1,763 | +250.1 ps | +51.3 ps | +732.3 ps | +8.4 ps | equal |
+| unit | cells | area (um2) | router DRC | routed nets | WC setup | WC hold | BC setup | BC hold | recovery WC, BC | removal WC, BC | routed netlist against RTL |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `fbp_syn_ingress` | 8,945 and 1 macro | 1,377.9 | 0 | 8,667 of 8,667 | +121.4 ps | +44.0 ps | +652.3 ps | +4.5 ps | +1,024.0, +1,074.5 ps | +100.8, +91.9 ps | equal |
+@@FAIR@@
+| `fbp_csr` | 18,109 | 2,375.8 | 0 | 17,842 of 17,842 | +161.6 ps | +24.7 ps | +505.5 ps | +9.2 ps | +857.3, +1,000.3 ps | +131.1, +103.5 ps | equal |
+| `fbp_window_mgr` | 124,239 and 9 macros | 17,003.7 | 0 | 121,786 of 121,786 | +104.2 ps | +39.5 ps | +543.2 ps | +7.5 ps | +522.5, +863.6 ps | +255.4, +143.8 ps | equal |
+| `fbp_conv_ctrl` | 21,315 | 2,572.7 | 0 | 20,874 of 20,874 | +613.5 ps | +19.0 ps | +719.7 ps | +9.4 ps | +1,046.9, +1,090.6 ps | +114.2, +103.1 ps | equal |
+| `fbp_bp_check_tree` | 107,616 | 13,067.5 | 0 | 105,941 of 105,941 | +194.3 ps | +64.8 ps | +677.9 ps | +8.3 ps | +1,071.2, +1,099.9 ps | +113.3, +97.3 ps | equal |
+| `fbp_bp_engine`, 32 lanes, 40 banks, W 2 | 232,480 | 28,960.1 | 0 | 241,896 of 241,896 | +204.9 ps | +49.4 ps | +691.3 ps | +6.3 ps | +347.2, +761.8 ps | +104.5, +80.9 ps | equal |
+| `fbp_graph_walker`, 32 lanes, W 2 | 224,844 and 64 macros | 45,107.2 | 0 | 216,711 of 216,711 | +215.6 ps | +70.2 ps | +721.5 ps | +8.6 ps | +590.4, +887.1 ps | +281.2, +161.4 ps | equal |
+| `fbp_det_former` | 131,332 and 65 macros | 38,865.0 | 0 | 129,618 of 129,618 | +20.6 ps | +43.9 ps | +483.1 ps | +9.1 ps | +686.7, +919.0 ps | +146.8, +100.8 ps | equal |
+| `fbp_sched_store` | 61,953 and 138 macros | 43,719.4 | 0 | 52,708 of 52,708 | +77.1 ps | +71.1 ps | +655.3 ps | +9.1 ps | +386.3, +772.6 ps | +282.8, +167.9 ps | equal |
+| `fbp_commit` | 85,450 | 10,604.2 | 0 | 83,550 of 83,550 | +155.4 ps | +35.9 ps | +509.7 ps | +8.8 ps | +831.7, +989.5 ps | +134.0, +102.2 ps | equal |
+| `fbp_eb_job_net` | 22,160 | 2,725.9 | 0 | 21,900 of 21,900 | +737.4 ps | +29.9 ps | +780.5 ps | +8.8 ps | +979.5, +1,054.4 ps | +103.7, +97.9 ps | equal |
+| `fbp_eb_result_net` | 22,877 | 2,947.4 | 0 | 22,585 of 22,585 | +593.1 ps | +27.8 ps | +896.6 ps | +9.2 ps | +921.8, +1,028.3 ps | +100.1, +98.8 ps | equal |
+| `fbp_eb_table_net` | 24,469 | 3,124.1 | 0 | 23,543 of 23,543 | +800.2 ps | +26.3 ps | +967.8 ps | +8.6 ps | +989.9, +1,055.6 ps | +79.6, +85.0 ps | equal |
+| `fbp_bp_bank` | 1,657 | 196.3 | 0 | 1,770 of 1,770 | +248.3 ps | +47.8 ps | +748.5 ps | +10.0 ps | +1,116.3, +1,114.5 ps | +66.2, +90.8 ps | equal |
 
 Each row is measured by `make pnr SYNTH_TOP=<unit>`, which ends with
-`make pnr-check`, and by `make equiv SYNTH_TOP=<unit>`. Hold repair keeps
+`make pnr-check`, and by `make equiv SYNTH_TOP=<unit>`. The layout check fails
+a row whose slacks were not timed on the extracted parasitics, which has a
+loaded driver without them, a max-slew, max-capacitance or max-fanout
+violator, or no recovery or removal check at a corner. Hold repair keeps
 10 ps in hand on the global routes, and detailed routing then takes up to
-6 ps of it at the BC corner.
+5.5 ps of it at the BC corner. After the hold buffers, slew and capacitance
+are repaired once more, and one more hold pass follows (`pnr/hold_repair.tcl`),
+because the schedule store's first layout of this tree left three max-slew
+violators on hold buffers at register-file write-data pins. No ECO or
+metal-change script is kept.
 
 The accuracy runs use measurement-flip noise only, for the reason given in
 the known issues.
@@ -403,14 +409,14 @@ at this release that file lists no test run and no mutant row.
 - A table fence is acknowledged two cycles after it is accepted, one more than before, because beat writes pass the stage that forms the lane keys.
 - The per-engine packet streams hold about 3,700 flops each, so the window manager has 19,151 flops, and its worst path meets the synthesis estimate by 11 ps (`make synth SYNTH_TOP=fbp_window_mgr`).
 - The job charge has no queue term because the scheduler's settling time keeps grants nine cycles apart, one more than the packet reader's eight cycles a job. The spacing is asserted in every run and proved only to depth 30 (`sched_safety`).
-- Deadlines and isolation are promised only while the frame port takes every record when offered, and the top-level job-end and job-load assertions allow 4,800 cycles after a hold.
+- Deadlines and isolation are promised only while the frame port takes every record when offered and each patch's rounds come at least `FORM` (272) cycles apart (scheduling chapter, Isolation). The top-level job-end assertion holds off for 2,501 cycles after a hold of the frame port, a figure derived in `fbp_top` from the charges and not proved, and the forming assertion checks only rounds that meet that spacing.
 - Top-level test `final_flush` gives one late record: patch 0 sends a W 2, C 1 round every 150 cycles, but its jobs can follow one another only about every 367 cycles (scheduling chapter, Loads above the budget). The interface chapter promises the deadline only at one round per microsecond, and the test checks the late flag rather than the deadline.
 - A request that rises after its deadline has passed goes behind jobs that were already overdue, as the scheduling chapter states.
 - `commit_order` is proved to depth 16 on the reduced package, because its steps grow 1.5 to 2 times each past that depth; its cover reaches a second record of one patch at step 13. With the commit unit in place the exactly-once covers reach the header of a third job but not its transfer; the third transfer is reached only in the window manager's own proof.
 - The unbounded forms of `sched_safety` and `sched_wait` are undecided (`make formal-extra`), so they are claimed to depths 30 and 32. `sched_wait` ties the arrival prediction, flush and halt to zero, and the formal chapter argues from the scheduling chapter, without a proof, that neither lengthens a wait.
 - The order assertions of `fbp_fair_sched_order` (a strict order over valid entries) run in simulation only, so `sched_safety` does not prove them.
 - The scheduler's charge width is derived on the assumption that no extra time exceeds the longest guaranteed time, which holds for the shipped constants but is not asserted.
-- The reduced engine builds laid out (32 lanes, 40 banks) cannot decode the shipped profiles, and their BC hold is thin (+5.1 ps core, +2.9 ps walker). Laid out alone, the walker takes many hold buffers because its tree reaches the registers far later than the ports' 110 ps, so its standalone cell count overstates what it takes in the top.
+- The reduced engine builds laid out (32 lanes, 40 banks) cannot decode the shipped profiles, and their BC hold is thin (+6.3 ps core, +8.6 ps walker). Laid out alone, the walker takes many hold buffers because its tree reaches the registers far later than the ports' 110 ps, so its standalone cell count overstates what it takes in the top.
 - The ports are timed against a virtual clock with a fixed 110 ps latency, while the trees of units laid out alone run from about 114 to 503 ps, so deep-tree units carry extra hold buffers on their port paths. The store's hold repair reached its buffer cap (9,885 buffers, tree 392 to 399 ps) and still closed hold at +5.2 ps.
 - The layout reads copies of the `fakeregfile` abstracts with their M4 power stripes pulled back 0.2 um from the pin edge (`pnr/trim_macro_power.py`), because the originals gave 314 router DRC violations at the pins.
 - The macros have one timing view, which serves both the WC and the BC corner.
@@ -432,7 +438,8 @@ at this release that file lists no test run and no mutant row.
 - The top-level syndrome check covers only the checks of a normal job's committed rounds, because a result carries only those decisions; a final job is covered whole.
 - The data-qubit part of phenomenological noise gives detectors of degree 42 (honeycomb) and 30 to 36 (color code), beyond the check degree of 12, so profiles and accuracy runs use measurement-flip noise only.
 - Min-sum rarely converges when an error lies in the last window slot (honeycomb) or the last four (color code), because mechanisms there share columns inside the window, so most records at realistic error rates carry `failed` and use their whole budget.
-- One patch's packets closer than ten cycles apart can fault it with `SHARE`, a limit stated in the interface chapter.
+- One patch's packets closer than 385 cycles to the patch's packet two before them can fault it with `SHARE` while the other patches' shares are full (interface chapter, Round packets). The 385 cycles rest on the detector former taking at most 24 cycles a round, from its chapter and from runs of the ingress and former alone, not from a proof, and were worked for the shipped eight patches only. No top-level test sends packets at that spacing, and the testbench's ingress model predicts `SHARE` only for packets closer than the seven-cycle minimum.
+- The release of a profile slot in the cycle in which the record of its last round is first offered (interface chapter, Requests that meet) was measured by a run of the default build outside the test list, with the frame port free and held, and is not checked by a test in `make test`.
 - The RAM wrappers' range assertions have no reset qualifier, so a testbench must hold reset before the first clock edge. The reset checks of the frame port, the register port, the elastic buffers, the profile store and the top share one checker (`fbp_reset_check`), which starts after the first clock edge.
 - In the halt case of `fault_revocation` and `flush_revocation`, the `ITER` limit of 20 binds before the 21 extras that rule 2 allows at the 7-beat charge, so the case shows that the dropped prediction is not applied but no longer shows rule 2's bound. Its loop over the window's rounds assumes a window of 8, which every build it runs on has.
 - At the 7-beat charge, patch 2 of `prediction_refuses_extra` has about 350 cycles to spare, so up to four extras for patch 0 would still be on time. The test checks that rule 4 refuses them, and no longer that an extra would make patch 2 late; that needs new stimulus.
