@@ -5,8 +5,10 @@ ordered-statistics pass built and tested as a unit and reserved by the
 scheduler but not yet run in the engine (known issues). One release condition
 is not met: the full-size synthesis estimate misses the 600 MHz clock by
 18 ps (`make synth SYNTH_TOP=fbp_top`), given with its path in the known
-issues. A complete CI run passes in 19 min 26 s and 8,581 CPU s, inside the
-30 minutes and 14,000 CPU s set for it (`make ci`, Time of a CI run).
+issues. The last complete CI run measured, on the tree before the first-job
+predictions, passed in 19 min 26 s and 8,581 CPU s, inside the 30 minutes and
+14,000 CPU s set for it (`make ci`, Time of a CI run). This tree was not run
+through `make ci` whole before it landed (known issues).
 
 Fanning-BPD is a real-time belief-propagation decoder for
 Floquet codes. It decodes up to eight logical patches at once, each running
@@ -41,7 +43,9 @@ on one 600 MHz clock.
   its patch's previous reservation, is dispatched earliest deadline first
   (overdue jobs first, for a wait of any length) and reserves extra
   iterations under an admission test that predicts the other patches' next
-  jobs, final jobs included from the end round. Unpredicted jobs revoke
+  jobs: first jobs from the start round, final jobs from the end round, and a
+  late round's job as due now. A patch's end round revokes its own extras that
+  would hold back its final job. Unpredicted jobs revoke
   reserved extras, those with deadlines close together in one decision, and
   a faulted or flushed patch's extras are revoked within 10 cycles. No
   decision depends on how another patch's jobs converge.
@@ -333,7 +337,7 @@ included, was measured on this tree.
 | `fbp_det_former` | 82,274 | 33,404 | 7,692 | 65 | +13 (`round_beat_i` to `u_select.start_distance_q`) | `make synth SYNTH_TOP=fbp_det_former` |
 | `fbp_syn_ingress` | 5,926 | 1,145 | 1,386 | 1 | +7 (`u_buffer.pend_patch_q` to `u_buffer.inflight_entry_q`) | `make synth SYNTH_TOP=fbp_syn_ingress` |
 | `fbp_window_mgr`, a packet stream per engine | 72,525 | 12,876 | 19,151 | 9 | +11 (`stored_q` to `req_deadline_q`) | `make synth SYNTH_TOP=fbp_window_mgr` |
-| `fbp_fair_sched` | 15,254 | 2,270 | 2,015 | 0 | +30 (`commit_i` to the choice stage's `span_q`) | `make synth SYNTH_TOP=fbp_fair_sched` |
+| `fbp_fair_sched`, with the first-job predictions and the end round's cut and limit | 22,572 | 3,178 | 2,578 | 0 | +28.6 | `make synth SYNTH_TOP=fbp_fair_sched` |
 | `fbp_sched_store` | 16,535 | 40,307 | 2,831 | 138 | +7 (`scan_slot_q` to a term RAM's read enable; as written -7,808, unbuffered nets to macro pins) | `make synth SYNTH_TOP=fbp_sched_store` |
 | `fbp_commit`, a result flit every cycle | 53,506 | 8,027 | 14,909 | 0 | +10 (`stage_select_q` to `record_q`) | `make synth SYNTH_TOP=fbp_commit` |
 | `fbp_csr`, latency event registered | 13,948 | 2,053 | 2,545 | 0 | +1 (port to port, `apb_req_i` to `apb_rsp_o` at the SDC's 400 ps budgets) | `make synth SYNTH_TOP=fbp_csr` |
@@ -390,6 +394,40 @@ The accuracy runs use measurement-flip noise only, for the reason given in
 the known issues.
 
 ## Known issues
+
+- This tree's full `make ci` was not run before it landed. On the final tree
+  the scheduler's unit test, the scheduler proofs, lint, elaboration, the model
+  tests and the top-level tests of the scheduling change were run by their own
+  targets. The full-size synthesis (`make synth SYNTH_TOP=fbp_top`, estimate
+  still -18 ps, latest path now the walker's `slot_valid_o`, 4,245,908 cells),
+  `make gate-reset` and `make gate-top GATE_TEST=one_patch` (8 records, maximum
+  746 cycles) ran on the tree with the first-job predictions but before the end
+  round's cut and limit, and were not repeated on the final scheduler.
+- A patch that stops sending rounds in mid-experiment keeps a passed prediction,
+  taken as due at every placement, until it is ended, halted or flushed, so in
+  that time the placements that its job would need get no extras or pass.
+- No first-job prediction is made before the start round. Extras reserved
+  before it end too early to meet the first job only when `(W - 1) P + FORM`
+  exceeds 2,046 cycles, that is from W 5 at one round per 600 cycles, which the
+  deadline promise's four committed rounds a job gives. Shorter windows are
+  unprotected there.
+- The scheduling chapter's shortcut for the coverage of rule 4 refuses extras
+  one engine early for a prediction within `LOAD_OVERLAP` of the placement
+  (review finding AA5), which is safe for the deadline and not mended.
+- The reference model applies the limit on a regular job after its own end
+  round 9 cycles after the round, the RTL 6, so a job placed 6 to 8 cycles after
+  its own end round is limited in the RTL and not in the model's timetable. No
+  top-level check reads the timetable, so no test sees the difference.
+- A second end round that comes while the patch is still ending replaces the
+  stored end round, so the end round's cut then protects the later entry rather
+  than the old final job's.
+- Removal at the reset's clears is checked unit by unit in layout only; the
+  synthesis tool checks recovery but not removal, and the top is not laid out
+  whole. The constraints tell a top from a unit by its name (`fbp_top`,
+  `fbp_top_*`).
+- `fbp_det_former`'s WC setup slack in layout fell from +99.9 to +20.6 ps on
+  the input path from `round_beat_i` to `u_select.start_distance_q`; it meets,
+  and the cause was not looked into.
 
 Each item is one line and its reason. A failing test listed here is also in
 `dv/known_failures.txt`, so that it runs and is reported without failing CI;
