@@ -363,7 +363,7 @@ reset's paths to the asynchronous clears, at WC and BC.
 | unit | cells | area (um2) | router DRC | routed nets | WC setup | WC hold | BC setup | BC hold | recovery WC, BC | removal WC, BC | routed netlist against RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `fbp_syn_ingress` | 8,945 and 1 macro | 1,377.9 | 0 | 8,667 of 8,667 | +121.4 ps | +44.0 ps | +652.3 ps | +4.5 ps | +1,024.0, +1,074.5 ps | +100.8, +91.9 ps | equal |
-@@FAIR@@
+| `fbp_fair_sched` | 27,911 | 3,558.6 | 0 | 28,913 of 28,913 | +172.1 ps | +27.6 ps | +532.8 ps | +9.0 ps | +763.0, +945.8 ps | +96.3, +91.5 ps | equal |
 | `fbp_csr` | 18,109 | 2,375.8 | 0 | 17,842 of 17,842 | +161.6 ps | +24.7 ps | +505.5 ps | +9.2 ps | +857.3, +1,000.3 ps | +131.1, +103.5 ps | equal |
 | `fbp_window_mgr` | 124,239 and 9 macros | 17,003.7 | 0 | 121,786 of 121,786 | +104.2 ps | +39.5 ps | +543.2 ps | +7.5 ps | +522.5, +863.6 ps | +255.4, +143.8 ps | equal |
 | `fbp_conv_ctrl` | 21,315 | 2,572.7 | 0 | 20,874 of 20,874 | +613.5 ps | +19.0 ps | +719.7 ps | +9.4 ps | +1,046.9, +1,090.6 ps | +114.2, +103.1 ps | equal |
