@@ -4,7 +4,7 @@ Release 1.0, with the engines' datapaths on gated clocks, and the
 ordered-statistics pass built and tested as a unit and reserved by the
 scheduler but not yet run in the engine (known issues). One release condition
 is not met: the full-size synthesis estimate misses the 600 MHz clock by
-18 ps (`make synth SYNTH_TOP=fbp_top`), given with its path in the known
+35 ps (`make synth SYNTH_TOP=fbp_top`), given with its path in the known
 issues. The last complete CI run measured, on the tree before the first-job
 predictions, passed in 19 min 26 s and 8,581 CPU s, inside the 30 minutes and
 14,000 CPU s set for it (`make ci`, Time of a CI run). This tree was not run
@@ -315,15 +315,15 @@ Synthesis at the ASAP7 slow corner against `syn/fbp_top.sdc` (1,667 ps).
 that layout adds, and "as written" times the netlist before any buffering.
 The large negative "as written" figures are unbuffered nets that drive many
 macro pins or the reset net. A unit alone has its ports at the SDC's 400 ps
-input delay, so its border paths are stricter than in the top. The two tops,
-each engine inside the full-size top, `fbp_graph_walker` alone, `fbp_det_former`,
-`fbp_syn_ingress` and the three subnetworks were measured on the tree before
-this release and were not repeated; every other row, the full-size top
-included, was measured on this tree.
+input delay, so its border paths are stricter than in the top. The one-patch
+top, `fbp_graph_walker` alone, `fbp_det_former`, `fbp_syn_ingress` and the
+three subnetworks were measured on the tree before this release and were not
+repeated; every other row, the full-size top and its engines included, was
+measured on this tree.
 
 | unit | cells | area (um2) | flops | macros | estimate (ps) | make target |
 | --- | --- | --- | --- | --- | --- | --- |
-| `fbp_top`, full size, four engines | 4,242,184 | 940,519 | 618,940 | 1,285 | -18 (not met; latest path from the control's `history_q` to the datapath's `history_i`, -17.9, then -14.1 to -14.0 on the same border; the walker's table and tag borders, late in the run before, are no longer among the late paths; as written -7,663, the store check's `term_phase_q` to macro read-address pins) | `make synth SYNTH_TOP=fbp_top SYNTH_THREADS=6` |
+| `fbp_top`, full size, four engines | 4,246,188 | 941,087 | 619,428 | 1,285 | -35 (not met; latest path from the control's `history_q` to the datapath's `history_i` in engine 0, a register and one inverter, -34.5, then -20.9 in engine 2 on the same border, and the walker's `lane_history_o` at -13.6; as written -7,674, the store check's `term_phase_q` to macro read-address pins) | `make synth SYNTH_TOP=fbp_top SYNTH_THREADS=4` |
 | each engine inside it | 977,666 | 207,718 | 138,595 | 268 | | the same |
 | one patch, one engine, W 2, 5-bit messages | 907,950 | 226,784 | 163,968 | 352 | +8 (the commit unit's `stage_select_q` to `record_q`) | `make synth SYNTH_TOP=fbp_top_p1_e1_w2_m5` |
 | `fbp_engine`, alone and flattened, 160 banks | 1,008,164 | | 149,978 | | +9 (latest path from a bank's `gamma_q` through the restart blend to `post_q`; 870,532 cells and +8 with 128 banks) | `make synth-unit SYNTH_TOP=fbp_engine` |
@@ -345,8 +345,10 @@ included, was measured on this tree.
 | `fbp_eb_job_net`, a channel per engine stream | 13,422 | 2,050 | 4,240 | 0 | +285 | `make synth SYNTH_TOP=fbp_eb_job_net` |
 | `fbp_eb_result_net` | 12,873 | 2,160 | 4,447 | 0 | +59 | `make synth SYNTH_TOP=fbp_eb_result_net` |
 
-The full-size run took 23 minutes and 1,611 CPU seconds on four threads,
-with a peak of 12.6 GB, and must run alone on a machine of 24 GB.
+The full-size run of this tree took 6 min 13 s and 723 CPU seconds on four
+threads, and gave the same netlist figures and estimate on six threads. Its
+memory was not measured; an earlier run peaked at 12.6 GB, so it must run
+alone on a machine of 24 GB.
 
 The block is far past 40,000 cells, so it is laid out unit by unit from
 `pnr/config.mk` and `syn/fbp_top.sdc`, and the engine by its own units, with
@@ -439,7 +441,7 @@ at this release that file lists no test run and no mutant row.
 - At the accuracy operating point the pass raises the logical failures instead of lowering them: 580 against 515 (honeycomb) and 1,509 against 935 (color code) out of 3,000 experiments, while floating-point min-sum followed by an unlimited OSD-0 gives 600 and 1,509, so the pass is within 10% of that reference but misses its target of being lower than without it (`make accuracy-osd`). Equal posteriors go to the lowest window index, which places the flips in the committed rounds. M = 128 cuts off 2.4% of the honeycomb windows that the unlimited pass solves, against the 1% allowed, and M = 176 would not. M and R stay at 128 and 384 until the architecture is revised.
 - The walker's issue side has its own clock input (`issue_clk_i`) but stays on the free-running clock. On the gated clock the engine's unit test and vectors pass, but `random_init` fails: in two-state simulation the synchronised reset can start low and never fall, so the gated registers keep their random start while the walker's assertions run on the free clock. The datapath's gated registers keep theirs the same way in that test until the first job initialises them, which no check sees. The share of the engine's flops behind the gate has not been measured with a make target, and the gated engine has not been laid out or proved equal to its RTL.
 - Run by hand on the one-engine build, `profile_swap_isolation` and `swap_phases` fail with a `DET_FULL` fault after latencies pass 5,000 cycles. Both are listed only for the default build, where they pass, and their stimulus is sized for four engines; they were not run on the one-engine build of an earlier tree, so whether that build ever passed them is not known.
-- The full-size `fbp_top` misses the synthesis estimate by 18 ps, after the fourth attempt at its timing (`make synth SYNTH_TOP=fbp_top SYNTH_THREADS=6`, 4,242,184 cells). Registering the walker's table flit, valid and tags at its ports removed the walker's borders from the late paths (-58 ps in the run before). The late paths now cross the kept border between the convergence control and the datapath: from the control's `history_q` to the datapath's `history_i`, -17.9 to -14.0 ps, where the datapath's registers sit behind the clock gate. The synthesis tool gives no slack for a whole path across a kept border, and no flattened run checked it. The changed units were not laid out again and not proved equal after this change.
+- The full-size `fbp_top` misses the synthesis estimate by 35 ps on this tree (`make synth SYNTH_TOP=fbp_top SYNTH_THREADS=4`, 4,246,188 cells, and the same on six threads). Its best figure is -18 ps, on the release tree after the fourth attempt at its timing and on the tree before the scheduler's end-round cut and limit. Registering the walker's table flit, valid and tags at its ports removed the walker's borders from the late paths (-58 ps in the run before). The late paths cross the kept border between the convergence control and the datapath, from the control's `history_q` through one inverter to the datapath's `history_i`, where the datapath's registers sit behind the clock gate: -34.5 ps in engine 0, whose path the estimate starts 47 ps after the clock edge, and -20.9 ps in engine 2. The scheduler change between the -18 and -35 ps runs touches no engine. The synthesis tool gives no slack for a whole path across a kept border, and no flattened run checked it. The engine's units were laid out at reduced size only (Layout), so the full-size engine's border is not timed after layout.
 - The squash reaches the datapath a cycle after a job ends, so the update of that cycle still lands, which can be the first part of a split check of the next iteration. No reported decision, count or flag changes, because the decisions are taken when the job ends and the next job initialises every posterior, but the posteriors of an ended job are then not those of one iteration.
 - When two edges of a split check tie at `min1`, the new messages do not depend on which holds the index, so no test can tell an error in the split index order.
 - The walker stores each lane's bank key and quotient beside its mechanism, so a lane takes 35 bits in the beat tables instead of 22 and the tables' RAM words grow from 44 to 70 bits, which doubles their register-file macros. Doing the mechanism-count mask on the key and quotient would let the mechanism field go.
