@@ -268,13 +268,21 @@ class FirstJobTest(unittest.TestCase):
 
     def test_continuous_load_after_a_long_wait(self):
         # the last regular job is placed after its own end round is seen, so without the limit of
-        # its own final job it takes extras up to its deadline, and the final job enters late and
-        # finds every engine with guaranteed work
+        # its own final job it takes extras up to its deadline and the end round's revocation
+        # takes them back, and without either the final job enters late and finds every engine
+        # with guaranteed work
         for seed, aligned in ((604, True), (253, False), (234, True), (360, True), (360, False)):
             weights, rounds = continuous_load(seed, aligned)
             jobs = timetable.Timetable(4, weights=weights).play(rounds)
             self.assertLessEqual(max(latency(job) for job in jobs), 2400, f"seed {seed}")
+            revoked = sum(job.revoked is not None for job in jobs)
+            jobs = timetable.Timetable(4, weights=weights, revoke_own_extras=False).play(rounds)
+            self.assertLessEqual(max(latency(job) for job in jobs), 2400, f"seed {seed}")
             jobs = timetable.Timetable(4, weights=weights, limit_to_own_end=False).play(rounds)
+            self.assertLessEqual(max(latency(job) for job in jobs), 2400, f"seed {seed}")
+            self.assertGreater(sum(job.revoked is not None for job in jobs), revoked, f"seed {seed}")
+            jobs = timetable.Timetable(4, weights=weights, limit_to_own_end=False,
+                                       revoke_own_extras=False).play(rounds)
             self.assertGreater(max(latency(job) for job in jobs), 2400, f"seed {seed}")
 
     def test_regular_job_leaves_its_final_job_free(self):
@@ -299,13 +307,49 @@ class FirstJobTest(unittest.TestCase):
         self.assertEqual(regular.extra, 0)
         self.assertEqual(final.entry, final.stamp + CHAPTER_FORM)
 
-        # without the limit the job takes every extra its credit allows, and the final job enters
-        # at its job end
+        # without the limit the job takes every extra its headroom allows, and the end round's
+        # revocation cuts it to its guaranteed part in the first settled cycle
         regular, final = placed(26, limit_to_own_end=False)
+        self.assertEqual(regular.extra, 30)
+        self.assertEqual(regular.revoked, regular.placed + 9)
+        self.assertEqual(regular.job_end, regular.placed + chapter_charge(2, 2) + CHAPTER_WIND_DOWN)
+        self.assertEqual(final.entry, final.stamp + CHAPTER_FORM)
+
+        # without the revocation as well the final job enters at the uncut job end
+        regular, final = placed(26, limit_to_own_end=False, revoke_own_extras=False)
         self.assertEqual(regular.extra, 30)
         self.assertIsNone(regular.revoked)
         self.assertEqual(final.entry, regular.job_end)
         self.assertGreater(final.entry, final.stamp + CHAPTER_FORM)
+
+    def test_end_round_limits_from_six_cycles_after_the_ingress(self):
+        # a regular job of W = 2 at G = 2 placed alone at 1,279, with its patch's end round leaving
+        # the ingress 4 to 10 cycles before, 5 cycles after its stamp. Rule 4's limit of its own
+        # final job applies from 6 cycles after the round leaves the ingress. A job placed sooner
+        # takes every extra of its headroom, and the end round's revocation cuts it in the first
+        # settled cycle.
+        placed_at = 1000 + CHAPTER_FORM + 7
+        guaranteed_end = placed_at + CHAPTER_LOAD + 2 * chapter_slots(2) + timetable.PIPE_DEPTH
+        for after in range(4, 11):
+            left = placed_at - after
+            end_stamp = left - 5
+            jobs = [timetable.TimedJob(0, 1000, 2, 1, False), timetable.TimedJob(0, end_stamp, 2, 2, True)]
+            timetable.Timetable(1, guaranteed=2, weights={0: 63}).run(jobs)
+            regular, final = jobs
+            self.assertEqual(regular.placed, placed_at)
+            room = end_stamp + CHAPTER_FORM - CHAPTER_WIND_DOWN - CHAPTER_MARGIN - placed_at - \
+                chapter_charge(2, 2)
+            limited = after >= 6
+            expected = min(chapter_extras(room, 2), 30) if limited else 30
+            self.assertEqual(regular.extra, expected, f"{after} cycles")
+            if limited:
+                self.assertIsNone(regular.revoked, f"{after} cycles")
+                self.assertLessEqual(regular.job_end + CHAPTER_MARGIN, end_stamp + CHAPTER_FORM)
+            else:
+                self.assertEqual(regular.revoked, placed_at + 9, f"{after} cycles")
+                self.assertEqual(regular.job_end, max(placed_at + 9 + CHAPTER_REVOKE, guaranteed_end +
+                                                      CHAPTER_UNLOAD) + CHAPTER_WIND_DOWN)
+            self.assertEqual(final.entry, end_stamp + CHAPTER_FORM, f"{after} cycles")
 
     def test_placed_job_takes_no_rank(self):
         # the passed prediction of the patch being placed is that job itself, and counting it in

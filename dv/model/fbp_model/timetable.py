@@ -140,8 +140,10 @@ class Timetable:
     reader and the charge has no queue term. Record times use beats per round of the profile in
     the engine and a fixed wind-down, so they are an estimate. The placements, extras and
     revocations follow the scheduling chapter, except that no engine is ever held. A halted patch's
-    revocation is flagged one cycle after the halt, and an end round's revocation of its own patch's
-    extras one cycle after the round leaves the ingress.
+    revocation is flagged one cycle after the halt. An end round is registered one cycle after it
+    leaves the ingress. From then until the final job is placed, the patch's last job is revoked
+    whenever it holds the final job back, and a regular job of the patch placed latency - 1 or
+    more cycles after the round leaves the ingress ends before the final job enters.
     """
     engines: int
     guaranteed: int = 12
@@ -218,10 +220,10 @@ class Timetable:
         if self.predict_starts:
             events += [(stamp + END_LIVE + self.latency, 1, p, stamp, False) for p, stamp in starts]
         events.sort()
-        # end rounds by the cycle their revocation flags are registered
-        ends = sorted((job.stamp + INGRESS + 1, job.patch, job.stamp) for job in jobs if job.final) \
-            if self.revoke_own_extras else []
-        # end round part of each flagged patch, and each patch's last placed job
+        # end rounds by the cycle they are registered
+        ends = sorted((job.stamp + INGRESS + 1, job.patch, job.stamp) for job in jobs if job.final)
+        # end round part of each registered end round, with the first placement whose stage 3
+        # reads it, and each patch's last placed job
         flagged = {}
         last = {}
         heads = {p: 0 for p in queues}
@@ -255,7 +257,8 @@ class Timetable:
 
         def held_back(job):
             p = job.patch
-            return p in flagged and last.get(p) is job and job_end[p] > flagged[p]
+            return self.revoke_own_extras and p in flagged and last.get(p) is job and \
+                job_end[p] > flagged[p][0]
 
         def release(t):
             # a halted patch's job gives up its extras, but keeps its guaranteed iterations, and so
@@ -271,9 +274,7 @@ class Timetable:
                 job_end[job.patch] = job.job_end = reserve[e] + WIND_DOWN
                 job.revoked = t
                 self.finish(job)
-                flagged.pop(job.patch, None)
                 return True
-            flagged.clear()
             return False
 
         def urgent(job, t):
@@ -288,7 +289,7 @@ class Timetable:
             while ends and ends[0][0] <= t:
                 _, p, stamp = ends.pop(0)
                 if not halted(p, t):
-                    flagged[p] = stamp + FORM
+                    flagged[p] = (stamp + FORM, stamp + INGRESS + self.latency - 1)
             while events and events[0][0] <= t:
                 _, kind, p, stamp, single = events.pop(0)
                 if halted(p, t):
@@ -311,6 +312,9 @@ class Timetable:
             for p in list(ending):
                 if halted(p, t):
                     del ending[p]
+            for p in list(flagged):
+                if halted(p, t):
+                    del flagged[p]
             for p in list(kept) + list(kept_end):
                 if halted(p, t):
                     kept.pop(p, None)
@@ -338,7 +342,10 @@ class Timetable:
                 engine = eligible[0]
                 entered = sum(1 for p in queues if head(p) is not None and head(p).entry is not None
                               and head(p).entry < t)
-                own_end = ending.get(job.patch) if not job.final and self.limit_to_own_end else None
+                own_end = None
+                if not job.final and self.limit_to_own_end and job.patch in flagged and \
+                        flagged[job.patch][1] <= t:
+                    own_end = flagged[job.patch][0]
                 extra, osd = self.extra(job, t, engine, reserve, credit, live(t), entered > 1, own_end)
                 spent = extra + (osd_credit(job.window) if osd else 0)
                 credit[job.patch] = min(CREDIT_CAP, credit[job.patch] + self.weights.get(job.patch, 0)) - spent
@@ -354,6 +361,7 @@ class Timetable:
                 period = self.periods.get(job.patch, 600)
                 if job.final:
                     ending.pop(job.patch, None)
+                    flagged.pop(job.patch, None)
                     # an experiment that began while ending is predicted from this placement
                     first = self.first_round(job.patch, kept.pop(job.patch)) if job.patch in kept else None
                     if job.patch in kept_end:
