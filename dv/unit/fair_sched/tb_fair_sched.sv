@@ -226,6 +226,7 @@ module tb_fair_sched;
   bit waiting[P];
   bit ending[P];
   int end_round[P];
+  int end_round_at[P];
   int engine_of_patch[P];
   bit start_held[P];
   int start_round[P];
@@ -270,7 +271,10 @@ module tb_fair_sched;
   // The first uncovered prediction of another patch at cycle t, NEVER if none. A prediction at
   // or before t stays live and lies at t, ahead of every later one. That of the placed patch is
   // its own job and takes no rank. A regular job of an ending patch must also leave its final
-  // job's entry free, so its limit is WIND_DOWN before the end round's entry at the latest.
+  // job's entry free, so its limit is WIND_DOWN before the end round's entry at the latest, from
+  // OWN_LIMIT_AGE cycles after the end round leaves the ingress.
+  localparam int OWN_LIMIT_AGE = 6;
+
   int limit_patch;
 
   function automatic int rule4_limit(int t, int placed, bit regular_job);
@@ -302,7 +306,8 @@ module tb_fair_sched;
         limit_patch = p;
       end
     end
-    if (regular_job && ending[placed] && end_round[placed] - int'(WIND_DOWN) < limit) begin
+    if (regular_job && ending[placed] && t >= end_round_at[placed] + OWN_LIMIT_AGE &&
+        end_round[placed] - int'(WIND_DOWN) < limit) begin
       limit = end_round[placed] - int'(WIND_DOWN);
       limit_patch = placed;
     end
@@ -364,6 +369,7 @@ module tb_fair_sched;
     first_kind[p] = 1'b0;
     ending[p] = 1'b1;
     end_round[p] = round_part;
+    end_round_at[p] = t;
     end_seen_at = t;
   endtask
 
@@ -1804,6 +1810,8 @@ module tb_fair_sched;
   // Patch 0 is placed alone with extras, or with the pass and no extras, and ends its experiment
   // afterwards. The engine's timetable of that placement is kept for the end round.
   localparam int OWN_LATENCY = 7;
+  // placements and revocations are at least this far apart
+  localparam int SETTLE_GAP = 9;
 
   int own_placed;
   int own_reserved;
@@ -2012,6 +2020,113 @@ module tb_fair_sched;
     if (extra != 0 || unlimited == 0)
       $fatal(1, "own limit: %0d extras after the end round, %0d without it", extra, unlimited);
     $display("own limit: 5, 6, 10 and the pass at the edges of the final entry, none after an end round 45 cycles before the placement");
+  endtask
+
+  // Patch 0's regular job is placed alone a given number of cycles after its end round leaves the
+  // ingress. From OWN_LIMIT_AGE cycles on, rule 4 leaves room for five extras before the final
+  // job's entry. A job placed sooner takes every extra of its headroom, and the end round's
+  // revocation cuts it to its guaranteed part in the first settled cycle after the placement.
+  task automatic own_edge_phase(int after);
+    string phase;
+    int entry_cycle;
+    int event_at;
+    int expected_at;
+    int limit;
+    int end_stamp;
+    int deadline;
+    int placed_at;
+    int placed_extra;
+    int expected;
+    int expected_end;
+    int revoked_at;
+    bit limited;
+    bit expect_cut;
+
+    phase = $sformatf("own limit, placed %0d cycles after the end round", after);
+    phase_reset();
+    guaranteed = iter_t'(4);
+    maximum = iter_t'(36);
+    for (int p = 0; p < P; p++) begin
+      weight[p] = iter_t'((p == 0) ? 30 : 0);
+      commit[p] = window_t'(1);
+      window_rounds[p] = window_t'(2);
+      period[p] = '0;
+    end
+    osd_enable = '0;
+    osd_extras = '0;
+    phase_idle = '0;
+    phase_take = '1;
+
+    entry_cycle = cycle + 20;
+    expected_at = entry_cycle + OWN_LATENCY;
+    event_at = expected_at - after;
+    limit = expected_at + charge(2, 0) + MARGIN + extra_cycles(2, 6) - 1;
+    end_stamp = limit + int'(WIND_DOWN) - FORM;
+    deadline = entry_cycle - FORM + int'(DEADLINE_CYCLES);
+    limited = after >= OWN_LIMIT_AGE;
+
+    // the end round and the request in their own cycles, whichever comes first
+    placed_at = -1;
+    while (placed_at < 0) begin
+      if (cycle > expected_at + 2) $fatal(1, "cycle %0d: %s: no placement", cycle, phase);
+      if (cycle == event_at) begin
+        round_event = '0;
+        round_event.last_round = 1'b1;
+        round_event.patch = patch_t'(0);
+        round_event.stamp = stamp_t'(stamp_of(end_stamp));
+      end
+      if (cycle == entry_cycle) begin
+        phase_request[0] = timed_job(deadline, 2, 1'b0);
+        phase_request[0].valid = 1'b1;
+      end
+      free_cycle(phase);
+      round_event = '0;
+      if (free_revoked != '0) $fatal(1, "cycle %0d: %s: revocation %b", cycle, phase, free_revoked);
+      if (free_patch >= 0) placed_at = cycle - 1;
+    end
+    free_extra = -1;
+    free_cycle(phase);
+    placed_extra = free_extra;
+    if (free_patch != -1 || free_engine != 0 || placed_at != expected_at)
+      $fatal(1, "%s: engine %0d placed at %0d, expected engine 0 at %0d", phase, free_engine,
+             placed_at, expected_at);
+    expected = expected_alone(placed_at, deadline, limited ? limit : NEVER);
+    if (placed_extra != expected)
+      $fatal(1, "%s: %0d extras, the end round stamped %0d gives %0d", phase, placed_extra,
+             end_stamp, expected);
+
+    // a job end past the final entry is cut in the first settled cycle, and the pulse follows
+    expect_cut = placed_at + charge(2, expected) + int'(WIND_DOWN) > end_stamp + FORM;
+    if (expect_cut == limited)
+      $fatal(1, "%s: the stimulus gives a job end %0s the final entry", phase,
+             expect_cut ? "past" : "before");
+    expected_end = expect_cut ? later(placed_at + SETTLE_GAP + REVOKE, placed_at + charge(2, 0)) +
+        int'(WIND_DOWN) : placed_at + charge(2, expected) + int'(WIND_DOWN);
+    revoked_at = -1;
+    while (!due[0][0]) begin
+      if (cycle > placed_at + charge(2, expected) + int'(WIND_DOWN) + 2)
+        $fatal(1, "cycle %0d: %s: no job end", cycle, phase);
+      free_cycle(phase);
+      if (free_patch >= 0) $fatal(1, "cycle %0d: %s: placement of patch %0d", cycle, phase, free_patch);
+      if (free_revoked != '0) begin
+        if (free_revoked != E'(1) || revoked_at >= 0)
+          $fatal(1, "cycle %0d: %s: revocation %b", cycle, phase, free_revoked);
+        revoked_at = cycle - 1;
+      end
+    end
+    if ((revoked_at >= 0) != expect_cut || (expect_cut && revoked_at != placed_at + SETTLE_GAP + 1) ||
+        cycle < expected_end || cycle > expected_end + 2)
+      $fatal(1, "%s: placed at %0d with %0d extras, revoke at %0d, job end at %0d, expected %0s and job end %0d",
+             phase, placed_at, placed_extra, revoked_at, cycle,
+             expect_cut ? $sformatf("a revoke at %0d", placed_at + SETTLE_GAP + 1) : "none",
+             expected_end);
+    if (trace) $display("%s: %0d extras, revoke at %0d", phase, placed_extra, revoked_at);
+  endtask
+
+  // placements from 4 to 10 cycles after the end round leaves the ingress
+  task automatic own_edge_phases();
+    for (int after = 4; after <= 10; after++) own_edge_phase(after);
+    $display("own limit edges: placements 4 and 5 cycles after the end round revoked in the first settled cycle, 6 to 10 limited to 5 extras");
   endtask
 
   // ITER.guaranteed rises from 4 to 5 a few cycles after a job enters, around its placement
@@ -2348,7 +2463,6 @@ module tb_fair_sched;
   // meets its deadline.
   localparam int FINAL_DEADLINE = DEADLINE_CYCLES + ROUND_PERIOD;
   localparam int ALIGNED_GUARANTEED = 12;
-  localparam int SETTLE_GAP = 9;
   localparam int STAGE_AGE = 7;
 
   // Placements of the scheduling chapter's budget, from the aligned round: the first wave as the
@@ -2854,6 +2968,7 @@ module tb_fair_sched;
       predicted[p] = 1'b0;
       waiting[p] = 1'b0;
       ending[p] = 1'b0;
+      end_round_at[p] = -1000;
       start_held[p] = 1'b0;
       first_kind[p] = 1'b0;
       for (int run = 0; run < RUNS; run++) begin
@@ -3135,6 +3250,7 @@ module tb_fair_sched;
     end
     own_extras_phases();
     own_limit_phases();
+    own_edge_phases();
     for (int offset = 0; offset <= 9; offset++) guaranteed_change_phase(offset);
     $display("ITER change: sent iterations match the charge around a placement");
     begin
