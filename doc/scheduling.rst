@@ -183,9 +183,9 @@ the largest value for which all of the following hold.
    margin ``M = 8`` cycles.
 #. No other job is waiting at ``t``.
 #. ``t + charge(W, x) + M`` is no later than the first uncovered prediction
-   (see Arrival prediction). For a regular job of a patch whose end round has
-   been seen, the limit is the earlier of that prediction and
-   ``s_end + FORM - WIND_DOWN``, so that
+   (see Arrival prediction). For a regular job placed six or more cycles after
+   its patch's end round left the ingress (see Ending patches), the limit is
+   the earlier of that prediction and ``s_end + FORM - WIND_DOWN``, so that
    ``t + charge(W, x) + WIND_DOWN + M <= s_end + FORM`` and the job ends
    before its own final job enters. Without an uncovered prediction and
    without that end round this rule sets no limit.
@@ -476,8 +476,6 @@ job holds reserved extras or a reserved pass and its ``E_p`` lies after
 are. The condition is a level: an engine is such a candidate while its job is
 the last placed job of an ending patch whose ``E_p`` lies after
 ``s_end + FORM``, has reserved extras or the pass, and ``R_e > t + REVOKE``.
-It therefore also takes a regular job placed too soon after the end round for
-rule 4 to see it.
 
 The decision takes the halted patch's path. The candidate flags are registered
 in the cycle after the end round leaves the ingress, the revocation takes
@@ -485,18 +483,36 @@ precedence over a placement and over a waiting job's revocation, and it is
 made in the first settled cycle, 1 to 9 cycles after the round. ``R_e`` is cut
 to ``max(t + REVOKE, g_e + UNLOAD)``, and a reservation that ends within
 ``REVOKE + 1`` cycles is kept. ``E_p`` follows the cut, and the final job's
-prediction follows ``E_p``. The patch's credit is not returned. With rule 4's
-limit for the regular jobs placed after the end round, an ending patch's own
-regular job never moves its ``E_p`` past its final job's entry from its
-rounds.
+prediction follows ``E_p``. The patch's credit is not returned.
+
+The end round sets its patch's ending state in the cycle after it leaves the
+ingress, and stage 3 reads that state five cycles before a placement, which
+gives the six cycles of rule 4. The final job's prediction reaches the
+placements three cycles later, because stage 1 reads it seven cycles before a
+placement, so the limit never applies later than the prediction. A regular job
+placed in the five cycles before the limit applies reserves extras as if its
+patch were not ending. When its ``E_p`` then lies after ``s_end + FORM``, the
+job is a candidate of the level condition above, and its extras and pass are
+revoked in the first settled cycle after its placement, nine cycles later, or
+one settling time later for each halted or ending candidate that goes first.
+Its guaranteed part has not ended by then, so the engine runs none of the
+revoked extras. With the limit and this revocation together, no extra or pass
+of an ending patch's own regular job holds back its final job.
 
 The scheduler's unit test (``make test-fair_sched``) sends the end round while
 the patch's own job holds extras within and after the guaranteed part, with
 ``E_p`` at ``s_end + FORM`` and one cycle after it, with the pass alone, and
-with ``R_e`` ``REVOKE`` and ``REVOKE + 1`` cycles after the decision, and
+with ``R_e`` ``REVOKE`` and ``REVOKE + 1`` cycles after the decision. It
 places a regular job after its end round at the edges of the sixth extra and
-of the pass. On seeds 1 to 3 five of the seven rounds revoked, each decided in the
-cycle after the round, and the placements got 5, 6 and 10 extras and the pass.
+of the pass, and places one 4 to 10 cycles after the round leaves the ingress,
+with room for five extras before the final job's entry. On seeds 1 to 3 five
+of the seven rounds revoked, each decided in the cycle after the round, and
+the placements at the edges got 5, 6 and 10 extras and the pass. The
+placements 4 and 5 cycles after the round got all 30 extras of their credit,
+revoked in the decision nine cycles after the placement, and those 6 to 10
+cycles after it got five extras and kept them. The model's test
+``test_end_round_limits_from_six_cycles_after_the_ingress``
+(``make test-model``) checks the same seven cycles.
 
 Held engines
 ~~~~~~~~~~~~
