@@ -414,10 +414,6 @@ the known issues.
 - The scheduling chapter's shortcut for the coverage of rule 4 refuses extras
   one engine early for a prediction within `LOAD_OVERLAP` of the placement
   (review finding AA5), which is safe for the deadline and not mended.
-- The reference model applies the limit on a regular job after its own end
-  round 9 cycles after the round, the RTL 6, so a job placed 6 to 8 cycles after
-  its own end round is limited in the RTL and not in the model's timetable. No
-  top-level check reads the timetable, so no test sees the difference.
 - A second end round that comes while the patch is still ending replaces the
   stored end round, so the end round's cut then protects the later entry rather
   than the old final job's.
