@@ -29,12 +29,15 @@ module fbp_tb_axi_master
     logic [7:0]            len;
     logic [2:0]            size;
     logic [1:0]            burst;
+    longint                due;
   } address_t;
 
   typedef struct {
     logic [AXI_DATA_W-1:0]   data;
     logic [AXI_DATA_W/8-1:0] strb;
     logic                    last;
+    int unsigned             burst;
+    bit                      after_address;
   } beat_t;
 
   typedef struct {
@@ -55,6 +58,11 @@ module fbp_tb_axi_master
   int unsigned issued = 0;
   int unsigned answered = 0;
   int unsigned errors_seen = 0;
+
+  // cycles counted at the falling edges, as tb_top counts them, and the cycle in which each
+  // burst's address was accepted
+  longint now = 0;
+  longint aw_taken[$];
 
   bit trace = 0;
   bit aw_fire = 0;
@@ -81,7 +89,8 @@ module fbp_tb_axi_master
   // queue one burst, its beats and its expected response
   task automatic burst_full(input logic [AXI_ADDR_W-1:0] addr, input logic [AXI_DATA_W-1:0] data[$],
                             input logic [AXI_DATA_W/8-1:0] strb[$], input int resp,
-                            input string what, input logic [2:0] size, input logic [1:0] kind);
+                            input string what, input logic [2:0] size, input logic [1:0] kind,
+                            input longint due = 0);
     address_t  a;
     response_t r;
     a.id = 4'(rng_next());
@@ -89,12 +98,15 @@ module fbp_tb_axi_master
     a.len = 8'(data.size() - 1);
     a.size = size;
     a.burst = kind;
+    a.due = due;
     aw_queue.push_back(a);
     foreach (data[k]) begin
       beat_t b;
       b.data = data[k];
       b.strb = strb[k];
       b.last = (k == data.size() - 1);
+      b.burst = issued;
+      b.after_address = due != 0;
       w_queue.push_back(b);
     end
     r.id   = a.id;
@@ -109,6 +121,15 @@ module fbp_tb_axi_master
     logic [AXI_DATA_W/8-1:0] strb[$];
     foreach (data[k]) strb.push_back('1);
     burst_full(addr, data, strb, resp, what, 3'd3, AXI_BURST_INCR);
+  endtask
+
+  // The address is held back until cycle due and then offered, so that it is accepted in that
+  // cycle when awready is high. Its beats follow the accepted address.
+  task automatic burst_at(input logic [AXI_ADDR_W-1:0] addr, input logic [AXI_DATA_W-1:0] data[$],
+                          input int resp, input string what, input longint due);
+    logic [AXI_DATA_W/8-1:0] strb[$];
+    foreach (data[k]) strb.push_back('1);
+    burst_full(addr, data, strb, resp, what, 3'd3, AXI_BURST_INCR, due);
   endtask
 
   task automatic wait_idle(input int unsigned limit = 200000);
@@ -126,6 +147,8 @@ module fbp_tb_axi_master
     aw_queue.delete();
     w_queue.delete();
     b_queue.delete();
+    b_log.delete();
+    aw_taken.delete();
     issued = 0;
     answered = 0;
     awvalid_o = 1'b0;
@@ -139,6 +162,7 @@ module fbp_tb_axi_master
     trace = $test$plusargs("axi_trace");
     forever begin
       @(negedge clk_i);
+      now++;
       if (trace && aw_fire)
         $display("[%0t] axi: aw id %0h addr %08h len %0d", $time, awid_o, awaddr_o, awlen_o);
       if (trace && w_fire)
@@ -147,6 +171,7 @@ module fbp_tb_axi_master
 
       // transfers of the last edge
       if (aw_fire) begin
+        aw_taken.push_back(now - 1);
         void'(aw_queue.pop_front());
         awvalid_o = 1'b0;
         aw_wait   = rng_range(0, aw_gap_max);
@@ -170,7 +195,7 @@ module fbp_tb_axi_master
       // drive
       if (!awvalid_o && aw_queue.size() != 0) begin
         if (aw_wait != 0) aw_wait--;
-        else begin
+        else if (now >= aw_queue[0].due) begin
           awvalid_o = 1'b1;
           awid_o = aw_queue[0].id;
           awaddr_o = aw_queue[0].addr;
@@ -179,7 +204,9 @@ module fbp_tb_axi_master
           awburst_o = aw_queue[0].burst;
         end
       end
-      if (!wvalid_o && w_queue.size() != 0 && !rng_percent(w_gap_percent)) begin
+      if (!wvalid_o && w_queue.size() != 0 &&
+          (!w_queue[0].after_address || aw_taken.size() > w_queue[0].burst) &&
+          !rng_percent(w_gap_percent)) begin
         wvalid_o = 1'b1;
         wdata_o  = w_queue[0].data;
         wstrb_o  = w_queue[0].strb;

@@ -152,6 +152,7 @@ package fbp_tb_pkg;
   bit header_next = 0;
   int unsigned header_next_patch = 0;
   int unsigned header_next_epoch = 0;
+  int unsigned header_next_start = 0;
   int unsigned result_headers[MAX_PATCHES];
 
   // xorshift generator, so that a seed gives the same stimulus in every simulator

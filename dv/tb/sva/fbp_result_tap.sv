@@ -23,6 +23,7 @@ module fbp_result_tap
       header_next = rst_ni && valid_i && ready_i && !in_packet;
       header_next_patch = int'(header.patch);
       header_next_epoch = int'(header.epoch);
+      header_next_start = int'(header.window_start);
       if (!rst_ni) begin
         in_packet = 0;
       end else if (valid_i && ready_i) begin
