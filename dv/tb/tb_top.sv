@@ -21,6 +21,7 @@ module tb_top;
   };
   localparam int unsigned Patches = CFG.patches;
   localparam int unsigned Guaranteed = 12;
+  localparam int unsigned MaximumIterations = 32;
   localparam int unsigned IterDefault = 32'h0000_200C;
   localparam int unsigned ResetQuietEdges = 2;
 

@@ -1,7 +1,3 @@
-localparam int unsigned MaximumIterations = 32;
-localparam int unsigned GuaranteedSlots = Guaranteed * iteration_slots(WINDOW);
-localparam int unsigned RegularCharge = charge(WINDOW);
-
 // Cycles from the port event to the halt. The interface fixes none, so this is the testbench's
 // allowance for the register write or the ingress check to reach the patch state.
 localparam int unsigned HaltAllowance = 4;
@@ -93,6 +89,8 @@ task automatic test_flush_revocation();
   longint earliest;
   longint offered;
   int unsigned bound;
+  int unsigned window;
+  int unsigned commit;
   logic [31:0] stale;
   logic [31:0] control;
   int unsigned beats = 0;
@@ -111,8 +109,10 @@ task automatic test_flush_revocation();
   check_all_patches();
   report_latency(0);
   plain = u_sb.observed[1];
+  window = setting[0].window;
+  commit = setting[0].commit;
 
-  // the flush is written once round 8 of patch 0 has arrived
+  // the flush is written once the round after patch 0's first window has arrived
   bring_up(1);
   u_consumer.ready_percent = 100;
   load_scenario("fault_revocation");
@@ -121,9 +121,9 @@ task automatic test_flush_revocation();
   set_unpredicted_period(1, Period);
   u_source.begin_stream(0, Lead0);
   u_source.begin_stream(1, Lead1);
-  wait_sent(0, 9);
+  wait_sent(0, window + 1);
   u_source.stop_stream(0);
-  reg_write(patch_reg(0, P_CTRL), p_ctrl_value(1, 8, 4, 1));
+  reg_write(patch_reg(0, P_CTRL), p_ctrl_value(1, window, commit, 1));
   flushed = u_sb.halt_time[0];
   do reg_read(patch_reg(0, P_CTRL), control); while (control[16]);
   forget_first_experiment(0);
@@ -152,20 +152,21 @@ task automatic test_flush_revocation();
   // bounds. The reservation is cut to REVOKE cycles after the revocation, or to the guaranteed end
   // and the unload when that is later. Patch 1 is placed within 9 cycles of the free engine and
   // its record follows within its charge and the wind-down.
-  stamp0 = window_stamp(0, 0, (Start0 + 7) & 16'hFFFF);
-  stamp1 = window_stamp(1, 0, (Start1 + 7) & 16'hFFFF);
-  guaranteed_end = stamp0 + FORM_ALLOWANCE + 16 + CHARGE_LOAD + GuaranteedSlots + PIPE_DEPTH;
+  stamp0 = window_stamp(0, 0, (Start0 + window - 1) & 16'hFFFF);
+  stamp1 = window_stamp(1, 0, (Start1 + window - 1) & 16'hFFFF);
+  guaranteed_end = stamp0 + FORM_ALLOWANCE + 16 + CHARGE_LOAD + Guaranteed * iteration_slots(window) +
+      PIPE_DEPTH;
   free = flushed + HaltAllowance + HaltRevoke + REVOKE_CYCLES;
   if (free < guaranteed_end + CHARGE_UNLOAD) free = guaranteed_end + CHARGE_UNLOAD;
-  bound = int'(free + PlacementDelay + RegularCharge + WIND_DOWN - stamp1);
+  bound = int'(free + PlacementDelay + charge(window) + WIND_DOWN - stamp1);
   offered = u_sb.observed[1][0].offered;
 
   // Patch 1 cannot start before the earliest guaranteed end and the unload, and its own twelve
   // iterations take at least twelve passes over its window's beats.
-  for (int s = 0; s < 8; s++) beats += image_word(0, s % ProfilePhases, 1, 0)[55:48];
+  for (int s = 0; s < window; s++) beats += image_word(0, s % ProfilePhases, 1, 0)[55:48];
   if (beats < PIPE_DEPTH) beats = PIPE_DEPTH;
-  earliest = stamp0 + FORM_ALLOWANCE + 7 + CHARGE_LOAD + GuaranteedSlots + PIPE_DEPTH + CHARGE_UNLOAD +
-      Guaranteed * beats;
+  earliest = stamp0 + FORM_ALLOWANCE + 7 + CHARGE_LOAD + Guaranteed * iteration_slots(window) + PIPE_DEPTH +
+      CHARGE_UNLOAD + Guaranteed * beats;
   $display("flush: written %0d cycles after patch 0's window, patch 1 first latency %0d without the flush, %0d with it, bound %0d",
            flushed - stamp0, plain[0].latency, u_sb.observed[1][0].latency, bound);
   if (plain[0].latency <= bound)
@@ -181,30 +182,36 @@ task automatic test_flush_revocation();
 endtask
 
 // the most extras whose charged time fits in spare cycles
-function automatic int unsigned extras_within(longint spare);
+function automatic int unsigned extras_within(longint spare, int unsigned window);
   int unsigned count = 0;
-  while (count < MaximumIterations && longint'(extra_time(count + 1, WINDOW)) <= spare) count++;
+  while (count < MaximumIterations && longint'(extra_time(count + 1, window)) <= spare) count++;
   return count;
 endfunction
 
-// One engine, period 600. Patch 0's first job holds extras when the patch is halted by a missing
-// round or by a flush. Patch 1's first window ends 1,364 cycles after patch 0's, so its job is
-// placed on a free engine long after the halt, while patch 0's predicted next job lies about
-// 1,030 cycles ahead of it, inside charge(8, 3) and the margin. With that prediction dropped,
-// rules 1 to 3 alone set patch 1's extras, and patch 1 never converges, so its first record
-// reports them.
+// One engine, period 600. Patch 1's P_PERIOD is zero, so patch 0's first job reserves the 20
+// extras that ITER allows, and it holds them when the patch is halted by a missing round or by a
+// flush about 600 cycles after its window. The halt cuts the reservation to the guaranteed end
+// and the unload. Patch 1's first window ends 526 cycles after patch 0's, so its job waits for
+// that cut and is placed as the engine opens, about 1,010 cycles after patch 0's window and long
+// after the halt. Rule 2 then allows it 17 extras, below the ITER limit, while patch 0's
+// predicted next job would have allowed only 14. Patch 1 never converges, so its first record
+// reports the extras.
 task automatic halt_prediction(bit flush);
   int unsigned Period = 600;
   int unsigned Lead0 = 50;
-  int unsigned Lead1 = 1414;
+  int unsigned Lead1 = 576;
   int unsigned Start0 = 16'h1600;
   int unsigned Start1 = 16'h1640;
   string what = flush ? "flush" : "fault";
+  int unsigned window0;
+  int unsigned window1;
+  int unsigned credit;
   longint stamp0;
   longint stamp1;
   longint halt;
   longint entry1;
-  longint free;
+  longint opens;
+  longint latest;
   longint predicted0;
   int unsigned fewest;
   int unsigned most;
@@ -217,20 +224,23 @@ task automatic halt_prediction(bit flush);
   bring_up(1);
   u_consumer.ready_percent = 100;
   load_scenario("halt_prediction");
+  window0 = setting[0].window;
+  window1 = setting[1].window;
   enable_patches();
-  for (int p = 0; p < 2; p++) set_period(p, Period);
+  set_period(0, Period);
+  set_unpredicted_period(1, Period);
   u_source.begin_stream(0, Lead0);
   u_source.begin_stream(1, Lead1);
   if (flush) begin
-    wait_sent(0, 9);
+    wait_sent(0, window0 + 1);
     u_source.stop_stream(0);
-    reg_write(patch_reg(0, P_CTRL), p_ctrl_value(1, 8, 4, 1));
+    reg_write(patch_reg(0, P_CTRL), p_ctrl_value(1, window0, setting[0].commit, 1));
     do reg_read(patch_reg(0, P_CTRL), control); while (control[16]);
     forget_first_experiment(0);
   end else begin
-    while (u_source.sent[0] < 8) @(negedge clk_i);
+    while (u_source.sent[0] < window0) @(negedge clk_i);
     u_source.skip_count[0] = 1;
-    wait_sent(0, 9);
+    wait_sent(0, window0 + 1);
     if (u_sb.state[0] != ST_FAULTED) $fatal(1, "the skipped round did not fault the model");
     u_source.stop_stream(0);
   end
@@ -241,34 +251,41 @@ task automatic halt_prediction(bit flush);
   if (stale != 1) tb_error($sformatf("%s: STALE %0d, expected the one result of patch 0", what, stale));
   if (u_sb.observed[1].size() == 0) $fatal(1, "%s: patch 1 has no record", what);
 
-  // the scenario's own timing: a free engine, and a placement long after the prediction is gone
-  stamp0 = window_stamp(0, 0, (Start0 + 7) & 16'hFFFF);
-  stamp1 = window_stamp(1, 0, (Start1 + 7) & 16'hFFFF);
+  // Patch 0 is placed 7 to 16 cycles after its entry, and its cut reservation opens the engine
+  // LOAD_OVERLAP cycles before its guaranteed end and the unload. Patch 1 must be waiting by
+  // then, and the revocation and the prediction drop must both come earlier.
+  stamp0 = window_stamp(0, 0, (Start0 + window0 - 1) & 16'hFFFF);
+  stamp1 = window_stamp(1, 0, (Start1 + window1 - 1) & 16'hFFFF);
   halt = u_sb.halt_time[0];
   entry1 = stamp1 + FORM_ALLOWANCE;
-  free = halt + HaltAllowance + HaltRevoke + REVOKE_CYCLES;
-  if (free < stamp0 + FORM_ALLOWANCE + 16 + RegularCharge) free = stamp0 + FORM_ALLOWANCE + 16 + RegularCharge;
-  if (free > entry1 + 7 || halt + HaltAllowance + PredictionDrop >= entry1 + 7)
-    $fatal(1, "%s: halt %0d and entry %0d do not give the timing the test is built on", what,
-           halt - stamp0, entry1 - stamp0);
+  opens = stamp0 + FORM_ALLOWANCE + 7 + charge(window0) - LOAD_OVERLAP;
+  latest = opens + 9 + PlacementDelay;
+  if (halt + HaltAllowance + HaltRevoke + REVOKE_CYCLES >= opens + LOAD_OVERLAP || entry1 + 16 > opens ||
+      halt + HaltAllowance + PredictionDrop >= opens)
+    $fatal(1, "%s: halt %0d, entry %0d and opening %0d do not give the timing the test is built on",
+           what, halt - stamp0, entry1 - stamp0, opens - stamp0);
 
-  // rule 2 at the earliest and the latest placement, and what the live prediction would allow
-  most = extras_within(stamp1 + DEADLINE_CYCLES - (entry1 + 7) - RegularCharge - WIND_DOWN - 8);
-  fewest = extras_within(stamp1 + DEADLINE_CYCLES - (entry1 + 16) - RegularCharge - WIND_DOWN - 8);
-  if (most > MaximumIterations - Guaranteed) most = MaximumIterations - Guaranteed;
-  if (fewest > most) fewest = most;
-  predicted0 = stamp0 + 4 * Period + FORM_ALLOWANCE;
-  live_limit = extras_within(predicted0 - (entry1 + 7) - RegularCharge - 8);
-  if (live_limit >= fewest)
+  // rule 2 at the earliest and the latest placement must give one count below the credit and the
+  // ITER limit, and the dropped prediction must have allowed fewer
+  most = extras_within(stamp1 + DEADLINE_CYCLES - opens - charge(window1) - WIND_DOWN - 8, window1);
+  fewest = extras_within(stamp1 + DEADLINE_CYCLES - latest - charge(window1) - WIND_DOWN - 8, window1);
+  credit = setting[1].weight < 32 ? setting[1].weight : 32;
+  if (fewest != most || most >= MaximumIterations - Guaranteed || most >= credit)
+    $fatal(1, "%s: rule 2 gives %0d to %0d extras, not one count below the ITER limit of %0d and the credit of %0d",
+           what, fewest, most, MaximumIterations - Guaranteed, credit);
+  predicted0 = stamp0 + setting[0].commit * Period + FORM_ALLOWANCE;
+  live_limit = extras_within(predicted0 - opens - charge(window1) - 8, window1);
+  if (live_limit >= most)
     $fatal(1, "%s: patch 0's prediction would allow %0d extras, not fewer than %0d", what, live_limit,
-           fewest);
+           most);
   data = u_sb.observed[1][0].data;
   extra = data[35:30] - Guaranteed;
-  $display("%s: halt %0d cycles after patch 0's window, patch 1 placed from %0d, %0d extras (rules 1 to 3 give %0d to %0d, the dropped prediction %0d)",
-           what, halt - stamp0, entry1 + 7 - stamp0, extra, fewest, most, live_limit);
-  if (data[26] == 0 || extra < fewest || extra > most)
-    tb_error($sformatf("%s: patch 1's first record ran %0d extras, rules 1 to 3 give %0d to %0d: %s", what,
-                       extra, fewest, most, record_text(data)));
+  $display("%s: halt %0d cycles after patch 0's window, patch 1 placed from %0d to %0d, %0d extras (rule 2 gives %0d, ITER %0d, the dropped prediction %0d)",
+           what, halt - stamp0, opens - stamp0, latest - stamp0, extra, most,
+           MaximumIterations - Guaranteed, live_limit);
+  if (data[26] == 0 || extra != most)
+    tb_error($sformatf("%s: patch 1's first record ran %0d extras, rule 2 gives %0d: %s", what, extra,
+                       most, record_text(data)));
 endtask
 
 `TB_TOP_TEST(held_results)

@@ -809,7 +809,8 @@ task automatic test_fault_revocation();
   int unsigned Period = 600;
   int unsigned Lead0 = 50;
   int unsigned Lead1 = 450;
-  int unsigned Base = charge(WINDOW);
+  int unsigned window;
+  int unsigned base;
   observed_t plain[$];
   int unsigned last0;
   int unsigned last1;
@@ -831,6 +832,8 @@ task automatic test_fault_revocation();
   check_all_patches();
   report_latency(0);
   plain = u_sb.observed[1];
+  window = setting[0].window;
+  base = charge(window);
 
   // the round after patch 0's first window is skipped, and the next one faults the patch
   bring_up(1);
@@ -841,9 +844,9 @@ task automatic test_fault_revocation();
   set_unpredicted_period(1, Period);
   u_source.begin_stream(0, Lead0);
   u_source.begin_stream(1, Lead1);
-  while (u_source.sent[0] < 8) @(negedge clk_i);
+  while (u_source.sent[0] < window) @(negedge clk_i);
   u_source.skip_count[0] = 1;
-  wait_sent(0, 9);
+  wait_sent(0, window + 1);
   if (u_sb.state[0] != ST_FAULTED) $fatal(1, "the skipped round did not fault the model");
   u_source.stop_stream(0);
   wait_streams(60000);
@@ -866,12 +869,12 @@ task automatic test_fault_revocation();
     // at most 9 cycles after the engine is free, and its record follows within its own charge
     // and the wind-down. Times count from the stream start, with 16 cycles for the fault to
     // reach the scheduler.
-    last0 = Lead0 + 7 * Period;
-    last1 = Lead1 + 7 * Period;
-    fault = Lead0 + 8 * Period + 16;
+    last0 = Lead0 + (window - 1) * Period;
+    last1 = Lead1 + (window - 1) * Period;
+    fault = Lead0 + window * Period + 16;
     free = fault + REVOKE_CYCLES;
-    if (free < last0 + FORM_ALLOWANCE + 16 + Base) free = last0 + FORM_ALLOWANCE + 16 + Base;
-    bound = free + 9 + Base + WIND_DOWN - last1;
+    if (free < last0 + FORM_ALLOWANCE + 16 + base) free = last0 + FORM_ALLOWANCE + 16 + base;
+    bound = free + 9 + base + WIND_DOWN - last1;
     $display("fault: patch 1 first latency %0d without the fault, %0d with it, bound %0d",
              plain[0].latency, u_sb.observed[1][0].latency, bound);
     if (plain[0].latency <= bound)
