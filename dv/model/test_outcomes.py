@@ -145,6 +145,30 @@ class TimetableTest(unittest.TestCase):
         spare = 2400 - CHAPTER_FORM - tt.latency - chapter_charge(8, 12) - CHAPTER_WIND_DOWN - CHAPTER_MARGIN
         self.assertEqual(jobs[2].extra, min(20, chapter_extras(spare, 8)))
 
+    def test_rule_four_keeps_a_third_patch_on_time(self):
+        # the rounds of the top-level test prediction_refuses_extra, patch 0's windows ending 150
+        # cycles before patch 1's and 220 before patch 2's
+        rounds = [timetable.Round(p, lead + 750 * k, start=k == 0, end=k == 23)
+                  for p, lead in ((1, 50), (2, 120), (0, 2900)) for k in range(24)]
+        periods = {p: 750 for p in range(3)}
+        jobs = timetable.Timetable(1, weights={0: 63}, periods=periods).play(rounds)
+        regular = [job for job in jobs if job.patch == 0 and not job.final]
+        paired = [job for job in jobs if job.patch == 2 and job.stamp > regular[0].stamp]
+        self.assertEqual([job.extra for job in regular], [0] * 4)
+        self.assertEqual(len(paired), 4)
+        self.assertTrue(all(job.job_end <= job.deadline for job in jobs))
+        for job in paired:
+            self.assertLess(job.deadline - job.job_end, chapter_slots(8) + CHAPTER_LEG_SWITCH)
+
+        # without rule 4 patch 0 reserves the ITER limit, patch 1 revokes it, and patch 2 is late
+        jobs = timetable.Timetable(1, weights={0: 63}, periods=periods, predict=False).play(rounds)
+        regular = [job for job in jobs if job.patch == 0 and not job.final]
+        paired = [job for job in jobs if job.patch == 2 and job.stamp > regular[0].stamp]
+        self.assertEqual([job.extra for job in regular], [20] * 4)
+        for job in paired:
+            self.assertGreater(job.job_end, job.deadline)
+            self.assertGreater(job.record, job.deadline)
+
     def test_aligned_wave_loads_during_the_unload(self):
         # placements nine cycles apart, and the second wave as the first wave's engines open
         jobs = [timetable.TimedJob(p, 1000, 8, 4, False) for p in range(8)]

@@ -735,24 +735,36 @@ task automatic set_unpredicted_period(int p, int unsigned period);
 endtask
 
 // One engine, period 750. Patch 0 never converges at the largest weight and its windows end
-// 150 cycles before patch 1's and 530 before patch 2's, one window step after both started.
-// When patch 0's job is placed, patch 1's next job is predicted 150 cycles after it enters,
-// well inside the 761 cycles of charge(8, 0) and the margin, and no other engine covers it,
-// so rule 4 leaves no extra. Placed after patches 0 and 1, patch 2's job then has about 350
-// timetable cycles to spare, so up to four extras for patch 0 would still let it meet its
-// deadline and only rule 4 holds them back. Once patches 1 and 2 have placed their final jobs
-// no prediction stands, and patch 0's last job gets extras.
+// 150 cycles before patch 1's and 220 before patch 2's, one window step after both started.
+// When patch 0's job is placed, patch 1's and patch 2's next jobs are predicted 150 and 220
+// cycles after it enters, inside the 761 cycles of charge(8, 0) and the margin, and no other
+// engine covers them, so rule 4 leaves no extra. Rules 1 to 3 alone would allow the ITER limit.
+// Placed after patches 0 and 1, patch 2's job then ends 61 cycles before its deadline in the
+// timetable, less than the 88 cycles of a single extra, so every extra that rule 4 refuses
+// would make patch 2 late. Once patches 1 and 2 have placed their final jobs no prediction
+// stands, and patch 0's last job gets extras.
 task automatic test_prediction_refuses_extra();
+  int unsigned Period = 750;
+  int unsigned Start[3] = '{16'h0B00, 16'h0B40, 16'h0B80};
+  int unsigned window;
+  int unsigned commit;
+  int unsigned base;
+  int unsigned allowed;
   int unsigned records;
+  longint stamp[3];
+  longint placed;
+  longint second;
+  longint third;
+  longint urgent;
   if (CFG.engines != 1)
     $fatal(1, "prediction_refuses_extra needs the one-engine build (ENGINES=1)");
   bring_up(1);
   u_consumer.ready_percent = 100;
   load_scenario("prediction_refuses_extra");
   enable_patches();
-  for (int p = 0; p < 3; p++) set_period(p, 750);
+  for (int p = 0; p < 3; p++) set_period(p, Period);
   u_source.begin_stream(1, 50);
-  u_source.begin_stream(2, 430);
+  u_source.begin_stream(2, 120);
   u_source.begin_stream(0, 2900);
   wait_streams(80000);
   check_all_patches();
@@ -770,6 +782,42 @@ task automatic test_prediction_refuses_extra();
       tb_error($sformatf(
                "prediction: patch 0 got no extra with no prediction standing: %s", record_text(data)
                ));
+  end
+
+  // Each regular window of patch 0 against the next windows of patches 1 and 2. Patch 0 is
+  // placed 7 to 16 cycles after its entry, before the others enter, and patches 1 and 2 follow
+  // as the engine opens. The earliest placement leaves patch 2 the most time.
+  window = setting[0].window;
+  commit = setting[0].commit;
+  base = charge(window);
+  for (int k = 0; k < 4; k++) begin
+    for (int p = 0; p < 3; p++)
+      stamp[p] = window_stamp(p, 0, (Start[p] + window - 1 + commit * (p == 0 ? k : k + 1)) & 16'hFFFF);
+    if (stamp[1] + FORM_ALLOWANCE <= stamp[0] + FORM_ALLOWANCE + 16 || stamp[2] <= stamp[1])
+      $fatal(1, "prediction: window %0d of patch 0 is not placed alone ahead of patches 1 and 2", k);
+
+    // rules 1 to 3 at the latest placement
+    allowed = extras_within(stamp[0] + DEADLINE_CYCLES - (stamp[0] + FORM_ALLOWANCE + 16) - base - WIND_DOWN - 8,
+                            window);
+    if (allowed > MaximumIterations - Guaranteed) allowed = MaximumIterations - Guaranteed;
+
+    // One extra for patch 0 moves patches 1 and 2 back by its charged time. Patch 2 falls urgent
+    // only once patch 1 holds the engine, which has no extras to revoke.
+    placed = stamp[0] + FORM_ALLOWANCE + 7;
+    second = placed + base + extra_time(1, window) - LOAD_OVERLAP;
+    third = second + base - LOAD_OVERLAP;
+    urgent = stamp[2] + DEADLINE_CYCLES - base - WIND_DOWN - 8 - REVOKE_CYCLES - 8;
+    $display("prediction: window %0d, rules 1 to 3 allow patch 0 %0d extras, one extra would end patch 2's job %0d cycles past its deadline",
+             k, allowed, third + base + WIND_DOWN - (stamp[2] + DEADLINE_CYCLES));
+    if (allowed == 0 || urgent < second || third + base + WIND_DOWN <= stamp[2] + DEADLINE_CYCLES)
+      $fatal(1, "prediction: window %0d does not make an extra for patch 0 late for patch 2", k);
+  end
+
+  foreach (u_sb.observed[2][k]) begin
+    logic [63:0] data = u_sb.observed[2][k].data;
+    if (data[27] || u_sb.observed[2][k].latency > DEADLINE_CYCLES)
+      tb_error($sformatf("prediction: patch 2's record %0d is late, latency %0d: %s", k,
+                         u_sb.observed[2][k].latency, record_text(data)));
   end
   report_latency(1);
 endtask
