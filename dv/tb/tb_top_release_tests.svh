@@ -22,18 +22,25 @@ endtask
 
 // Patches 0 to 3 never converge at the largest weight and reserve extras. Patches 4 to 7 run two
 // experiments of eight rounds, each a final job that no prediction announces, so they revoke
-// those extras. The frame port is held for 1,200 to 2,000 cycles at a time, longer than a job, so
-// engines end jobs whose results cannot leave while the next jobs are placed on them.
+// those extras. The frame port is held for stretches longer than the charge and wind-down of the
+// longest job the scenario can place, so engines end jobs whose results cannot leave while the
+// next jobs are placed on them.
 task automatic test_held_results();
   int unsigned extra = 0;
   int unsigned cut = 0;
+  int unsigned longest = 0;
   bring_up(1);
   u_consumer.ready_percent = 100;
-  u_consumer.hold_min = 1200;
-  u_consumer.hold_max = 2000;
+  load_scenario("held_results");
+  foreach (setting[p]) begin
+    int unsigned extras = setting[p].weight == 0 ? 0 : MaximumIterations - Guaranteed;
+    int unsigned job = fbp_pkg::charge(setting[p].window, Guaranteed, extras) + WIND_DOWN;
+    if (setting[p].used && job > longest) longest = job;
+  end
+  u_consumer.hold_min = longest + 300;
+  u_consumer.hold_max = longest + 1100;
   u_consumer.open_min = 100;
   u_consumer.open_max = 500;
-  load_scenario("held_results");
   enable_patches();
   for (int p = 0; p < 8; p++) set_period(p, 600);
   for (int p = 0; p < 4; p++) u_source.begin_stream(p, 50 + 20 * p);
@@ -51,13 +58,13 @@ task automatic test_held_results();
                data[53:38]);
     end
   end
-  $display("held: %0d holds, longest %0d cycles, a record waited up to %0d cycles", u_consumer.holds,
-           u_consumer.longest_hold, u_sb.longest_wait);
+  $display("held: %0d holds, longest %0d cycles, a record waited up to %0d cycles, the longest job %0d cycles",
+           u_consumer.holds, u_consumer.longest_hold, u_sb.longest_wait, longest);
   $display("held: %0d records of patches 0 to 3 with extras, %0d of them ended before %0d", extra,
            cut, MaximumIterations);
-  if (u_sb.longest_wait <= 900)
-    tb_error($sformatf("held: no record waited longer than a job (longest %0d cycles)",
-                       u_sb.longest_wait));
+  if (u_sb.longest_wait <= longest)
+    tb_error($sformatf("held: no record waited longer than the longest job's %0d cycles (longest %0d)",
+                       longest, u_sb.longest_wait));
   if (extra == 0) tb_error("held: patches 0 to 3 ran no extra iteration");
   report_syndrome_check(1);
   u_consumer.clear_holds();
