@@ -289,12 +289,13 @@ slice, and were not repeated on this one.
 | honeycomb and color-code (12x24) patches side by side at full load, 9x12 and full-size profiles | 2,400 cycles | 9x12: 80 records, mean 918, maximum 1,433 cycles; full size: 80 records, mean 1,211, maximum 1,724 cycles; none late | `make test-top` (`color_mix`, `full_color_mix`) |
 | isolation, one patch never converging at the largest weight | bit-identical, at most 5% | 9x12 and full size: identical records, 35 of 35 latencies of the other patches equal (largest ratio 1.000), the noisy patch ran extras on 5 of 5 records | `make test-top` (`noisy_patch_isolation`, `full_noisy_patch_isolation`) |
 | isolation, one patch swapping its profile or converging early | bit-identical, at most 5% | swap: identical records, 35 latencies of the other patches equal, largest ratio 1.000 (also with a noisy patch beside the swap); early finish: identical records, 28 latencies equal, largest ratio 1.013 | `make test-top` (`profile_swap_isolation`, `noisy_swap_isolation`, `early_finish_isolation`) |
-| records at the counts charged while the frame port is held for stretches longer than a job | bit-exact, no hang | 3 of 3 seeds pass, every record matching the model at the count it reports (maxima 3,460, 4,418 and 4,081 cycles, late only behind the holds) | `make test-top` (`held_results`) |
+| records at the counts charged while the frame port is held for stretches longer than a job | bit-exact, no hang | 3 of 3 seeds pass, every record matching the model at the count it reports; holds of 2,344 to 3,144 cycles, longer than the longest job's `charge(8, 20)` and wind-down (2,044 cycles), longest waits of a record 2,393, 3,107 and 2,534 cycles, latencies up to 4,753, 6,103 and 5,701 cycles, late only behind the holds | `make test-top` (`held_results`) |
 | records of results sent back to back, frame port and window manager ready | one result packet's length apart | every record of 4 waves of eight over seeds 1 to 3 leaves one packet length after the one before, and the result network never waits | `make test-commit` |
 | a flush written one cycle after the commit unit takes the header of the patch's second result, frame port free and then held for 2,000 cycles | the record of every result whose header was taken before the flush, `STALE` 0, the next experiment and the other patches' records bit-exact | pass: with the port free the flush ended 13 cycles after the header, with the port held 2,005 cycles after it, both records taken before the flush ended and `STALE` 0 | `make test-top` (`flush_in_flight`) |
 | requests that meet: an `IRQ_STATUS` clear with a new event of its cause, a counter event and read in the last cycle of a flush, register writes during a flush and accesses in the first cycle after it, a profile slot rewritten while stored rounds use it, a fault record on offer when its patch's flush ends, and the zero fields of every fault record | as the interface chapter states (Requests that meet, Faults and flush, Frame-update records) | all pass, each reporting that its coincidence was reached: `irq_clear_event` and `flush_end_counters` (seeds 1 and 2), `flush_writes`, `slot_in_use_rounds`, `fault_offered_flush` | `make test-top` |
+| a profile burst to a slot held by a patch's last rounds, its address accepted one cycle before and in the cycle in which the record of the last round is first offered, with the frame port free and held, and one and zero cycles before a flush that removes the rounds ends | `SLVERR` and the slot `ACTIVE` before, `OKAY` from that cycle | pass at seed 1: the probe accepted a cycle before the first offer gets `SLVERR`, the one accepted in it `OKAY` and the slot reads `LOADING`, also while the record is held on offer for 300 cycles; 41 earlier probes refused, 7 of them between the job packet and the result header; after a flush, `SLVERR` in its last cycle and `OKAY` in the first cycle `P_CTRL.flush` reads 0, with no job and with the slot's last job on an engine; every run fails on a copy with the expected edge one cycle earlier or later | `make test-top` (`slot_release_offered`, `slot_release_held`, `slot_release_flush`) |
 | a flush written while a result's valid is low between flits, after the header, a middle flit, before the last flit and between every flit, frame port free and held | the record taken and the decisions handed over before the flush ends | 3 of 3 seeds pass, 16 flushes in a gap a seed; the deliberate test bug that drops the hold while a packet is open fails every seed (Mutants guide, Deliberate test bugs) | `make test-commit` |
-| a faulted or flushed patch's extras revoked and its prediction dropped, one engine | the other patch's records as in the interface chapter | seed 1, both pass: patch 1's first record 1,063 cycles after its last round against the testbench's bound of 1,486 from the package's charges, and 20 extras once patch 0's prediction is dropped | `make test-top` (`fault_revocation`, `flush_revocation`, build `e1`) |
+| a faulted or flushed patch's extras revoked and its prediction dropped, one engine | the other patch's records as in the interface chapter | seed 1, both pass: patch 1's first record 1,063 cycles after its last round against the testbench's bound of 1,486 from the package's charges, and 17 extras once patch 0's prediction is dropped, rule 2's bound, below the `ITER` limit of 20 and above the 14 that the dropped prediction would allow; each test fails on a copy that expects 16 or 18 | `make test-top` (`fault_revocation`, `flush_revocation`, build `e1`) |
 | registers: `ITER.maximum` above 32, `P_STATUS` from the first cycle after a flush | `PSLVERR` and the register kept, `ARMED` or `DISABLED` with no cycle of `DISABLED` before `ARMED` | `iter_limit`, `iter_fields` and `flush_end_status` pass | `make test-top` (`iter_limit`, `iter_fields`, `flush_end_status`) |
 | a flush 5 and 7 cycles after a W 8 grant, while the job packet is sent; the end of a flush read from `P_CTRL`, for an idle and a busy patch; clearing `P_CTRL.enable` on a running patch; a late record with the late interrupt enabled; `ITER.maximum` 14 with a patch that never converges | as the interface chapter states | all pass: the flush ends 3 cycles after the packet's last flit, `STALE` 1 and no record of the old epoch; `P_STATUS` reads `ARMED` and the start packet is taken in the first cycle the flush bit reads clear; the implicit flush reads `FLUSHING` and then `DISABLED`; `IRQ_STATUS.late` sets a cycle after the late record is offered and `irq_o` follows every read a cycle later; no record above 14 iterations | `make test-top` (`flush_packet_in_flight`, `flush_end_control`, `enable_clear_flush`, `late_interrupt`, `iter_maximum_applied`) |
 | ports of the top in reset and after it, the `p1_e1_w2_m5` build, two resets | every ready and valid low up to edge 2, `tready` from edge 2, `awready` and `pready` from edge 3, a flush of an idle patch reading `FLUSHING` and then `DISABLED` | 3 of 3 seeds pass, and mutant rows M32 (three synchroniser stages) and M37 are killed by it | `make test-top_reset` |
@@ -465,7 +466,9 @@ at this release that file lists no test run and no mutant row.
 - A round packet's counts and fault reach the registers one cycle after its `tlast`, as the interface chapter states, so the count of a packet whose `tlast` is accepted in the second-last cycle of its patch's flush lands in the flush's last cycle and is cleared with it.
 - A `DET_FULL` fault record's `first_round` can be one less than `P_STATUS.expected` when a packet was in progress at the fault, as the interface chapter states.
 - The top-level scoreboard sees a flush end only at a read of `P_CTRL` or `P_STATUS`, so a fault record first offered between the real end and that read would be accepted.
-- Of the requests that meet, the top-level tests place only the fault cause against an `IRQ_STATUS` clear and only `DROPS` at a flush end, and `slot_in_use_rounds` holds the slot with stored rounds throughout, so a slot held only by a queued job or a result is not tested at the top.
+- Of the requests that meet, the top-level tests place only the fault cause against an `IRQ_STATUS` clear and only `DROPS` at a flush end, and a slot is held at the top only together with stored rounds, because the window manager counts a stored round until its record is loaded, so a slot held by a queued job or a result alone cannot be reached there. The release tests probe between the job packet and the result header, and after a flush with the slot's last job on an engine.
+- The slot release tests find their edge by running the same seed again from reset, and stop if the cycle of the first offer does not repeat. They probe one scenario (patch 0 alone, 9x12 profile, W 8, C 4) and read the job streams and the result tap, which are inner nets, so they cannot run on the netlist.
+- `prediction_refuses_extra` shows that one extra would make patch 2's record late by 27 cycles at the package's charge, from the measured stamps, and leaves patch 2 61 cycles in hand with rule 4. In the halt case of `fault_revocation` and `flush_revocation` the placement can fall anywhere in 18 cycles, with about 19 cycles on each side before rule 2's bound changes. Both tests stop with an error if their stimulus no longer gives these properties.
 - `fbp_ram_regfile` has no check of a read and a write of one row in a cycle, because the macro model allows it and returns the old word.
 - M31 (`fbp_ram_1r1w`) is proved equivalent only at the single-row tiled sizes of the builds, other than 640 x 14 and 640 x 16, where the changed line does not elaborate (see the Mutants guide in `dv/mutants/`). M19 and M20 (`fbp_graph_walker`) are waived, the two rows allowed. M18, M21, M26 and M27 are proved equivalent with a SymbiYosys miter rather than eqy, because eqy compares reset values, and M21 only under the commit unit's rule for the length of a result packet.
 - The worst-case tests flip one check in the last round of every window so that no job converges, rather than sending dense random syndromes, because dense syndromes make the set of allowed records too large to list. Engine time does not depend on the syndrome.
@@ -475,9 +478,5 @@ at this release that file lists no test run and no mutant row.
 - The data-qubit part of phenomenological noise gives detectors of degree 42 (honeycomb) and 30 to 36 (color code), beyond the check degree of 12, so profiles and accuracy runs use measurement-flip noise only.
 - Min-sum rarely converges when an error lies in the last window slot (honeycomb) or the last four (color code), because mechanisms there share columns inside the window, so most records at realistic error rates carry `failed` and use their whole budget.
 - One patch's packets closer than 385 cycles to the patch's packet two before them can fault it with `SHARE` while the other patches' shares are full (interface chapter, Round packets). The 385 cycles rest on the detector former taking at most 24 cycles a round, from its chapter and from runs of the ingress and former alone, not from a proof, and were worked for the shipped eight patches only. No top-level test sends packets at that spacing, and the testbench's ingress model predicts `SHARE` only for packets closer than the seven-cycle minimum.
-- The release of a profile slot in the cycle in which the record of its last round is first offered (interface chapter, Requests that meet) was measured by a run of the default build outside the test list, with the frame port free and held, and is not checked by a test in `make test`.
 - The RAM wrappers' range assertions have no reset qualifier, so a testbench must hold reset before the first clock edge. The reset checks of the frame port, the register port, the elastic buffers, the profile store and the top share one checker (`fbp_reset_check`), which starts after the first clock edge.
-- In the halt case of `fault_revocation` and `flush_revocation`, the `ITER` limit of 20 binds before the 21 extras that rule 2 allows at the 7-beat charge, so the case shows that the dropped prediction is not applied but no longer shows rule 2's bound. Its loop over the window's rounds assumes a window of 8, which every build it runs on has.
-- At the 7-beat charge, patch 2 of `prediction_refuses_extra` has about 350 cycles to spare, so up to four extras for patch 0 would still be on time. The test checks that rule 4 refuses them, and no longer that an extra would make patch 2 late; that needs new stimulus.
-- `held_results` takes a hold of 900 cycles as longer than a job from a figure written in the test, not from the package's charge (761 cycles for W 8).
 - The proof checkers run bound into the top-level tests under Verilator in every run, and under the commercial simulator only in the tests of its properties row above. The simulator runs a few of the top-level tests and the gate-level runs, not the whole list (make targets in the Tools guide).
