@@ -296,6 +296,7 @@ slice, and were not repeated on this one.
 | a profile burst to a slot held by a patch's last rounds, its address accepted one cycle before and in the cycle in which the record of the last round is first offered, with the frame port free and held, and one and zero cycles before a flush that removes the rounds ends | `SLVERR` and the slot `ACTIVE` before, `OKAY` from that cycle | pass at seed 1: the probe accepted a cycle before the first offer gets `SLVERR`, the one accepted in it `OKAY` and the slot reads `LOADING`, also while the record is held on offer for 300 cycles; 41 earlier probes refused, 7 of them between the job packet and the result header; after a flush, `SLVERR` in its last cycle and `OKAY` in the first cycle `P_CTRL.flush` reads 0, with no job and with the slot's last job on an engine; every run fails on a copy with the expected edge one cycle earlier or later | `make test-top` (`slot_release_offered`, `slot_release_held`, `slot_release_flush`) |
 | a flush written while a result's valid is low between flits, after the header, a middle flit, before the last flit and between every flit, frame port free and held | the record taken and the decisions handed over before the flush ends | 3 of 3 seeds pass, 16 flushes in a gap a seed; the deliberate test bug that drops the hold while a packet is open fails every seed (Mutants guide, Deliberate test bugs) | `make test-commit` |
 | a faulted or flushed patch's extras revoked and its prediction dropped, one engine | the other patch's records as in the interface chapter | seed 1, both pass: patch 1's first record 1,063 cycles after its last round against the testbench's bound of 1,486 from the package's charges, and 17 extras once patch 0's prediction is dropped, rule 2's bound, below the `ITER` limit of 20 and above the 14 that the dropped prediction would allow; each test fails on a copy that expects 16 or 18 | `make test-top` (`fault_revocation`, `flush_revocation`, build `e1`) |
+| extras refused by rule 4 where one extra on patch 0 would make patch 2's record late, one engine | no late record, no extras on patch 0's regular jobs | seed 1: 15 records, none late, largest latency 1,969 cycles, patch 0's regular jobs at 12 iterations; in the model's timetable with rule 4 off, patch 0 takes 20 extras and patch 2's four following jobs end 605 cycles past their deadlines | `make test-top` (`prediction_refuses_extra`, build `e1`), `make test-model` (`test_rule_four_keeps_a_third_patch_on_time`) |
 | registers: `ITER.maximum` above 32, `P_STATUS` from the first cycle after a flush | `PSLVERR` and the register kept, `ARMED` or `DISABLED` with no cycle of `DISABLED` before `ARMED` | `iter_limit`, `iter_fields` and `flush_end_status` pass | `make test-top` (`iter_limit`, `iter_fields`, `flush_end_status`) |
 | a flush 5 and 7 cycles after a W 8 grant, while the job packet is sent; the end of a flush read from `P_CTRL`, for an idle and a busy patch; clearing `P_CTRL.enable` on a running patch; a late record with the late interrupt enabled; `ITER.maximum` 14 with a patch that never converges | as the interface chapter states | all pass: the flush ends 3 cycles after the packet's last flit, `STALE` 1 and no record of the old epoch; `P_STATUS` reads `ARMED` and the start packet is taken in the first cycle the flush bit reads clear; the implicit flush reads `FLUSHING` and then `DISABLED`; `IRQ_STATUS.late` sets a cycle after the late record is offered and `irq_o` follows every read a cycle later; no record above 14 iterations | `make test-top` (`flush_packet_in_flight`, `flush_end_control`, `enable_clear_flush`, `late_interrupt`, `iter_maximum_applied`) |
 | ports of the top in reset and after it, the `p1_e1_w2_m5` build, two resets | every ready and valid low up to edge 2, `tready` from edge 2, `awready` and `pready` from edge 3, a flush of an idle patch reading `FLUSHING` and then `DISABLED` | 3 of 3 seeds pass, and mutant rows M32 (three synchroniser stages) and M37 are killed by it | `make test-top_reset` |
