@@ -155,6 +155,19 @@ package fbp_tb_pkg;
   int unsigned header_next_start = 0;
   int unsigned result_headers[MAX_PATCHES];
 
+  // last beats of stored rounds taken by the detector former, written by the tap bound to it, on a
+  // cycle count that a test can also read when it samples a port
+  typedef struct {
+    int unsigned patch;
+    int unsigned round;
+    longint      cycle;
+  } former_take_t;
+
+  bit former_tap_bound = 0;
+  bit former_tap_on = 0;
+  longint former_cycle = 0;
+  former_take_t former_takes[$];
+
   // xorshift generator, so that a seed gives the same stimulus in every simulator
   longint unsigned rng_state = 64'h9E37_79B9_7F4A_7C15;
 

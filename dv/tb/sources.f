@@ -14,6 +14,7 @@ dv/formal/fbp_commit_once_check.sv
 dv/tb/sva/fbp_profile_mirror.sv
 dv/tb/sva/fbp_syndrome_check.sv
 dv/tb/sva/fbp_result_tap.sv
+dv/tb/sva/fbp_former_tap.sv
 dv/tb/sva/fbp_load_check.sv
 dv/tb/sva/fbp_sched_bind.sv
 dv/tb/sva/fbp_commit_bind.sv
@@ -21,3 +22,4 @@ dv/tb/sva/fbp_window_bind.sv
 dv/tb/sva/fbp_top_bind.sv
 dv/tb/sva/fbp_syndrome_bind.sv
 dv/tb/sva/fbp_result_tap_bind.sv
+dv/tb/sva/fbp_former_tap_bind.sv
