@@ -27,9 +27,10 @@ module fbp_tb_source
   bit have_last[Patches];
   int unsigned sent[Patches];
 
-  // a patch with a cadence takes its gaps in turn instead of its period
+  // a patch with a cadence takes its gaps in turn instead of its period, after its lead gaps once
   int unsigned cadence[Patches][$];
   int unsigned cadence_step[Patches];
+  int unsigned lead[Patches][$];
 
   int unsigned beat_gap_percent = 0;
   longint now = 0;
@@ -84,6 +85,7 @@ module fbp_tb_source
       sent[p] = 0;
       cadence[p].delete();
       cadence_step[p] = 0;
+      lead[p].delete();
     end
     direct.delete();
     current.delete();
@@ -146,7 +148,9 @@ module fbp_tb_source
       if (best < 0 || next_due[p] < next_due[best]) best = p;
     end
     if (best < 0) return;
-    if (cadence[best].size() != 0) begin
+    if (lead[best].size() != 0) begin
+      next_due[best] += longint'(lead[best].pop_front());
+    end else if (cadence[best].size() != 0) begin
       next_due[best] += longint'(cadence[best][cadence_step[best] % cadence[best].size()]);
       cadence_step[best]++;
     end else begin
