@@ -236,6 +236,7 @@ def scenarios():
     s.update(round_bursts())
     s.update(first_job_extras())
     s.update(own_extras())
+    s.update(share_spacing())
     return s
 
 
@@ -395,6 +396,31 @@ def own_extras():
                                                                          commit=4, fill="dense")])
         scenarios[name] = scenario
     return scenarios
+
+
+SHARE_PATCH = 7
+SHARE_ROUNDS = 80
+
+
+def share_spacing():
+    """Eight patches at W = 8 with experiments of eight rounds, each committed by one final job.
+
+    Patch p's first experiment has p + 1 rounds, so that the experiments of different patches end in
+    different rounds and their final jobs spread over the engines. The patch under test sends
+    SHARE_ROUNDS rounds and the others four more, so that they still load the former at its last round.
+    """
+    scenario = {}
+    for p in range(8):
+        total = SHARE_ROUNDS + (0 if p == SHARE_PATCH else 4)
+        lengths = [p + 1]
+        while sum(lengths) < total:
+            lengths.append(min(8, total - sum(lengths)))
+        runs, start = [], 0x3000 + 0x100 * p
+        for length in lengths:
+            runs.append(dict(start=start, rounds=length, window=8, commit=4))
+            start += length
+        scenario[p] = dict(window=8, commit=4, weight=0, runs=runs)
+    return {"share_spacing": scenario}
 
 
 def worst_case():

@@ -771,6 +771,7 @@ module tb_top;
   `include "tb_top_first_job_tests.svh"
   `include "tb_top_own_extras_tests.svh"
   `include "tb_top_slot_release_tests.svh"
+  `include "tb_top_share_tests.svh"
 
   `TB_TOP_TEST(param_registers)
   `TB_TOP_TEST(param_load)
