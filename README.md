@@ -293,6 +293,7 @@ slice, and were not repeated on this one.
 | records of results sent back to back, frame port and window manager ready | one result packet's length apart | every record of 4 waves of eight over seeds 1 to 3 leaves one packet length after the one before, and the result network never waits | `make test-commit` |
 | a flush written one cycle after the commit unit takes the header of the patch's second result, frame port free and then held for 2,000 cycles | the record of every result whose header was taken before the flush, `STALE` 0, the next experiment and the other patches' records bit-exact | pass: with the port free the flush ended 13 cycles after the header, with the port held 2,005 cycles after it, both records taken before the flush ended and `STALE` 0 | `make test-top` (`flush_in_flight`) |
 | requests that meet: an `IRQ_STATUS` clear with a new event of its cause, a counter event and read in the last cycle of a flush, register writes during a flush and accesses in the first cycle after it, a profile slot rewritten while stored rounds use it, a fault record on offer when its patch's flush ends, and the zero fields of every fault record | as the interface chapter states (Requests that meet, Faults and flush, Frame-update records) | all pass, each reporting that its coincidence was reached: `irq_clear_event` and `flush_end_counters` (seeds 1 and 2), `flush_writes`, `slot_in_use_rounds`, `fault_offered_flush` | `make test-top` |
+| one patch's packets each 385 cycles after its packet two before, in pairs 5 cycles apart, while the other patches keep the detector former busy | no `SHARE` fault of that patch, records bit-exact | seeds 1 and 2 pass: the patch's rounds held its share for up to 384 cycles, its first beat came 1 cycle after the round two before left, 20 of its rounds waited behind two rounds of every other patch, 90 records matched the model, largest latency 1,510 cycles; copies at 300 cycles and with one pair at 384 cycles fault `SHARE` on both seeds | `make test-top` (`share_spacing`) |
 | a profile burst to a slot held by a patch's last rounds, its address accepted one cycle before and in the cycle in which the record of the last round is first offered, with the frame port free and held, and one and zero cycles before a flush that removes the rounds ends | `SLVERR` and the slot `ACTIVE` before, `OKAY` from that cycle | pass at seed 1: the probe accepted a cycle before the first offer gets `SLVERR`, the one accepted in it `OKAY` and the slot reads `LOADING`, also while the record is held on offer for 300 cycles; 41 earlier probes refused, 7 of them between the job packet and the result header; after a flush, `SLVERR` in its last cycle and `OKAY` in the first cycle `P_CTRL.flush` reads 0, with no job and with the slot's last job on an engine; every run fails on a copy with the expected edge one cycle earlier or later | `make test-top` (`slot_release_offered`, `slot_release_held`, `slot_release_flush`) |
 | a flush written while a result's valid is low between flits, after the header, a middle flit, before the last flit and between every flit, frame port free and held | the record taken and the decisions handed over before the flush ends | 3 of 3 seeds pass, 16 flushes in a gap a seed; the deliberate test bug that drops the hold while a packet is open fails every seed (Mutants guide, Deliberate test bugs) | `make test-commit` |
 | a faulted or flushed patch's extras revoked and its prediction dropped, one engine | the other patch's records as in the interface chapter | seed 1, both pass: patch 1's first record 1,063 cycles after its last round against the testbench's bound of 1,486 from the package's charges, and 17 extras once patch 0's prediction is dropped, rule 2's bound, below the `ITER` limit of 20 and above the 14 that the dropped prediction would allow; each test fails on a copy that expects 16 or 18 | `make test-top` (`fault_revocation`, `flush_revocation`, build `e1`) |
@@ -478,6 +479,6 @@ at this release that file lists no test run and no mutant row.
 - The top-level syndrome check covers only the checks of a normal job's committed rounds, because a result carries only those decisions; a final job is covered whole.
 - The data-qubit part of phenomenological noise gives detectors of degree 42 (honeycomb) and 30 to 36 (color code), beyond the check degree of 12, so profiles and accuracy runs use measurement-flip noise only.
 - Min-sum rarely converges when an error lies in the last window slot (honeycomb) or the last four (color code), because mechanisms there share columns inside the window, so most records at realistic error rates carry `failed` and use their whole budget.
-- One patch's packets closer than 385 cycles to the patch's packet two before them can fault it with `SHARE` while the other patches' shares are full (interface chapter, Round packets). The 385 cycles rest on the detector former taking at most 24 cycles a round, from its chapter and from runs of the ingress and former alone, not from a proof, and were worked for the shipped eight patches only. No top-level test sends packets at that spacing, and the testbench's ingress model predicts `SHARE` only for packets closer than the seven-cycle minimum.
+- One patch's packets closer than 385 cycles to the patch's packet two before them can fault it with `SHARE` while the other patches' shares are full (interface chapter, Round packets). The 385 cycles rest on the detector former taking at most 24 cycles a round, from its chapter and from runs of the ingress and former alone, not from a proof, and were worked for the shipped eight patches only. `share_spacing` sends one patch's packets at exactly that spacing against a former that never waits, and its rounds held the share for up to 384 cycles, so the promise holds there with one cycle of room, and a packet one cycle earlier faults. That test needs the other patches to leave their own spacing once, and a fault of one of them would stop it on an unpredicted record. The testbench's ingress model predicts `SHARE` only for packets closer than the seven-cycle minimum.
 - The RAM wrappers' range assertions have no reset qualifier, so a testbench must hold reset before the first clock edge. The reset checks of the frame port, the register port, the elastic buffers, the profile store and the top share one checker (`fbp_reset_check`), which starts after the first clock edge.
 - The proof checkers run bound into the top-level tests under Verilator in every run, and under the commercial simulator only in the tests of its properties row above. The simulator runs a few of the top-level tests and the gate-level runs, not the whole list (make targets in the Tools guide).
