@@ -106,6 +106,8 @@ task automatic test_own_extras_before_end();
   // the halted patch's path: flags a cycle after the round leaves the ingress, the decision within
   // a settling time, the pulse a cycle later, and the testbench's allowance for the stamp
   latest = end_stamp + IngressCycles + 1 + HaltRevoke + 1 + HaltAllowance;
+  if (first_revoke >= 0)
+    $display("own extras: first revoke pulse %0d cycles after the end round's stamp", first_revoke - end_stamp);
   if (revoke_pulses == 0)
     tb_error($sformatf("own extras: no revoke pulse, expected one within %0d cycles of the end round",
                        latest - end_stamp));
@@ -153,22 +155,61 @@ task automatic test_own_extras_after_end();
   report_latency(1);
 endtask
 
-// The rounds of own_extras_after_end with patch 4 from 395 cycles, so its regular job is granted
-// 10 cycles after its end round's stamp. The end round has then left the ingress and the flags of
-// its own revocation are registered, but the placement still works from stage 1's view of seven
-// cycles before, in which the patch was not yet ending, so the job can reserve the 14 extras. The
-// final record must still meet its deadline.
-task automatic test_own_extras_end_unseen();
-  longint end_stamp;
+// The rounds of own_extras_after_end with patch 4 led by 402 - k cycles, so its regular job is
+// granted exactly k cycles after its end round leaves the ingress, for k from 0 to 7. The round
+// leaves when the former is offered its first beat, three cycles after its stamp while no other
+// round is stored. Stage 3 reads the ending state five cycles before a placement, so the own-end
+// limit applies from six cycles after the round leaves the ingress. A job placed sooner reserves
+// the 14 extras of own_extras_after_end, its job end lies after s_end + FORM, and the end round's
+// revocation takes the extras back in the first settled cycle after the placement, while the
+// guaranteed iterations run. A job placed later has no room for an extra and nothing to revoke.
+// Either way the regular record reports exactly G and the final record is on time.
+localparam int unsigned IngressOffer = 3;
+localparam int unsigned UnseenLead = 402;
+localparam int unsigned UnseenLast = 7;
+localparam int unsigned OwnLimitFrom = 6;
 
-  run_own_extras("own_extras_after_end", 395, 0);
-  end_stamp = own_end_stamp(16'h2B08);
-  if (job_grants == 0 || job_grant_cycle <= end_stamp + IngressCycles + 1 ||
-      job_grant_cycle >= end_stamp + IngressCycles + IngressLive + StageOneAhead)
-    $fatal(1, "own extras: patch %0d's first job was granted %0d cycles after its end round, outside %0d to %0d",
-           OwnExtrasPatch, job_grant_cycle - end_stamp, IngressCycles + 2,
-           IngressCycles + IngressLive + StageOneAhead - 1);
-  report_latency(1);
+task automatic test_own_extras_end_unseen();
+  int unsigned revoked_runs = 0;
+  int unsigned limited_runs = 0;
+
+  for (int unsigned after = 0; after <= UnseenLast; after++) begin
+    longint end_stamp;
+    longint left;
+    longint expected_revoke;
+    logic [63:0] data;
+
+    run_own_extras("own_extras_after_end", UnseenLead - after, 0);
+    end_stamp = own_end_stamp(16'h2B08);
+    left = end_stamp + IngressOffer;
+    if (job_grants == 0 || job_grant_cycle != left + after)
+      $fatal(1, "own extras: patch %0d's first job was granted %0d cycles after its end round left the ingress, not %0d",
+             OwnExtrasPatch, job_grant_cycle - left, after);
+
+    // placement, settling time, decision and the pulse a cycle later
+    expected_revoke = job_grant_cycle + PlacementDelay + 1;
+    if (after < OwnLimitFrom) begin
+      revoked_runs++;
+      if (revoke_pulses == 0)
+        tb_error($sformatf("own extras: placed %0d cycles after the end round left the ingress, no revoke pulse, expected one %0d cycles after the grant",
+                           after, expected_revoke - job_grant_cycle));
+      else if (revoke_pulses != 1 || first_revoke != expected_revoke)
+        tb_error($sformatf("own extras: placed %0d cycles after the end round left the ingress, %0d revoke pulses, the first %0d cycles after the grant, expected one %0d cycles after it",
+                           after, revoke_pulses, first_revoke - job_grant_cycle, expected_revoke - job_grant_cycle));
+    end else begin
+      limited_runs++;
+      if (revoke_pulses != 0)
+        tb_error($sformatf("own extras: placed %0d cycles after the end round left the ingress, under the own-end limit, %0d revoke pulses, the first %0d cycles after the grant",
+                           after, revoke_pulses, first_revoke - job_grant_cycle));
+    end
+
+    data = u_sb.observed[OwnExtrasPatch][0].data;
+    if (data[35:30] != Guaranteed)
+      tb_error($sformatf("own extras: placed %0d cycles after the end round left the ingress, the regular record ran %0d iterations, expected %0d: %s",
+                         after, data[35:30], Guaranteed, record_text(data)));
+    report_latency(1);
+  end
+  $display("own extras: %0d placements revoked, %0d under the own-end limit", revoked_runs, limited_runs);
 endtask
 
 `TB_TOP_TEST(own_extras_before_end)
