@@ -236,6 +236,7 @@ def scenarios():
     s.update(round_bursts())
     s.update(first_job_extras())
     s.update(own_extras())
+    s.update(ending_experiments())
     return s
 
 
@@ -393,6 +394,25 @@ def own_extras():
                                                                      commit=4)]) for k in range(4)}
         scenario[4] = dict(window=8, commit=4, weight=weight, runs=[dict(start=start + 0x100, rounds=9, window=8,
                                                                          commit=4, fill="dense")])
+        scenarios[name] = scenario
+    return scenarios
+
+
+def ending_experiments():
+    """Patch 7 ends an experiment and then sends a new one of one or two rounds before its final job is placed.
+
+    Patches 0 to 6 never converge at the largest weight. Patch 7 sends a round with start and end,
+    or a start round and an end round, after its end round, and the test times them so that both
+    arrive while its final job waits.
+    """
+    scenarios = {}
+    for name, base, first_rounds, second_rounds in (("ending_experiment_single", 0x3000, 9, 1),
+                                                    ("ending_experiment_pair", 0x3400, 13, 2)):
+        scenario = {p: dict(window=8, commit=4, weight=WEIGHT_MAX, runs=[
+            dict(start=base + 0x40 * p, rounds=20, window=8, commit=4, fill="unconverged")]) for p in range(7)}
+        scenario[7] = dict(window=8, commit=4, weight=WEIGHT_MAX, runs=[
+            dict(start=base + 0x200, rounds=first_rounds, window=8, commit=4),
+            dict(start=base + 0x300, rounds=second_rounds, window=8, commit=4)])
         scenarios[name] = scenario
     return scenarios
 

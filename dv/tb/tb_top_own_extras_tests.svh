@@ -1,4 +1,4 @@
-// an ending patch's own extras against its final job
+// an ending patch's own extras against its final job, and experiments that start and end while it ends
 
 // Patch 4 is the one patch with a weight, and its random syndromes never converge. Patches 0 to 3
 // send 16 rounds each at one round per 600 cycles, their windows 9 cycles apart, so their first
@@ -212,6 +212,110 @@ task automatic test_own_extras_end_unseen();
   $display("own extras: %0d placements revoked, %0d under the own-end limit", revoked_runs, limited_runs);
 endtask
 
+// Patch 7 ends an experiment one round after a window, and its final job enters at the job end
+// of that window's job and waits for an engine while patches 0 to 6 decode at one round per 600
+// cycles at weight 63. Before the final job is placed, patch 7 sends a new experiment: one round
+// with start and end 478 cycles after its end round, or a start round 278 cycles after it and an
+// end round 600 cycles later. The new experiment's final job enters at the old final job's end.
+// Leads, gaps and the experiment lengths come from the model's timetable, in which no job is
+// revoked, the old final job is placed after the new end round is seen and the new final job's
+// job end lies 2,387 and 2,212 cycles after its stamp.
+localparam int unsigned EndingPatch = 7;
+
+typedef int unsigned ending_leads_t[8];
+
+int unsigned ending_grants;
+longint ending_grant_cycle[$];
+
+task automatic watch_ending_grants();
+`ifdef FBP_TB_NETLIST
+  $fatal(1, "the ending experiment tests read the scheduler's grants, which a netlist does not keep");
+`endif
+  ending_grant_cycle.delete();
+  fork
+    while (job_watch) begin
+      @(negedge clk_i);
+      #1;
+      if (!rst_ni) continue;
+`ifndef FBP_TB_NETLIST
+      if (u_dut.u_load_check.grant_i.valid && int'(u_dut.u_load_check.grant_i.patch) == EndingPatch)
+        ending_grant_cycle.push_back(cycle);
+`endif
+    end
+  join_none
+endtask
+
+task automatic run_ending_experiment(string name, ending_leads_t leads, int unsigned base, int unsigned first_rounds,
+                                     int unsigned gap, int unsigned second_rounds);
+  longint old_end;
+  longint new_end;
+  longint old_final_grant;
+  int unsigned regular_jobs = (first_rounds - 8) / 4 + 1;
+  int unsigned records = regular_jobs + 2;
+
+  if (CFG.engines != 4 || CFG.patches != 8) $fatal(1, "the ending experiment tests need the default build");
+  bring_up(1);
+  u_consumer.ready_percent = 100;
+  watch_revokes();
+  job_watch = 1;
+  watch_ending_grants();
+  load_scenario(name);
+  enable_patches();
+  foreach (setting[p]) if (setting[p].used) u_source.period[p] = PERIOD_DEFAULT;
+
+  // patch 7's gaps: the period, then the gap to the new experiment
+  for (int unsigned k = 0; k + 1 < first_rounds; k++) u_source.cadence[EndingPatch].push_back(PERIOD_DEFAULT);
+  u_source.cadence[EndingPatch].push_back(gap);
+  u_source.cadence[EndingPatch].push_back(PERIOD_DEFAULT);
+  foreach (leads[p]) u_source.begin_stream(p, leads[p]);
+  wait_streams(80000);
+  job_watch = 0;
+  check_all_patches();
+
+  // the generator starts patch 7's experiments at rounds base + 200h and base + 300h
+  old_end = window_stamp(EndingPatch, 0, (base + 16'h0200 + first_rounds - 1) & 16'hFFFF);
+  new_end = window_stamp(EndingPatch, 1, (base + 16'h0300 + second_rounds - 1) & 16'hFFFF);
+  if (ending_grant_cycle.size() != regular_jobs + 2)
+    $fatal(1, "ending experiment: %0d grants of patch %0d, expected %0d", ending_grant_cycle.size(), EndingPatch,
+           regular_jobs + 2);
+  old_final_grant = ending_grant_cycle[regular_jobs];
+  $display("ending experiment: old end round at %0d, new end round %0d cycles later, old final job granted %0d cycles after the new end round, new final job %0d cycles after it",
+           old_end, new_end - old_end, old_final_grant - new_end, ending_grant_cycle[regular_jobs + 1] - new_end);
+  if (old_final_grant <= new_end + IngressCycles + IngressLive + StageOneAhead)
+    $fatal(1, "ending experiment: the old final job was granted %0d cycles after the new end round, before the scheduler saw it",
+           old_final_grant - new_end);
+
+  if (u_sb.observed[EndingPatch].size() != records)
+    $fatal(1, "ending experiment: patch %0d has %0d records, expected %0d", EndingPatch,
+           u_sb.observed[EndingPatch].size(), records);
+  foreach (u_sb.observed[EndingPatch][k]) begin
+    observed_t o = u_sb.observed[EndingPatch][k];
+    $display("ending experiment: patch %0d record %0d: %s", EndingPatch, k, record_text(o.data));
+  end
+  foreach (setting[p]) begin
+    if (!setting[p].used) continue;
+    foreach (u_sb.observed[p][k]) begin
+      observed_t o = u_sb.observed[p][k];
+      if (o.latency > DEADLINE_CYCLES || o.data[27])
+        tb_error($sformatf("ending experiment: latency %0d above the deadline: %s", o.latency, record_text(o.data)));
+    end
+  end
+  if (revoke_pulses != 0)
+    tb_error($sformatf("ending experiment: %0d revoke pulses, the first at %0d, where the timetable revokes nothing",
+                       revoke_pulses, first_revoke));
+  report_latency(1);
+endtask
+
+task automatic test_ending_experiment_single();
+  run_ending_experiment("ending_experiment_single", '{425, 200, 275, 500, 50, 125, 575, 350}, 16'h3000, 9, 478, 1);
+endtask
+
+task automatic test_ending_experiment_pair();
+  run_ending_experiment("ending_experiment_pair", '{425, 500, 350, 575, 275, 200, 50, 125}, 16'h3400, 13, 278, 2);
+endtask
+
 `TB_TOP_TEST(own_extras_before_end)
 `TB_TOP_TEST(own_extras_after_end)
 `TB_TOP_TEST(own_extras_end_unseen)
+`TB_TOP_TEST(ending_experiment_single)
+`TB_TOP_TEST(ending_experiment_pair)
