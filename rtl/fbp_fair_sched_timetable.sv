@@ -101,6 +101,8 @@ module fbp_fair_sched_timetable
   stamp_t end_round_q[PATCHES];
   logic [PATCHES-1:0] start_held_q;
   stamp_t start_round_q[PATCHES];
+  logic [PATCHES-1:0] restarted_q;
+  logic [PATCHES-1:0] end_held_q;
   logic [PATCHES-1:0] arm_q;
   stamp_t [PATCHES-1:0] prediction_q;
   logic [PATCHES-1:0] granted_q;
@@ -313,6 +315,8 @@ module fbp_fair_sched_timetable
       prediction_passed_q <= '0;
       ending_q            <= '0;
       start_held_q        <= '0;
+      restarted_q         <= '0;
+      end_held_q          <= '0;
       arm_q               <= '0;
       for (int patch = 0; patch < PATCHES; patch++) begin
         credit_q[patch]          <= '0;
@@ -326,16 +330,41 @@ module fbp_fair_sched_timetable
         logic placed;
         logic cut;
         logic end_first;
+        logic start_first;
+        logic placed_predicted;
+        stamp_t placed_round;
         logic regular_first;
         logic first_now;
+        logic end_waits;
         placed = grant_i && grant_chosen_i[patch];
         // the next job of an ending patch enters by the end round's entry, so the earlier of the
         // two round parts is kept, and a passed one is always the earlier
         end_first = !grant_predict_i ||
             (distance_t'(end_round_q[patch] - grant_predicted_round_i) < 0);
-        regular_first = predicted_q[patch] && (prediction_passed_q[patch] ||
-            (distance_t'(predicted_round_q[patch] - end_round) < 0));
+        start_first = start_held_q[patch] &&
+            (distance_t'(start_round_q[patch] - end_round_q[patch]) < 0);
+        // the final job of an ending patch with a held start or end predicts the next experiment
+        placed_predicted = grant_predict_i || (ending_q[patch] && !grant_final_i) ||
+            (grant_final_i && (start_held_q[patch] || end_held_q[patch]));
+        if (grant_final_i && (start_held_q[patch] || end_held_q[patch])) begin
+          placed_round = (end_held_q[patch] && !start_first) ? end_round_q[patch] :
+              start_round_q[patch];
+        end else if (ending_q[patch] && end_first) begin
+          placed_round = end_round_q[patch];
+        end else begin
+          placed_round = grant_predicted_round_i;
+        end
+        // A placement in the same cycle as an end round has made its own prediction, which has
+        // not passed, so the two are compared as they would be a cycle later.
+        if (placed) begin
+          regular_first = placed_predicted && (distance_t'(placed_round - end_round) < 0);
+        end else begin
+          regular_first = predicted_q[patch] && (prediction_passed_q[patch] ||
+              (distance_t'(predicted_round_q[patch] - end_round) < 0));
+        end
         first_now = start_seen[patch] && !start_waits[patch];
+        // the end round of an experiment begun while ending waits for the final placement
+        end_waits = start_waits[patch] && (restarted_q[patch] || round_event_i.start);
         // a flushed patch may already own a newer job end than the revoked job
         cut = 1'b0;
         for (int engine = 0; engine < ENGINES; engine++) begin
@@ -357,20 +386,15 @@ module fbp_fair_sched_timetable
           credit_q[patch] <= grant_available_i - grant_spent_i;
           job_end_q[patch] <= grant_job_end_i;
           job_end_passed_q[patch] <= 1'b0;
-          // the final job of an ending patch with a held start predicts the new first job
-          predicted_q[patch] <= grant_predict_i || (ending_q[patch] && !grant_final_i) ||
-              (grant_final_i && start_held_q[patch]);
+          predicted_q[patch] <= placed_predicted;
           prediction_passed_q[patch] <= 1'b0;
-          if (grant_final_i && start_held_q[patch]) begin
-            predicted_round_q[patch] <= start_round_q[patch];
-          end else if (ending_q[patch] && end_first) begin
-            predicted_round_q[patch] <= end_round_q[patch];
-          end else begin
-            predicted_round_q[patch] <= grant_predicted_round_i;
-          end
+          predicted_round_q[patch] <= placed_round;
+          // a held end round keeps the patch ending, with that round, for the next experiment
           if (grant_final_i) begin
-            ending_q[patch]     <= 1'b0;
+            ending_q[patch]     <= end_held_q[patch];
             start_held_q[patch] <= 1'b0;
+            restarted_q[patch]  <= 1'b0;
+            end_held_q[patch]   <= 1'b0;
           end
         end else begin
           if (cut && !job_end_passed_q[patch]) begin
@@ -391,11 +415,14 @@ module fbp_fair_sched_timetable
           end
         end
 
-        // an end round wins over a final placement in the same cycle, which starts a new experiment
+        // An end round wins over a final placement in the same cycle, which starts a new
+        // experiment. A held end round replaces the stored one at once and leaves the prediction.
         if (end_seen[patch]) begin
           ending_q[patch] <= 1'b1;
           end_round_q[patch] <= end_round;
-          if (!regular_first) begin
+          if (end_waits) begin
+            end_held_q[patch] <= 1'b1;
+          end else if (!regular_first) begin
             predicted_round_q[patch]   <= end_round;
             prediction_passed_q[patch] <= 1'b0;
           end
@@ -411,12 +438,15 @@ module fbp_fair_sched_timetable
         if (start_seen[patch] && start_waits[patch]) begin
           start_held_q[patch]  <= first_predict_i[patch];
           start_round_q[patch] <= start_round[patch];
+          restarted_q[patch]   <= 1'b1;
         end
 
         if (halt_i[patch]) begin
           predicted_q[patch]  <= 1'b0;
           ending_q[patch]     <= 1'b0;
           start_held_q[patch] <= 1'b0;
+          restarted_q[patch]  <= 1'b0;
+          end_held_q[patch]   <= 1'b0;
           arm_q[patch]        <= 1'b0;
         end
         if (flush_i[patch]) begin
@@ -425,6 +455,8 @@ module fbp_fair_sched_timetable
           predicted_q[patch]      <= 1'b0;
           ending_q[patch]         <= 1'b0;
           start_held_q[patch]     <= 1'b0;
+          restarted_q[patch]      <= 1'b0;
+          end_held_q[patch]       <= 1'b0;
           arm_q[patch]            <= 1'b0;
         end
       end
@@ -561,6 +593,9 @@ module fbp_fair_sched_timetable
 
     held_start_ending_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) start_held_q[patch] |-> ending_q[patch]);
+
+    held_end_ending_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) end_held_q[patch] |-> ending_q[patch]);
 
     // a first job is never predicted closer to its start stamp than the forming allowance
     first_after_form_a :
