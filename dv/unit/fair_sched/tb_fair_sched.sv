@@ -230,6 +230,8 @@ module tb_fair_sched;
   int engine_of_patch[P];
   bit start_held[P];
   int start_round[P];
+  bit restarted[P];
+  bit end_held[P];
   bit first_kind[P];
   int end_seen_at;
   int last_grant;
@@ -358,15 +360,21 @@ module tb_fair_sched;
     return 1'b0;
   endfunction
 
-  // an end round the scheduler saw at cycle t
+  // An end round the scheduler saw at cycle t. A live prediction stays when it has passed or its
+  // round part is earlier. The end round of an experiment begun while ending is kept for the
+  // final placement and leaves the prediction alone.
   task automatic see_end_round(int t, int p, int last_stamp);
     int round_part;
     round_part = last_stamp + FORM;
-    if (!(predicted[p] && prediction(p) > t && prediction_round[p] < round_part)) begin
-      prediction_round[p] = round_part;
+    if (ending[p] && restarted[p]) begin
+      end_held[p] = 1'b1;
+    end else begin
+      if (!(predicted[p] && (prediction(p) <= t || prediction_round[p] < round_part))) begin
+        prediction_round[p] = round_part;
+      end
+      predicted[p] = 1'b1;
+      first_kind[p] = 1'b0;
     end
-    predicted[p] = 1'b1;
-    first_kind[p] = 1'b0;
     ending[p] = 1'b1;
     end_round[p] = round_part;
     end_round_at[p] = t;
@@ -383,6 +391,7 @@ module tb_fair_sched;
     if (ending[p]) begin
       start_held[p] = first;
       start_round[p] = start_stamp + span + FORM;
+      restarted[p] = 1'b1;
       held_starts++;
     end else begin
       predicted[p] = first;
@@ -505,13 +514,22 @@ module tb_fair_sched;
     regular = !jobs[p][j].final_job && period[p] != 0;
     regular_round = jobs[p][j].last_stamp + int'(commit[p]) * int'(period[p]) + FORM;
     first_kind[p] = 1'b0;
-    if (jobs[p][j].final_job) begin
+    if (jobs[p][j].final_job && end_held[p]) begin
+      // the kept end round: the patch stays ending, predicted at the earlier round part
+      predicted[p] = 1'b1;
+      first_kind[p] = start_held[p] && start_round[p] < end_round[p];
+      prediction_round[p] = first_kind[p] ? start_round[p] : end_round[p];
+      start_held[p] = 1'b0;
+      restarted[p] = 1'b0;
+      end_held[p] = 1'b0;
+    end else if (jobs[p][j].final_job) begin
       ending[p] = 1'b0;
       predicted[p] = start_held[p];
       prediction_round[p] = start_round[p];
       first_kind[p] = start_held[p];
       if (start_held[p]) first_predictions++;
       start_held[p] = 1'b0;
+      restarted[p] = 1'b0;
     end else if (ending[p]) begin
       predicted[p] = 1'b1;
       prediction_round[p] = (!regular || end_round[p] < regular_round) ? end_round[p] :
@@ -2129,6 +2147,232 @@ module tb_fair_sched;
     $display("own limit edges: placements 4 and 5 cycles after the end round revoked in the first settled cycle, 6 to 10 limited to 5 extras");
   endtask
 
+  // the prediction of a patch in both runs, read from the timetable
+  task automatic check_prediction(string phase, int p, int expected);
+    if (!g_run[0].dut.u_timetable.predicted_o[p] ||
+        g_run[0].dut.u_timetable.prediction_passed_o[p] ||
+        g_run[0].dut.u_timetable.prediction_o[p] != stamp_t'(stamp_of(expected)) ||
+        !g_run[1].dut.u_timetable.predicted_o[p] ||
+        g_run[1].dut.u_timetable.prediction_passed_o[p] ||
+        g_run[1].dut.u_timetable.prediction_o[p] != stamp_t'(stamp_of(expected))) begin
+      $fatal(1, "cycle %0d: %s: patch %0d predicted %0d, passed %0d, at stamps %h and %h, expected %h (cycle %0d)",
+             cycle, phase, p, g_run[0].dut.u_timetable.predicted_o[p],
+             g_run[0].dut.u_timetable.prediction_passed_o[p],
+             g_run[0].dut.u_timetable.prediction_o[p], g_run[1].dut.u_timetable.prediction_o[p],
+             stamp_t'(stamp_of(expected)), expected);
+    end
+  endtask
+
+  // Patch 0's regular job A predicts the entry of its next job B, so that A's prediction has passed
+  // when B is placed. B's end round leaves the ingress a cycle before B's placement, in the same
+  // cycle or a cycle after. B's next job is predicted at max(min(r_p, s_end + FORM), E_p) in each
+  // case, with the end round stamped as the ingress does, so late that its entry lies between E_p
+  // and r_p, or after r_p.
+  localparam int END_PERIOD = 1000;
+
+  task automatic end_at_placement_phase(int after, int stamping);
+    string phase;
+    int entry_cycle;
+    int expected_at;
+    int event_at;
+    int end_stamp;
+    int deadline;
+    int placed_at;
+    int regular_part;
+    int end_part;
+    int expected;
+    int patch;
+    int engine;
+    bit passed_before;
+
+    phase = $sformatf("end round %0d cycles before the placement, %0s", after,
+                      (stamping == 0) ? "stamped by the ingress" :
+                      (stamping == 1) ? "entry before r_p" : "entry after r_p");
+    phase_reset();
+    guaranteed = iter_t'(4);
+    maximum = iter_t'(36);
+    for (int p = 0; p < P; p++) begin
+      weight[p] = '0;
+      commit[p] = window_t'(1);
+      window_rounds[p] = window_t'(2);
+      period[p] = '0;
+    end
+    period[0] = 16'(END_PERIOD);
+    osd_enable = '0;
+    osd_extras = '0;
+    phase_idle = '0;
+    phase_take = '1;
+
+    // job A, whose prediction is job B's entry
+    entry_cycle = cycle + 20;
+    while (cycle < entry_cycle) phase_quiet(phase);
+    phase_request[0] = timed_job(entry_cycle - FORM + int'(DEADLINE_CYCLES), 2, 1'b0);
+    phase_request[0].valid = 1'b1;
+    phase_wait_grant(phase, cycle + FIRST_PLACEMENT, patch, engine);
+    if (patch != 0 || cycle - 2 != entry_cycle + OWN_LATENCY)
+      $fatal(1, "%s: job A of patch %0d placed at %0d", phase, patch, cycle - 2);
+    check_prediction(phase, 0, entry_cycle + END_PERIOD);
+
+    // job B and its end round
+    entry_cycle += END_PERIOD;
+    expected_at = entry_cycle + OWN_LATENCY;
+    event_at = expected_at - after;
+    deadline = entry_cycle - FORM + int'(DEADLINE_CYCLES);
+    regular_part = entry_cycle + END_PERIOD;
+    end_stamp = (stamping == 0) ? event_at - 5 :
+        (stamping == 1) ? expected_at + 500 - FORM : regular_part + 200 - FORM;
+    end_part = end_stamp + FORM;
+    expected = later((end_part < regular_part) ? end_part : regular_part,
+                     expected_at + charge(2, 0) + int'(WIND_DOWN));
+
+    placed_at = -1;
+    while (placed_at < 0 || cycle <= event_at + 4 || cycle <= placed_at + 4) begin
+      if (cycle > expected_at + 8 && placed_at < 0) $fatal(1, "cycle %0d: %s: no placement", cycle, phase);
+      if (cycle == event_at) begin
+        round_event = '0;
+        round_event.last_round = 1'b1;
+        round_event.patch = patch_t'(0);
+        round_event.stamp = stamp_t'(stamp_of(end_stamp));
+      end
+      if (cycle == entry_cycle) begin
+        phase_request[0] = timed_job(deadline, 2, 1'b0);
+        phase_request[0].valid = 1'b1;
+      end
+      passed_before = g_run[0].dut.u_timetable.prediction_passed_o[0] &&
+          g_run[1].dut.u_timetable.prediction_passed_o[0];
+      free_cycle(phase);
+      round_event = '0;
+      if (free_revoked != '0) $fatal(1, "cycle %0d: %s: revocation %b", cycle, phase, free_revoked);
+      if (free_patch >= 0) begin
+        if (placed_at >= 0 || free_patch != 0)
+          $fatal(1, "cycle %0d: %s: placement of patch %0d", cycle, phase, free_patch);
+        if (!passed_before)
+          $fatal(1, "cycle %0d: %s: job B placed before job A's prediction passed", cycle, phase);
+        placed_at = cycle - 1;
+      end
+    end
+    if (placed_at != expected_at)
+      $fatal(1, "%s: placed at %0d, expected at %0d", phase, placed_at, expected_at);
+    check_prediction(phase, 0, expected);
+    if (trace) $display("%s: next job predicted %0d cycles after the placement", phase,
+                        expected - placed_at);
+  endtask
+
+  task automatic end_at_placement_phases();
+    for (int after = -1; after <= 1; after++) begin
+      for (int stamping = 0; stamping <= 2; stamping++) end_at_placement_phase(after, stamping);
+    end
+    $display("end round at a placement: after a passed prediction, the next job predicted at max(min(r_p, s_end + FORM), E_p) with the round a cycle before, in the same cycle and a cycle after");
+  endtask
+
+  // Patch 0 ends an experiment, and the next one starts and ends before the final job is placed,
+  // as a start round and an end round or as one round with both. The final placement keeps the
+  // patch ending with the new end round, so the next job is predicted from that round, or from the
+  // start round where it is earlier, and the final job's extras past the new entry are cut.
+  task automatic restart_while_ending_phase(bit one_round, int period_value);
+    string phase;
+    int end_stamp;
+    int start_stamp;
+    int next_end_stamp;
+    int entry_cycle;
+    int deadline;
+    int expected_at;
+    int placed_at;
+    int patch;
+    int engine;
+    int round_part;
+    int first_part;
+    int expected;
+    int uncut_end;
+    int cut_end;
+    int revoked_at;
+
+    phase = one_round ? "one round with both flags while ending" :
+        $sformatf("start and end rounds while ending, P_PERIOD %0d", period_value);
+    phase_reset();
+    guaranteed = iter_t'(4);
+    maximum = iter_t'(36);
+    for (int p = 0; p < P; p++) begin
+      weight[p] = iter_t'((p == 0) ? 30 : 0);
+      commit[p] = window_t'(1);
+      window_rounds[p] = window_t'(2);
+      period[p] = '0;
+    end
+    period[0] = 16'(period_value);
+    osd_enable = '0;
+    osd_extras = '0;
+    phase_idle = '0;
+    phase_take = '1;
+
+    end_stamp = cycle + 15;
+    entry_cycle = end_stamp + FORM;
+    expected_at = entry_cycle + OWN_LATENCY;
+    deadline = end_stamp + int'(DEADLINE_CYCLES);
+    start_stamp = end_stamp + 20;
+    next_end_stamp = expected_at + 400 - FORM;
+    first_part = start_stamp + period_value + FORM;
+    round_part = next_end_stamp + FORM;
+    if (!one_round && period_value != 0 && first_part < round_part) round_part = first_part;
+
+    while (cycle < end_stamp + 5) phase_quiet(phase);
+    round_cycle(phase, 1'b0, 0, end_stamp);
+    if (!one_round) begin
+      while (cycle < start_stamp + 5) phase_quiet(phase);
+      round_cycle(phase, 1'b1, 0, start_stamp);
+    end
+    while (cycle < end_stamp + 125) phase_quiet(phase);
+    round_event = '0;
+    round_event.start = one_round;
+    round_event.last_round = 1'b1;
+    round_event.patch = patch_t'(0);
+    round_event.stamp = stamp_t'(stamp_of(next_end_stamp));
+    phase_quiet(phase);
+    round_event = '0;
+
+    // the old final job, placed alone with every extra of its credit
+    while (cycle < entry_cycle) phase_quiet(phase);
+    phase_request[0] = timed_job(deadline, 2, 1'b1);
+    phase_request[0].valid = 1'b1;
+    phase_wait_grant(phase, cycle + FIRST_PLACEMENT, patch, engine);
+    placed_at = cycle - 2;
+    expected = expected_alone(placed_at, deadline, NEVER);
+    if (patch != 0 || placed_at != expected_at || phase_extra != expected)
+      $fatal(1, "%s: patch %0d placed at %0d with %0d extras, expected at %0d with %0d", phase,
+             patch, placed_at, phase_extra, expected_at, expected);
+    uncut_end = placed_at + charge(2, phase_extra) + int'(WIND_DOWN);
+    cut_end = later(placed_at + SETTLE_GAP + REVOKE, placed_at + charge(2, 0)) + int'(WIND_DOWN);
+    if (uncut_end <= next_end_stamp + FORM || cut_end >= round_part)
+      $fatal(1, "%s: the stimulus does not separate the job ends from the new entry", phase);
+    repeat (3) free_cycle(phase);
+    check_prediction(phase, 0, later(round_part, uncut_end));
+
+    // the kept end round cuts the final job in the first settled cycle after its placement
+    revoked_at = -1;
+    while (!due[0][0]) begin
+      if (cycle > uncut_end + 2) $fatal(1, "cycle %0d: %s: no job end", cycle, phase);
+      free_cycle(phase);
+      if (free_patch >= 0) $fatal(1, "cycle %0d: %s: placement of patch %0d", cycle, phase, free_patch);
+      if (free_revoked != '0) begin
+        if (free_revoked != E'(1 << engine) || revoked_at >= 0)
+          $fatal(1, "cycle %0d: %s: revocation %b", cycle, phase, free_revoked);
+        revoked_at = cycle - 1;
+      end
+      if (revoked_at >= 0 && cycle == revoked_at + 4) check_prediction(phase, 0, later(round_part, cut_end));
+    end
+    if (revoked_at != placed_at + SETTLE_GAP + 1 || cycle < cut_end || cycle > cut_end + 2)
+      $fatal(1, "%s: placed at %0d with %0d extras, revoke at %0d, job end at %0d, expected a revoke at %0d and job end %0d",
+             phase, placed_at, phase_extra, revoked_at, cycle, placed_at + SETTLE_GAP + 1, cut_end);
+    if (trace) $display("%s: next job predicted %0d cycles after the final placement", phase,
+                        later(round_part, cut_end) - placed_at);
+  endtask
+
+  task automatic restart_while_ending_phases();
+    restart_while_ending_phase(1'b0, END_PERIOD);
+    restart_while_ending_phase(1'b0, 300);
+    restart_while_ending_phase(1'b1, END_PERIOD);
+    $display("experiment within an ending patch: the final placement predicted the next job from the new end round, or the start round where earlier, and the new entry cut the final job's extras");
+  endtask
+
   // ITER.guaranteed rises from 4 to 5 a few cycles after a job enters, around its placement
   task automatic guaranteed_change_phase(int change_offset);
     int entry_cycle;
@@ -2970,6 +3214,8 @@ module tb_fair_sched;
       ending[p] = 1'b0;
       end_round_at[p] = -1000;
       start_held[p] = 1'b0;
+      restarted[p] = 1'b0;
+      end_held[p] = 1'b0;
       first_kind[p] = 1'b0;
       for (int run = 0; run < RUNS; run++) begin
         next_job[run][p] = 0;
@@ -3085,6 +3331,8 @@ module tb_fair_sched;
           predicted[p] = 1'b0;
           ending[p] = 1'b0;
           start_held[p] = 1'b0;
+          restarted[p] = 1'b0;
+          end_held[p] = 1'b0;
           credit[p] = 0;
           if (waiting[p]) entry_of[p] = jobs[p][j].last_stamp + FORM;
           flushes++;
@@ -3251,6 +3499,8 @@ module tb_fair_sched;
     own_extras_phases();
     own_limit_phases();
     own_edge_phases();
+    end_at_placement_phases();
+    restart_while_ending_phases();
     for (int offset = 0; offset <= 9; offset++) guaranteed_change_phase(offset);
     $display("ITER change: sent iterations match the charge around a placement");
     begin
