@@ -192,9 +192,16 @@ class FirstJobTest(unittest.TestCase):
             jobs = table.play(rounds(5400, length))
             end = 5400 + 600 * (length - 1)
             self.assertGreater(jobs[1].placed, end + timetable.END_LIVE + table.latency)
-            self.assertIn((jobs[1].placed, 0, max(end + CHAPTER_FORM, jobs[1].job_end), "final"), table.made)
+            reserved = jobs[1].placed + chapter_charge(5, 12 + jobs[1].extra, jobs[1].extra)
+            self.assertIn((jobs[1].placed, 0, max(end + CHAPTER_FORM, reserved + CHAPTER_WIND_DOWN), "final"),
+                          table.made)
             self.assertEqual(jobs[2].entry, jobs[1].job_end)
             self.assertLessEqual(latency(jobs[2]), 2400)
+            # the patch stays ending, so the kept end round cuts the extras of the final job before
+            # it in the first settled cycle
+            self.assertGreater(jobs[1].extra, 0)
+            self.assertEqual(jobs[1].revoked, jobs[1].placed + timetable.SETTLE + 1)
+            self.assertLess(jobs[1].job_end, reserved + CHAPTER_WIND_DOWN)
 
     def test_final_job_after_its_own_extras(self):
         # patch 4 reserves extras on its first window before its end round comes, so its final

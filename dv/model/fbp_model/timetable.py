@@ -361,7 +361,9 @@ class Timetable:
                 period = self.periods.get(job.patch, 600)
                 if job.final:
                     ending.pop(job.patch, None)
-                    flagged.pop(job.patch, None)
+                    # the end round of an experiment begun while ending keeps its cut and limit
+                    if flagged.get(job.patch, (None,))[0] == job.stamp + FORM:
+                        del flagged[job.patch]
                     # an experiment that began while ending is predicted from this placement
                     first = self.first_round(job.patch, kept.pop(job.patch)) if job.patch in kept else None
                     if job.patch in kept_end:
