@@ -182,8 +182,7 @@ module tb_fair_sched;
         jobs[p].push_back('{last_stamp: s, window: 5, final_job: 1'b1});
         end_events.push_back('{at: s + range(5, FORM - 20), patch: p, last_stamp: s,
                                start: 1'b0});
-        // The next experiment starts one to four rounds later, often before the final job is
-        // placed, and its first window can end late.
+        // the next experiment starts one to four rounds later, and its first window can end late
         s += range(1, 4) * ROUND_PERIOD;
         end_events.push_back('{at: s + range(5, FORM - 20), patch: p, last_stamp: s,
                                start: 1'b1});
@@ -211,6 +210,8 @@ module tb_fair_sched;
   int placed_cycle[RUNS][E];
   int placed_window[RUNS][E];
   int drain_from[RUNS][E];
+  // drains of the last cycles, the latest in bit 0
+  int unsigned drain_history[RUNS][E];
 
   // timetable of the scheduling chapter, kept for run 0
   int reserved_end[E];
@@ -641,6 +642,7 @@ module tb_fair_sched;
     end
     for (int e = 0; e < E; e++) begin
       if (drain[run][e]) drains_owed[run][e]--;
+      drain_history[run][e] = {drain_history[run][e][30:0], drain[run][e]};
       if (control_seen[run][e].revoke) begin
         // the engine stops at once and unloads within the cut reservation
         int stop;
@@ -850,6 +852,8 @@ module tb_fair_sched;
   localparam int STALL_ENGINE = 2;
   localparam int STALL_RELEASE = 2000;
   localparam int DIRECTED_END = 4000;
+  // cycles after the traffic in which the engines take up their last starts
+  localparam int TRAFFIC_TAIL = 64;
 
   fbp_job_request_t [P-1:0] stall_request;
   fbp_job_grant_t stall_grant;
@@ -1082,8 +1086,9 @@ module tb_fair_sched;
       if (!stall_placed[p]) $fatal(1, "stalled case: patch %0d never placed", p);
     end
     if (halt_revoked_at == NEVER) $fatal(1, "halt case: no revocation after the halt at %0d", halt_at);
-    free = later(halt_freed_at, halt_stamp[last] + FORM + 7);
-    if (halt_engine_of[last] != halt_engine_of[0] || halt_placed_at[last] < halt_freed_at ||
+    // the engine opens LOAD_OVERLAP cycles before its cut reservation ends
+    free = later(halt_freed_at - OVERLAP, halt_stamp[last] + FORM + 7);
+    if (halt_engine_of[last] != halt_engine_of[0] || halt_placed_at[last] < free ||
         halt_placed_at[last] > free + 12) begin
       $fatal(1, "halt case: patch %0d placed on engine %0d at %0d, expected engine %0d from %0d",
              last, halt_engine_of[last], halt_placed_at[last], halt_engine_of[0], free);
@@ -1159,7 +1164,9 @@ module tb_fair_sched;
       end
     end
     #0.5;
-    if (grant[0] != grant[1] || control[0] != control[1] || due[0] != due[1])
+    // the patch and engine of a grant mean nothing while it is not valid
+    if (grant[0].valid != grant[1].valid || (grant[0].valid && grant[0] != grant[1]) ||
+        control[0] != control[1] || due[0] != due[1])
       $fatal(1, "cycle %0d: the runs differ in a directed phase: grant %h and %h, sideband %h and %h, due %h and %h",
              cycle, grant[0], grant[1], control[0], control[1], due[0], due[1]);
     check_tags();
@@ -3243,6 +3250,7 @@ module tb_fair_sched;
         engine_stored_until[run][e] = 0;
         drains_owed[run][e] = 0;
         drain_from[run][e] = 0;
+        drain_history[run][e] = 0;
       end
     end
     grants = 0;
@@ -3363,7 +3371,7 @@ module tb_fair_sched;
       if (cycle < DIRECTED_END) directed_check();
 
       // both runs decide alike
-      if (grant[0] != grant[1]) begin
+      if (grant[0].valid != grant[1].valid || (grant[0].valid && grant[0] != grant[1])) begin
         $fatal(1, "cycle %0d: grants differ between the runs: %p and %p", cycle, grant[0],
                grant[1]);
       end
@@ -3445,11 +3453,49 @@ module tb_fair_sched;
       if (cycle == DIRECTED_END - 1) directed_finish();
     end
 
+    // The engines report the starts of the last placements before the directed phases drive
+    // them, so that neither run keeps a pending flag from the traffic. The jobs still waiting
+    // are dropped, as the phases drop them.
+    flush = '0;
+    round_event = '0;
+    repeat (TRAFFIC_TAIL) begin
+      stamp = stamp_t'(stamp_of(cycle));
+      if (grant_open) begin
+        if (!control[0][grant_engine].start) $fatal(1, "no sideband start after a grant");
+        check_grant(grant_cycle, grant_patch, grant_engine, pending_extra(grant_engine),
+                    pending_osd(grant_engine));
+        grant_open = 1'b0;
+      end
+      for (int run = 0; run < RUNS; run++) begin
+        drive_run(run);
+        request[run] = '0;
+      end
+      #0.5;
+      if (grant[0].valid || grant[1].valid)
+        $fatal(1, "cycle %0d: placement after the traffic", cycle);
+      if (due[0] != due[1] || control[0] != control[1])
+        $fatal(1, "cycle %0d: the runs differ after the traffic", cycle);
+      for (int run = 0; run < RUNS; run++) begin
+        choice_step(run, $sformatf("run %0d", run), cycle, !rst_n, grant[run], request[run],
+                    status[run], drain[run], control[run], occupancy[run]);
+      end
+      for (int e = 0; e < E; e++) if (control[0][e].start) phase_starts[e]++;
+      grant_seen   = grant;
+      control_seen = control;
+      @(posedge clk);
+      #0.1;
+      for (int run = 0; run < RUNS; run++) update_run(run);
+      cycle++;
+    end
+
+    // the count still holds the drain events in the pipe, one per job stage
     for (int run = 0; run < RUNS; run++) begin
       for (int e = 0; e < E; e++) begin
-        if (drains_owed[run][e] == 0 && occupancy[run][e] != '0) begin
-          $fatal(1, "run %0d engine %0d occupancy %0d with every flit drained", run, e,
-                 occupancy[run][e]);
+        int in_pipe;
+        in_pipe = $countones(drain_history[run][e] & ((32'd1 << CFG.job_stages) - 1));
+        if (drains_owed[run][e] == 0 && int'(occupancy[run][e]) != in_pipe) begin
+          $fatal(1, "run %0d engine %0d occupancy %0d with every flit drained, %0d in the pipe", run,
+                 e, occupancy[run][e], in_pipe);
         end
       end
     end
