@@ -127,7 +127,7 @@ scheduler, never behind a running job. Under the timetable every channel is
 empty when its engine opens (see Isolation), so the occupancy decides only
 when packets are held up. The scheduler's unit test (``make test-fair_sched``)
 therefore opens the engines with unequal channels in nine directed rounds, in
-which the occupancy decided 20, 20 and 18 of 36 grants on seeds 1 to 3.
+which the occupancy decided 23, 22 and 19 of 36 grants on seeds 1 to 3.
 
 An engine still decodes after it has opened only when its job was held up, as
 after a long hold of the frame port, when a stored job begins decoding long
@@ -327,8 +327,10 @@ is predicted at::
 
 where ``r_p`` is the round part of a regular or first-job prediction, which
 is kept when it is earlier (a passed one always is), because the next job can
-still be a regular one. Every later regular placement of an ending patch predicts its
-next job the same way, whatever ``P_PERIOD`` is, so the prediction follows
+still be a regular one. A regular job of the patch placed in the cycle in
+which the end round leaves the ingress counts as placed before the round, so
+``r_p`` is then the round part of that placement's own prediction. Every
+later regular placement of an ending patch predicts its next job the same way, whatever ``P_PERIOD`` is, so the prediction follows
 ``E_p`` up to the final job. The placement of the final job, a flush and a
 halt end the ending state. A round that carries both ``start`` and ``end`` is
 an experiment of one round, and only its final job is predicted. The
@@ -485,6 +487,18 @@ to ``max(t + REVOKE, g_e + UNLOAD)``, and a reservation that ends within
 ``REVOKE + 1`` cycles is kept. ``E_p`` follows the cut, and the final job's
 prediction follows ``E_p``. The patch's credit is not returned.
 
+An experiment can start and end while its patch is still ending, as a start
+round followed by an end round or as one round that carries both flags. Its
+end round leaves the final job's prediction in place and replaces the stored
+end round at once, so the cut and the limit of rule 4 work from the new round
+from then on. The patch stays ending when the final job is placed, and that
+placement predicts the next job at ``max(min(r_p, s_end + FORM), E_p)``, with
+``s_end`` the new round's stamp, ``r_p`` the first-job round part of the held
+start round (none when the round carries both flags or the start round made no
+prediction) and ``E_p`` that of the placement. The final job just placed is
+then the patch's last placed job, so its extras and pass are revoked under the
+level condition above when its ``E_p`` lies after the new ``s_end + FORM``.
+
 The end round sets its patch's ending state in the cycle after it leaves the
 ingress, and stage 3 reads that state five cycles before a placement, which
 gives the six cycles of rule 4. The final job's prediction reaches the
@@ -513,6 +527,17 @@ revoked in the decision nine cycles after the placement, and those 6 to 10
 cycles after it got five extras and kept them. The model's test
 ``test_end_round_limits_from_six_cycles_after_the_ingress``
 (``make test-model``) checks the same seven cycles.
+
+The unit test also places a regular job whose own prediction has passed, with
+its end round a cycle before, in the same cycle and a cycle after the
+placement. The round is stamped as the ingress does, so late that
+``s_end + FORM`` lies between ``E_p`` and ``r_p``, and later than ``r_p``, and
+the scheduler's prediction is compared with the formula above. The test then
+plays an experiment within an ending patch as a start round and an end round,
+with the start round's part later and earlier than the end round's, and as
+one round with both flags. In each the final job took 30 extras, the prediction after its
+placement was the formula's, and its extras were revoked in the first settled
+cycle after the placement, on seeds 1 to 3.
 
 Held engines
 ~~~~~~~~~~~~
@@ -685,7 +710,7 @@ registers.
    * - ``fbp_fair_sched_timetable``
      - ``R_e``, guaranteed ends, reserved extras, pending flags, occupancies
        and the drain pipes of the engines, ``E_p``, predictions and their
-       passed flags, ending states, held start rounds, credits and the
+       passed flags, ending states, held start and end rounds, credits and the
        round-robin pointer of the patches, eligibility and the
        engine choice, and the candidates of a halted or ending patch's
        revocation
