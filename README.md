@@ -419,9 +419,31 @@ the known issues.
 - The scheduling chapter's shortcut for the coverage of rule 4 refuses extras
   one engine early for a prediction within `LOAD_OVERLAP` of the placement
   (review finding AA5), which is safe for the deadline and not mended.
-- A second end round that comes while the patch is still ending replaces the
-  stored end round, so the end round's cut then protects the later entry rather
-  than the old final job's.
+- The end round of an experiment that starts and ends while its patch is still
+  ending replaces the stored end round at once. Until the old final job is
+  placed, the end round's cut and limit therefore protect the later entry
+  rather than the old final job's, and a regular job of the old experiment
+  placed in that time predicts its next job from the later round, where the
+  model keeps the old one. An end round that comes while the patch is ending
+  without a start round before it replaces the stored one the same way and is
+  dropped at the final placement.
+- The scheduler's unit test checks rule 4 for no placement within 14 cycles of
+  any patch's start or end round in its random traffic, which is where an end
+  round in the cycle of a placement falls. On seeds 1 to 3 that traffic held
+  no start round behind a final job and limited no placement by its own
+  final entry, so those rules are checked by the directed phases alone.
+- `end_round_q` and `start_round_q` of the scheduler have no passed flag, so an
+  end round or held start round more than 32,768 cycles old reads as ahead
+  again and the own-end limit, the end round's revocation and a held start's
+  prediction can then misread it. That needs a patch to stay ending that long,
+  far above the promised load. `first_predict_q` takes the current `P_PERIOD`
+  with the span of the cycle before, so for a cycle or two after `P_PERIOD` is
+  written from zero a start round is predicted at `s0 + FORM`, which is early
+  and can only refuse extras.
+- Both scheduler proofs (`sched_safety` and `sched_wait`) tie `P_PERIOD`, the
+  halt, the flush and the start and end rounds to zero, so no proof covers the
+  arrival prediction, the held start and end rounds or the revocations of a
+  halted or ending patch.
 - Removal at the reset's clears is checked unit by unit in layout only; the
   synthesis tool checks recovery but not removal, and the top is not laid out
   whole. The constraints tell a top from a unit by its name (`fbp_top`,
@@ -452,7 +474,7 @@ at this release that file lists no test run and no mutant row.
 - Top-level test `final_flush` gives one late record: patch 0 sends a W 2, C 1 round every 150 cycles, but its jobs can follow one another only about every 367 cycles (scheduling chapter, Loads above the budget). The interface chapter promises the deadline only at one round per microsecond, and the test checks the late flag rather than the deadline.
 - A request that rises after its deadline has passed goes behind jobs that were already overdue, as the scheduling chapter states.
 - `commit_order` is proved to depth 16 on the reduced package, because its steps grow 1.5 to 2 times each past that depth; its cover reaches a second record of one patch at step 13. With the commit unit in place the exactly-once covers reach the header of a third job but not its transfer; the third transfer is reached only in the window manager's own proof.
-- The unbounded forms of `sched_safety` and `sched_wait` are undecided (`make formal-extra`), so they are claimed to depths 30 and 32. `sched_wait` ties the arrival prediction, flush and halt to zero, and the formal chapter argues from the scheduling chapter, without a proof, that neither lengthens a wait.
+- The unbounded forms of `sched_safety` and `sched_wait` are undecided (`make formal-extra`), so they are claimed to depths 30 and 32. The formal chapter argues from the scheduling chapter, without a proof, that neither the arrival prediction nor a flush or halt lengthens a wait.
 - The order assertions of `fbp_fair_sched_order` (a strict order over valid entries) run in simulation only, so `sched_safety` does not prove them.
 - The scheduler's charge width is derived on the assumption that no extra time exceeds the longest guaranteed time, which holds for the shipped constants but is not asserted.
 - The reduced engine builds laid out (32 lanes, 40 banks) cannot decode the shipped profiles, and their BC hold is thin (+6.3 ps core, +8.6 ps walker). Laid out alone, the walker takes many hold buffers because its tree reaches the registers far later than the ports' 110 ps, so its standalone cell count overstates what it takes in the top.
