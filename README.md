@@ -4,7 +4,7 @@ Release 1.0, with the engines' datapaths on gated clocks, and the
 ordered-statistics pass built and tested as a unit and reserved by the
 scheduler but not yet run in the engine (known issues). One release condition
 is not met: the full-size synthesis estimate misses the 600 MHz clock by
-35 ps (`make synth SYNTH_TOP=fbp_top`), given with its path in the known
+18 ps (`make synth SYNTH_TOP=fbp_top`), given with its path in the known
 issues. The last complete CI run measured, on the tree before the first-job
 predictions, passed in 19 min 26 s and 8,581 CPU s, inside the 30 minutes and
 14,000 CPU s set for it (`make ci`, Time of a CI run). This tree was not run
@@ -326,7 +326,7 @@ measured on this tree.
 
 | unit | cells | area (um2) | flops | macros | estimate (ps) | make target |
 | --- | --- | --- | --- | --- | --- | --- |
-| `fbp_top`, full size, four engines | 4,246,188 | 941,087 | 619,428 | 1,285 | -35 (not met; latest path from the control's `history_q` to the datapath's `history_i` in engine 0, a register and one inverter, -34.5, then -20.9 in engine 2 on the same border, and the walker's `lane_history_o` at -13.6; as written -7,674, the store check's `term_phase_q` to macro read-address pins) | `make synth SYNTH_TOP=fbp_top SYNTH_THREADS=4` |
+| `fbp_top`, full size, four engines | 4,251,091 | 941,397 | 619,444 | 1,285 | -18 (not met; latest path the walker's registered `slot_valid_o` to its port; then from the control's `history_q` to the datapath's `history_i`, -12.8 to -10.8 in engine 2; as written -7,672, the store check's `term_phase_q` to macro read-address pins) | `make synth SYNTH_TOP=fbp_top SYNTH_THREADS=4` |
 | each engine inside it | 977,666 | 207,718 | 138,595 | 268 | | the same |
 | one patch, one engine, W 2, 5-bit messages | 907,950 | 226,784 | 163,968 | 352 | +8 (the commit unit's `stage_select_q` to `record_q`) | `make synth SYNTH_TOP=fbp_top_p1_e1_w2_m5` |
 | `fbp_engine`, alone and flattened, 160 banks | 1,008,164 | | 149,978 | | +9 (latest path from a bank's `gamma_q` through the restart blend to `post_q`; 870,532 cells and +8 with 128 banks) | `make synth-unit SYNTH_TOP=fbp_engine` |
@@ -340,7 +340,7 @@ measured on this tree.
 | `fbp_det_former` | 82,274 | 33,404 | 7,692 | 65 | +13 (`round_beat_i` to `u_select.start_distance_q`) | `make synth SYNTH_TOP=fbp_det_former` |
 | `fbp_syn_ingress` | 5,926 | 1,145 | 1,386 | 1 | +7 (`u_buffer.pend_patch_q` to `u_buffer.inflight_entry_q`) | `make synth SYNTH_TOP=fbp_syn_ingress` |
 | `fbp_window_mgr`, a packet stream per engine | 72,525 | 12,876 | 19,151 | 9 | +11 (`stored_q` to `req_deadline_q`) | `make synth SYNTH_TOP=fbp_window_mgr` |
-| `fbp_fair_sched`, with the first-job predictions and the end round's cut and limit | 22,572 | 3,178 | 2,578 | 0 | +28.6 | `make synth SYNTH_TOP=fbp_fair_sched` |
+| `fbp_fair_sched`, with the first-job predictions and the end round's cut and limit | 23,191 | 3,269 | 2,594 | 0 | +57 (`stamp_i` to `u_choice.c_rule2_q`) | `make synth SYNTH_TOP=fbp_fair_sched` |
 | `fbp_sched_store` | 16,535 | 40,307 | 2,831 | 138 | +7 (`scan_slot_q` to a term RAM's read enable; as written -7,808, unbuffered nets to macro pins) | `make synth SYNTH_TOP=fbp_sched_store` |
 | `fbp_commit`, a result flit every cycle | 53,506 | 8,027 | 14,909 | 0 | +10 (`stage_select_q` to `record_q`) | `make synth SYNTH_TOP=fbp_commit` |
 | `fbp_csr`, latency event registered | 13,948 | 2,053 | 2,545 | 0 | +1 (port to port, `apb_req_i` to `apb_rsp_o` at the SDC's 400 ps budgets) | `make synth SYNTH_TOP=fbp_csr` |
@@ -348,10 +348,9 @@ measured on this tree.
 | `fbp_eb_job_net`, a channel per engine stream | 13,422 | 2,050 | 4,240 | 0 | +285 | `make synth SYNTH_TOP=fbp_eb_job_net` |
 | `fbp_eb_result_net` | 12,873 | 2,160 | 4,447 | 0 | +59 | `make synth SYNTH_TOP=fbp_eb_result_net` |
 
-The full-size run of this tree took 6 min 13 s and 723 CPU seconds on four
-threads, and gave the same netlist figures and estimate on six threads. Its
-memory was not measured; an earlier run peaked at 12.6 GB, so it must run
-alone on a machine of 24 GB.
+The full-size run of this tree took 6 min 27 s and 756 CPU seconds on four
+threads. Its memory was not measured; an earlier run peaked at 12.6 GB, so it
+must run alone on a machine of 24 GB.
 
 The block is far past 40,000 cells, so it is laid out unit by unit from
 `pnr/config.mk` and `syn/fbp_top.sdc`, and the engine by its own units, with
@@ -368,7 +367,7 @@ reset's paths to the asynchronous clears, at WC and BC.
 | unit | cells | area (um2) | router DRC | routed nets | WC setup | WC hold | BC setup | BC hold | recovery WC, BC | removal WC, BC | routed netlist against RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `fbp_syn_ingress` | 8,945 and 1 macro | 1,377.9 | 0 | 8,667 of 8,667 | +121.4 ps | +44.0 ps | +652.3 ps | +4.5 ps | +1,024.0, +1,074.5 ps | +100.8, +91.9 ps | equal |
-| `fbp_fair_sched` | 27,911 | 3,558.6 | 0 | 28,913 of 28,913 | +172.1 ps | +27.6 ps | +532.8 ps | +9.0 ps | +763.0, +945.8 ps | +96.3, +91.5 ps | equal |
+| `fbp_fair_sched` | 28,534 | 3,646.9 | 0 | 29,602 of 29,602 | +156.2 ps | +33.2 ps | +522.4 ps | +9.4 ps | +888.5, +1,007.6 ps | +94.0, +93.6 ps | equal |
 | `fbp_csr` | 18,109 | 2,375.8 | 0 | 17,842 of 17,842 | +161.6 ps | +24.7 ps | +505.5 ps | +9.2 ps | +857.3, +1,000.3 ps | +131.1, +103.5 ps | equal |
 | `fbp_window_mgr` | 124,239 and 9 macros | 17,003.7 | 0 | 121,786 of 121,786 | +104.2 ps | +39.5 ps | +543.2 ps | +7.5 ps | +522.5, +863.6 ps | +255.4, +143.8 ps | equal |
 | `fbp_conv_ctrl` | 21,315 | 2,572.7 | 0 | 20,874 of 20,874 | +613.5 ps | +19.0 ps | +719.7 ps | +9.4 ps | +1,046.9, +1,090.6 ps | +114.2, +103.1 ps | equal |
@@ -427,6 +426,8 @@ the known issues.
   model keeps the old one. An end round that comes while the patch is ending
   without a start round before it replaces the stored one the same way and is
   dropped at the final placement.
+- The top-level tests `ending_experiment_single` and `ending_experiment_pair` run an experiment that starts and ends while its patch is ending, but in their timing the new final job is not late without its prediction, so they would also pass with a scheduler that loses the new end round. Over 400 random cases of the model's timetable, with and without the kept end round, gave the same decisions and no late final job, because a revocation then frees an engine only 17 cycles later than the prediction would. The unit test's directed phases check the kept end round.
+- The reference model and the top-level testbench's `IngressCycles` take a start or end round to leave the ingress 5 cycles after its stamp, while the scheduler sees it 3 cycles after the stamp, when the former is offered its first beat (the ingress chapter's three cycles). The Scheduling chapter counts from the cycle in which the round leaves the ingress without giving that cycle against the stamp, so the model applies an end round's limit and revocation 2 cycles later than the RTL, which is the earlier and stricter side. `own_extras_end_unseen` places its grants from the 3 cycles, and `own_extras_before_end` checks its revocation against a bound from the 5.
 - The scheduler's unit test checks rule 4 for no placement within 14 cycles of
   any patch's start or end round in its random traffic, which is where an end
   round in the cycle of a placement falls. On seeds 1 to 3 that traffic held
@@ -462,7 +463,7 @@ at this release that file lists no test run and no mutant row.
 - At the accuracy operating point the pass raises the logical failures instead of lowering them: 580 against 515 (honeycomb) and 1,509 against 935 (color code) out of 3,000 experiments, while floating-point min-sum followed by an unlimited OSD-0 gives 600 and 1,509, so the pass is within 10% of that reference but misses its target of being lower than without it (`make accuracy-osd`). Equal posteriors go to the lowest window index, which places the flips in the committed rounds. M = 128 cuts off 2.4% of the honeycomb windows that the unlimited pass solves, against the 1% allowed, and M = 176 would not. M and R stay at 128 and 384 until the architecture is revised.
 - The walker's issue side has its own clock input (`issue_clk_i`) but stays on the free-running clock. On the gated clock the engine's unit test and vectors pass, but `random_init` fails: in two-state simulation the synchronised reset can start low and never fall, so the gated registers keep their random start while the walker's assertions run on the free clock. The datapath's gated registers keep theirs the same way in that test until the first job initialises them, which no check sees. The share of the engine's flops behind the gate has not been measured with a make target, and the gated engine has not been laid out or proved equal to its RTL.
 - Run by hand on the one-engine build, `profile_swap_isolation` and `swap_phases` fail with a `DET_FULL` fault after latencies pass 5,000 cycles. Both are listed only for the default build, where they pass, and their stimulus is sized for four engines; they were not run on the one-engine build of an earlier tree, so whether that build ever passed them is not known.
-- The full-size `fbp_top` misses the synthesis estimate by 35 ps on this tree (`make synth SYNTH_TOP=fbp_top SYNTH_THREADS=4`, 4,246,188 cells, and the same on six threads). Its best figure is -18 ps, on the release tree after the fourth attempt at its timing and on the tree before the scheduler's end-round cut and limit. Registering the walker's table flit, valid and tags at its ports removed the walker's borders from the late paths (-58 ps in the run before). The late paths cross the kept border between the convergence control and the datapath, from the control's `history_q` through one inverter to the datapath's `history_i`, where the datapath's registers sit behind the clock gate: -34.5 ps in engine 0, whose path the estimate starts 47 ps after the clock edge, and -20.9 ps in engine 2. The scheduler change between the -18 and -35 ps runs touches no engine. The synthesis tool gives no slack for a whole path across a kept border, and no flattened run checked it. The engine's units were laid out at reduced size only (Layout), so the full-size engine's border is not timed after layout.
+- The full-size `fbp_top` misses the synthesis estimate by 18 ps (`make synth SYNTH_TOP=fbp_top SYNTH_THREADS=4`, 4,251,091 cells), after the fourth attempt at its timing, which registered the walker's table flit, valid and tags at its ports (-58 ps in the run before). The late paths are the walker's registered `slot_valid_o` to its port, -18 ps, and the kept border between the convergence control and the datapath, from the control's `history_q` through one inverter to the datapath's `history_i`, where the datapath's registers sit behind the clock gate, -12.8 ps. The estimate moves with changes that touch no engine: the tree before the last scheduler change gave -35 ps on that border (engine 0, whose path the estimate started 47 ps after the clock edge), the same on six threads, and the tree before that -18 ps. The synthesis tool gives no slack for a whole path across a kept border, and no flattened run checked it. The engine's units were laid out at reduced size only (Layout), so the full-size engine's borders are not timed after layout.
 - The squash reaches the datapath a cycle after a job ends, so the update of that cycle still lands, which can be the first part of a split check of the next iteration. No reported decision, count or flag changes, because the decisions are taken when the job ends and the next job initialises every posterior, but the posteriors of an ended job are then not those of one iteration.
 - When two edges of a split check tie at `min1`, the new messages do not depend on which holds the index, so no test can tell an error in the split index order.
 - The walker stores each lane's bank key and quotient beside its mechanism, so a lane takes 35 bits in the beat tables instead of 22 and the tables' RAM words grow from 44 to 70 bits, which doubles their register-file macros. Doing the mechanism-count mask on the key and quotient would let the mechanism field go.
