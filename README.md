@@ -301,7 +301,7 @@ slice, and were not repeated on this one.
 | registers: `ITER.maximum` above 32, `P_STATUS` from the first cycle after a flush | `PSLVERR` and the register kept, `ARMED` or `DISABLED` with no cycle of `DISABLED` before `ARMED` | `iter_limit`, `iter_fields` and `flush_end_status` pass | `make test-top` (`iter_limit`, `iter_fields`, `flush_end_status`) |
 | a flush 5 and 7 cycles after a W 8 grant, while the job packet is sent; the end of a flush read from `P_CTRL`, for an idle and a busy patch; clearing `P_CTRL.enable` on a running patch; a late record with the late interrupt enabled; `ITER.maximum` 14 with a patch that never converges | as the interface chapter states | all pass: the flush ends 3 cycles after the packet's last flit, `STALE` 1 and no record of the old epoch; `P_STATUS` reads `ARMED` and the start packet is taken in the first cycle the flush bit reads clear; the implicit flush reads `FLUSHING` and then `DISABLED`; `IRQ_STATUS.late` sets a cycle after the late record is offered and `irq_o` follows every read a cycle later; no record above 14 iterations | `make test-top` (`flush_packet_in_flight`, `flush_end_control`, `enable_clear_flush`, `late_interrupt`, `iter_maximum_applied`) |
 | ports of the top in reset and after it, the `p1_e1_w2_m5` build, two resets | every ready and valid low up to edge 2, `tready` from edge 2, `awready` and `pready` from edge 3, a flush of an idle patch reading `FLUSHING` and then `DISABLED` | 3 of 3 seeds pass, and mutant rows M32 (three synchroniser stages) and M37 are killed by it | `make test-top_reset` |
-| the aligned final flush at 12 guaranteed iterations and joint revocation in the scheduler alone, eight patches and four engines | every final record by 3,000 cycles, one revocation decision | 3 of 3 seeds pass: all 16 placements at the scheduling chapter's cycles, the last final record by 2,942 cycles (the chapter's worst-case sum 2,808), with the testbench's own reference check of rules 1 to 4 and of the engine choice on every grant; lowest channel occupancy decided 21, 19 and 22 of the 36 grants of the directed rounds | `make test-fair_sched` |
+| the aligned final flush at 12 guaranteed iterations and joint revocation in the scheduler alone, eight patches and four engines | every final record by 3,000 cycles, one revocation decision | 3 of 3 seeds pass: all 16 placements at the scheduling chapter's cycles, the last final record by 2,942 cycles (the chapter's worst-case sum 2,808), with the testbench's own reference check of rules 1 to 4 and of the engine choice on every grant; lowest channel occupancy decided 23, 22 and 19 of the 36 grants of the directed rounds | `make test-fair_sched` |
 | load-time checks of profile images | each refused kind with its code, an image at every limit accepted | 6 of 6 seeds pass, codes 1 to 6, bank keys modulo 160 at every lookback, a slice of 8 beats refused (code 3), split checks in random images, a phase of 288 checks, 96 detectors, 288 mechanisms and 864 lanes in 7 beats accepted, the stored 7-beat 12x18 image accepted and the 8-beat one refused | `make test-sched_store` |
 | SymbiYosys proofs: elastic channel and arbiter, scheduler safety and bounded wait, commit order, exactly once, the pass's elimination | every proof passes, bounded ones at their stated depths | 19 of 19 pass (4 min 2 s and 527 CPU s beside the test step of the CI run, `sched_safety` checked as three tasks of one model, with the ordered-statistics pass in the scheduler's model, and the three checks of the pass's elimination at M = 4 and R = 6); `commit_once_prove` and `window_once_prove` unbounded by k-induction, `commit_once` to depth 30, `commit_order` to depth 16 on the reduced package, `sched_safety` to depth 30 with the grant spacing among its properties, `sched_wait` to depth 32, `osd_eliminate` to depth 10 and `osd_eliminate_control` to depth 30 | `make formal` |
 | Verilator `-Wall` and slang on the five builds | clean | 11 of 11 pass | `make lint` |
