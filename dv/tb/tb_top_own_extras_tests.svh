@@ -300,9 +300,12 @@ task automatic run_ending_experiment(string name, ending_leads_t leads, int unsi
         tb_error($sformatf("ending experiment: latency %0d above the deadline: %s", o.latency, record_text(o.data)));
     end
   end
-  if (revoke_pulses != 0)
-    tb_error($sformatf("ending experiment: %0d revoke pulses, the first at %0d, where the timetable revokes nothing",
-                       revoke_pulses, first_revoke));
+  // the old final job is the last placed job of a patch still ending with the new end round, so
+  // its extras, if it reserved any, go in the first settled cycle after its placement
+  if (revoke_pulses > 1 || (revoke_pulses == 1 && first_revoke != old_final_grant + PlacementDelay + 1))
+    tb_error($sformatf("ending experiment: %0d revoke pulses, the first %0d cycles after the old final grant, expected at most one %0d cycles after it",
+                       revoke_pulses, first_revoke - old_final_grant, PlacementDelay + 1));
+  $display("ending experiment: %0d revoke pulses", revoke_pulses);
   report_latency(1);
 endtask
 
