@@ -50,6 +50,14 @@ export HOLD_SLACK_MARGIN ?= 10
 export HOLD_BUFFER_PERCENT ?= 50
 export POST_GLOBAL_ROUTE_TCL = $(PROJECT_ROOT)/pnr/hold_repair.tcl
 
+# The detector former's latest paths run from round_beat_i, and the hold cells that its port
+# paths need against the register tree lie on them as well. Without a setup margin the repairs
+# after the tree and on the global routes left 2 and 66 ps, and detailed routing took about
+# 45 ps more, so for this unit they aim for 100 ps.
+ifeq ($(DESIGN_NAME),fbp_det_former)
+  export SETUP_SLACK_MARGIN ?= 100
+endif
+
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 
