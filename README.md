@@ -401,7 +401,7 @@ reset's paths to the asynchronous clears, at WC and BC.
 | `fbp_bp_check_tree` | 107,616 | 13,067.5 | 0 | 105,941 of 105,941 | +194.3 ps | +64.8 ps | +677.9 ps | +8.3 ps | +1,071.2, +1,099.9 ps | +113.3, +97.3 ps | equal |
 | `fbp_bp_engine`, 32 lanes, 40 banks, W 2 | 232,480 | 28,960.1 | 0 | 241,896 of 241,896 | +204.9 ps | +49.4 ps | +691.3 ps | +6.3 ps | +347.2, +761.8 ps | +104.5, +80.9 ps | equal |
 | `fbp_graph_walker`, 32 lanes, W 2 | 224,844 and 64 macros | 45,107.2 | 0 | 216,711 of 216,711 | +215.6 ps | +70.2 ps | +721.5 ps | +8.6 ps | +590.4, +887.1 ps | +281.2, +161.4 ps | equal |
-| `fbp_det_former` | 131,332 and 65 macros | 38,865.0 | 0 | 129,618 of 129,618 | +20.6 ps | +43.9 ps | +483.1 ps | +9.1 ps | +686.7, +919.0 ps | +146.8, +100.8 ps | equal |
+| `fbp_det_former` | 131,782 and 65 macros | 38,821.2 | 0 | 129,777 of 129,777 | +54.3 ps | +4.9 ps | +505.4 ps | +6.7 ps | +436.1, +811.5 ps | +264.5, +156.7 ps | equal |
 | `fbp_sched_store` | 61,953 and 138 macros | 43,719.4 | 0 | 52,708 of 52,708 | +77.1 ps | +71.1 ps | +655.3 ps | +9.1 ps | +386.3, +772.6 ps | +282.8, +167.9 ps | equal |
 | `fbp_commit` | 85,450 | 10,604.2 | 0 | 83,550 of 83,550 | +155.4 ps | +35.9 ps | +509.7 ps | +8.8 ps | +831.7, +989.5 ps | +134.0, +102.2 ps | equal |
 | `fbp_eb_job_net` | 22,160 | 2,725.9 | 0 | 21,900 of 21,900 | +737.4 ps | +29.9 ps | +780.5 ps | +8.8 ps | +979.5, +1,054.4 ps | +103.7, +97.9 ps | equal |
@@ -449,6 +449,7 @@ the known issues.
   dropped at the final placement.
 - The top-level tests `ending_experiment_single` and `ending_experiment_pair` run an experiment that starts and ends while its patch is ending, but in their timing the new final job is not late without its prediction, so they would also pass with a scheduler that loses the new end round. Over 400 random cases of the model's timetable, with and without the kept end round, gave the same decisions and no late final job, because a revocation then frees an engine only 17 cycles later than the prediction would. The unit test's directed phases check the kept end round. The two tests accept no revoke pulse or one 10 cycles after the old final job's grant, because they do not know whether that job reserved extras.
 - The reference model and the top-level testbench's `IngressCycles` take a start or end round to leave the ingress 5 cycles after its stamp, while the scheduler sees it 3 cycles after the stamp, when the former is offered its first beat (the ingress chapter's three cycles). The Scheduling chapter counts from the cycle in which the round leaves the ingress without giving that cycle against the stamp, so the model applies an end round's limit and revocation 2 cycles later than the RTL, which is the earlier and stricter side. `own_extras_end_unseen` places its grants from the 3 cycles, and `own_extras_before_end` checks its revocation against a bound from the 5.
+- The old final job of a patch that started and ended a new experiment while ending is not limited by the new end round when it is placed. Its extras are cut 9 cycles later instead, before its guaranteed part ends, so it runs none of them, but the credit spent on them is not returned.
 - The scheduler's unit test checks rule 4 for no placement within 14 cycles of
   any patch's start or end round in its random traffic, which is where an end
   round in the cycle of a placement falls. On seeds 1 to 3 that traffic held
@@ -470,9 +471,7 @@ the known issues.
   synthesis tool checks recovery but not removal, and the top is not laid out
   whole. The constraints tell a top from a unit by its name (`fbp_top`,
   `fbp_top_*`).
-- `fbp_det_former`'s WC setup slack in layout fell from +99.9 to +20.6 ps on
-  the input path from `round_beat_i` to `u_select.start_distance_q`; it meets,
-  and the cause was not looked into.
+- `fbp_det_former`'s layout keeps 100 ps of setup in hand in its repairs (`SETUP_SLACK_MARGIN` in `pnr/config.mk`), because its input paths from `round_beat_i` carry the hold buffers that its port paths need against a register tree of about 380 ps, while the ports are timed against the virtual clock's 110 ps. Without the margin the layout gave +20.6, +10.7 and -38.9 ps WC setup at placement seeds 1 to 3 (+99.9, +75.7 and +6.3 before `rst_ni` was timed), and with it +54.3, +100.0 and +59.4 ps. Its WC hold is thin at +4.9 ps, on a register-file read into `u_load.next_window_q`, and a margin of 150 ps missed WC hold by 0.9 ps.
 
 Each item is one line and its reason. A failing test listed here is also in
 `dv/known_failures.txt`, so that it runs and is reported without failing CI;
