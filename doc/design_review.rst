@@ -305,3 +305,48 @@ below held.
      - low
      - Not changed. The shortcut refuses extras one engine early for a prediction within ``LOAD_OVERLAP`` of ``t`` and never admits them late, so the deadline is kept, and the case is listed in the known issues.
      - no test
+
+Built arrival prediction
+------------------------
+
+The built scheduler's arrival prediction was read against the Scheduling
+chapter, line by line in the timetable, choice and order modules, the chapter,
+the model's timetable and its tests, and in parts of the unit testbench, with
+scratch testbenches of the scheduler alone for the first three findings. The
+top module, the interface chapter, the proofs and the other top-level tests
+were read as a change only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - AB1
+     - W 8, C 4. A regular job of patch 0 with its own prediction passed is placed at 1,279, and its end round (stamp 1,274) leaves the ingress in the same cycle. The final job is predicted at 3,672, the regular prediction, where the chapter gives ``max(min(r_p, s_end + FORM), E_p) = 2,107``. A cycle earlier or later the prediction is 2,107.
+     - medium
+     - The placement in the cycle of the end round compares the end round with the placement's own new prediction (Scheduling chapter, Arrival prediction).
+     - the scheduler's unit test, end round a cycle before, in and a cycle after the placement (``make test-fair_sched``)
+   * - AB2
+     - A patch ends an experiment and, before its final job is placed, sends a start round and an end round, or one round with both flags. The final placement clears the ending state, so the new final job is predicted from the held start round only (6,072 against an entry at 2,883), or not at all.
+     - medium
+     - An end round of an experiment begun while ending is held and keeps the patch ending after the final placement, which predicts from it (Scheduling chapter, Ending patches). The old final job's extras are then cut under the level condition.
+     - the scheduler's unit test, both forms; ``ending_experiment_single`` and ``ending_experiment_pair`` (``make test-top``), which also pass without the fix (known issues); ``test_start_round_while_ending`` (``make test-model``)
+   * - AB3
+     - The model's timetable dropped an end round's revocation flag at the first settled cycle that found nothing to revoke, so a regular job placed 1 to 8 cycles after the round kept 30 extras, and the final record came 1,605 cycles after its last round instead of 1,075. The model also applied the end round's limit 9 cycles after the round left the ingress, the scheduler 6.
+     - low
+     - The model keeps the flag as a level until the final placement or a halt, and applies the limit from 6 cycles, as the chapter now states.
+     - ``test_end_round_limits_from_six_cycles_after_the_ingress`` (``make test-model``), the unit test's edge phase, ``own_extras_end_unseen`` (``make test-top``)
+   * - AB4
+     - The unit test's reference replaced a passed prediction at an end round, and its random traffic checks rule 4 at no placement within 14 cycles of a start or end round. Seeds 4, 15, 26 and 31 failed on faults of the testbench.
+     - low
+     - The reference keeps a passed prediction, the four faults were mended and seeds 1 to 33 pass. The random traffic's gap stays, listed in the known issues.
+     - ``make test-fair_sched``, seeds 1 to 33
+   * - AB5
+     - ``own_extras_end_unseen`` accepted grants 7 to 13 cycles after the end round's stamp without checking the revocation that the level condition gives, and some of them already fell under the limit.
+     - low
+     - The test places the grant 0 to 7 cycles after the round leaves the ingress and checks one revoke pulse 10 cycles after the grant up to 5 cycles, and none from 6.
+     - ``own_extras_end_unseen`` (``make test-top``)
