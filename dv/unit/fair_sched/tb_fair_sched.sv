@@ -1217,6 +1217,23 @@ module tb_fair_sched;
     rst_n = 1'b1;
   endtask
 
+  // patch 0 alone at W 2, C 1 and G 4, with the given weight and no pass
+  task automatic single_patch_phase(iter_t weight_0);
+    phase_reset();
+    guaranteed = iter_t'(4);
+    maximum = iter_t'(36);
+    for (int p = 0; p < P; p++) begin
+      weight[p] = (p == 0) ? weight_0 : '0;
+      commit[p] = window_t'(1);
+      window_rounds[p] = window_t'(2);
+      period[p] = '0;
+    end
+    osd_enable = '0;
+    osd_extras = '0;
+    phase_idle = '0;
+    phase_take = '1;
+  endtask
+
   // one cycle in which the ports must stay quiet
   task automatic phase_quiet(string phase);
     phase_drive();
@@ -1849,20 +1866,8 @@ module tb_fair_sched;
     int engine;
     int expected;
 
-    phase_reset();
-    guaranteed = iter_t'(4);
-    maximum = iter_t'(36);
-    for (int p = 0; p < P; p++) begin
-      weight[p] = iter_t'((p == 0) ? 30 : 0);
-      commit[p] = window_t'(1);
-      window_rounds[p] = window_t'(2);
-      period[p] = '0;
-    end
-    osd_enable = '0;
-    osd_extras = '0;
+    single_patch_phase(iter_t'(30));
     osd_enable[0] = pass_only;
-    phase_idle = '0;
-    phase_take = '1;
 
     entry_cycle = cycle;
     phase_request[0] = timed_job(entry_cycle - FORM + int'(DEADLINE_CYCLES), 2, 1'b0);
@@ -1971,20 +1976,8 @@ module tb_fair_sched;
     int expected;
     bit expected_osd;
 
-    phase_reset();
-    guaranteed = iter_t'(4);
-    maximum = iter_t'(36);
-    for (int p = 0; p < P; p++) begin
-      weight[p] = iter_t'((p == 0) ? 30 : 0);
-      commit[p] = window_t'(1);
-      window_rounds[p] = window_t'(2);
-      period[p] = '0;
-    end
-    osd_enable = '0;
-    osd_extras = '0;
+    single_patch_phase(iter_t'(30));
     osd_enable[0] = pass_on;
-    phase_idle = '0;
-    phase_take = '1;
 
     // the round leaves the ingress lead cycles before the entry, the job is placed 7 cycles after
     event_at = cycle + 20;
@@ -2068,19 +2061,7 @@ module tb_fair_sched;
     bit expect_cut;
 
     phase = $sformatf("own limit, placed %0d cycles after the end round", after);
-    phase_reset();
-    guaranteed = iter_t'(4);
-    maximum = iter_t'(36);
-    for (int p = 0; p < P; p++) begin
-      weight[p] = iter_t'((p == 0) ? 30 : 0);
-      commit[p] = window_t'(1);
-      window_rounds[p] = window_t'(2);
-      period[p] = '0;
-    end
-    osd_enable = '0;
-    osd_extras = '0;
-    phase_idle = '0;
-    phase_take = '1;
+    single_patch_phase(iter_t'(30));
 
     entry_cycle = cycle + 20;
     expected_at = entry_cycle + OWN_LATENCY;
@@ -2195,20 +2176,8 @@ module tb_fair_sched;
     phase = $sformatf("end round %0d cycles before the placement, %0s", after,
                       (stamping == 0) ? "stamped by the ingress" :
                       (stamping == 1) ? "entry before r_p" : "entry after r_p");
-    phase_reset();
-    guaranteed = iter_t'(4);
-    maximum = iter_t'(36);
-    for (int p = 0; p < P; p++) begin
-      weight[p] = '0;
-      commit[p] = window_t'(1);
-      window_rounds[p] = window_t'(2);
-      period[p] = '0;
-    end
+    single_patch_phase(iter_t'(0));
     period[0] = 16'(END_PERIOD);
-    osd_enable = '0;
-    osd_extras = '0;
-    phase_idle = '0;
-    phase_take = '1;
 
     // job A, whose prediction is job B's entry
     entry_cycle = cycle + 20;
@@ -2296,20 +2265,8 @@ module tb_fair_sched;
 
     phase = one_round ? "one round with both flags while ending" :
         $sformatf("start and end rounds while ending, P_PERIOD %0d", period_value);
-    phase_reset();
-    guaranteed = iter_t'(4);
-    maximum = iter_t'(36);
-    for (int p = 0; p < P; p++) begin
-      weight[p] = iter_t'((p == 0) ? 30 : 0);
-      commit[p] = window_t'(1);
-      window_rounds[p] = window_t'(2);
-      period[p] = '0;
-    end
+    single_patch_phase(iter_t'(30));
     period[0] = 16'(period_value);
-    osd_enable = '0;
-    osd_extras = '0;
-    phase_idle = '0;
-    phase_take = '1;
 
     end_stamp = cycle + 15;
     entry_cycle = end_stamp + FORM;
